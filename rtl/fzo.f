@@ -9,6 +9,7 @@ rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_trace_mem.sv
 rtl/common/fzo_irq_reg.sv
 rtl/common/fzo_cnt_table.sv
+rtl/common/fzo_win_mux.sv
 rtl/frm/fzo_rx_frm_hunt.sv
 rtl/frm/fzo_rx_frm_fsm.sv
 rtl/frm/fzo_rx_frm_descr.sv
@@ -45,6 +46,7 @@ rtl/hpm/fzo_rx_hpm_b3.sv
 rtl/hpm/fzo_rx_hpm_lane.sv
 rtl/hpm/fzo_rx_hpm_host.sv
 rtl/hpm/fzo_rx_hpm.sv
+rtl/lpm/fzo_rx_lpm.sv
 rtl/es/fzo_es_pkg.sv
 rtl/es/fzo_es_timing.sv
 rtl/es/fzo_es_wr.sv
@@ -59,6 +61,9 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm.sv
+rtl/tx/fzo_tx_hpoh.sv
+rtl/tx/fzo_tx_toh.sv
+rtl/tx/fzo_tx.sv
 rtl/host/fzo_host_apb.sv
 rtl/host/fzo_host_link.sv
 rtl/host/fzo_host_regs.sv

@@ -663,3 +663,23 @@ Test                        Lanes  Depth  Counters  Content
 ``host_pm_bank_tiled``      4      1,344  4 x 16    The dense test at the tributary size, macro
                                                     banks
 ==========================  =====  =====  ========  ==============================================
+
+9 Window split
+==============
+
+A unit whose registers belong to several sub-units splits its host window
+with ``fzo_win_mux``. The top ``SEL_W`` bits of the word address select the
+sub-unit, and the sub-unit sees the remaining bits with the select bits
+cleared. The request of the selected sub-unit is the unit's request, and the
+unit's answer is the selected sub-unit's answer, so the access timing and
+bound of the sub-unit apply unchanged. A select value with no sub-unit is
+answered in the cycle of the request with ``err`` set.
+
+The parameters are listed in the following table.
+
+===========  =======  ==================================================
+Parameter    Default  Meaning
+===========  =======  ==================================================
+``SUB_NUM``  4        Sub-units, selected by values 0 to ``SUB_NUM - 1``
+``SEL_W``    3        Select bits, word-address bits 17 down
+===========  =======  ==================================================

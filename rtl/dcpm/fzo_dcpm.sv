@@ -18,10 +18,26 @@ module fzo_dcpm
     input fzo_pkg::fzo_event_t [fzo_pkg::LANE_NUM-1:0] hpm_dcpm_event_i,
     input fzo_pkg::fzo_event_t [fzo_pkg::LANE_NUM-1:0] lpm_dcpm_event_i,
 
-    output logic               [fzo_pkg::STS_MAX-1:0] dcpm_es_ais_o,
-    output fzo_pkg::fzo_prot_t                        dcpm_prot_o,
-    output logic                                      dcpm_line_sf_o,
-    output logic                                      dcpm_line_sd_o,
+    output logic [fzo_pkg::STS_MAX-1:0] dcpm_es_ais_o,
+
+    // low-order AIS actions, read by the low-order path monitor
+    input  fzo_pkg::fzo_trib_t [fzo_pkg::LANE_NUM-1:0] lpm_dcpm_ais_trib_i,
+    output logic               [fzo_pkg::LANE_NUM-1:0] dcpm_lpm_ais_o,
+    output logic               [ fzo_pkg::STS_MAX-1:0] dcpm_lpm_tu3_ais_o,
+
+    // back-reporting to the transmit generators
+    output logic                   [  fzo_pkg::REIL_W-1:0] dcpm_tx_line_rei_o,
+    output logic                                           dcpm_tx_line_rdi_o,
+    input  logic                                           tx_dcpm_line_take_i,
+    input  logic                   [  fzo_pkg::REIL_W-1:0] tx_dcpm_line_rei_max_i,
+    input  fzo_pkg::fzo_back_req_t [fzo_pkg::LANE_NUM-1:0] tx_dcpm_path_req_i,
+    output fzo_pkg::fzo_back_rsp_t [fzo_pkg::LANE_NUM-1:0] dcpm_tx_path_rsp_o,
+    input  fzo_pkg::fzo_back_req_t [fzo_pkg::LANE_NUM-1:0] tx_dcpm_trib_req_i,
+    output fzo_pkg::fzo_back_rsp_t [fzo_pkg::LANE_NUM-1:0] dcpm_tx_trib_rsp_o,
+
+    output fzo_pkg::fzo_prot_t dcpm_prot_o,
+    output logic               dcpm_line_sf_o,
+    output logic               dcpm_line_sd_o,
 
     input  fzo_pkg::fzo_win_req_t win_req_i,
     output fzo_pkg::fzo_win_rsp_t win_rsp_o,
@@ -95,8 +111,18 @@ module fzo_dcpm
   // Low-order records are not processed yet, and the other global bits and
   // byte strobes have no use here
   logic unused_inputs;
-  assign unused_inputs = ^{lpm_dcpm_event_i, cfg_glob_i.sec_ext, cfg_glob_i.lo_en,
+  assign unused_inputs = ^{lpm_dcpm_event_i, lpm_dcpm_ais_trib_i, tx_dcpm_line_take_i,
+                           tx_dcpm_line_rei_max_i, tx_dcpm_path_req_i, tx_dcpm_trib_req_i,
+                           cfg_glob_i.sec_ext, cfg_glob_i.lo_en,
                            cfg_glob_i.dcc_en, win_req_i.wstrb};
+
+  // Low-order actions and back-reporting are not built yet
+  assign dcpm_lpm_ais_o = '0;
+  assign dcpm_lpm_tu3_ais_o = '0;
+  assign dcpm_tx_line_rei_o = '0;
+  assign dcpm_tx_line_rdi_o = 1'b0;
+  assign dcpm_tx_path_rsp_o = '0;
+  assign dcpm_tx_trib_rsp_o = '0;
 
   // ===========================================================================
   // Host window, stage 1: take the request

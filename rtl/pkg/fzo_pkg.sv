@@ -184,13 +184,15 @@ package fzo_pkg;
     logic           ptr_ndf;
     fzo_path_t      path;
     logic           ho_srv_fail;
-    // low-order pointer interpreter
+    // low-order pointer interpreter. lopoh marks a POH byte of the VC-3 in
+    // a TU-3, and poh_row then gives its row.
     logic [1:0]     mf_phase;
     logic           mf_valid;
     logic           vbyte;
     logic [1:0]     vbyte_idx;
     logic           vt_spe;
     logic           lo_start;
+    logic           lopoh;
     fzo_trib_t      trib;
     fzo_ptr_state_e lo_ptr_state;
     logic           lo_inc;
@@ -355,6 +357,62 @@ package fzo_pkg;
     logic       rdi;
     logic [2:0] erdi;
   } fzo_act_t;
+
+  // ===========================================================================
+  // Back-reporting, correlator to transmit generators
+  // ===========================================================================
+
+  // A lookup is answered exactly BACK_LAT cycles after its request. With
+  // take set the pending REI of the channel is sent, so the correlator clears
+  // it. An increment arriving in the same cycle as a take is kept.
+  localparam int unsigned BACK_LAT = 2;
+  localparam int unsigned REIL_W = 11;
+
+  typedef struct packed {
+    logic      valid;
+    logic      take;
+    fzo_chan_t chan;
+  } fzo_back_req_t;
+
+  // rei is the pending count, at most the field maximum (8 for G1, 1 for
+  // V5). erdi is the code of G1 bits 5 to 7 or of Z7/K4 bits 5 to 7 when
+  // enhanced RDI is sent. rfi applies to VT1.5 only.
+  typedef struct packed {
+    logic [3:0] rei;
+    logic       rdi;
+    logic [2:0] erdi;
+    logic       rfi;
+  } fzo_back_rsp_t;
+
+  // ===========================================================================
+  // Transmit stream word
+  // ===========================================================================
+
+  // The add word returns ADD_LAT cycles after its request.
+  localparam int unsigned ADD_LAT = 2;
+
+  // Transmit-only marks of one byte lane. The receive marks of the same lane
+  // are set on the add stream by the transmit interpreters.
+  // ho_ais and ho_uneq are set by the pointer generator on every byte of a
+  // path it sends as AIS-P or as unequipped, from H1 to the last SPE byte.
+  typedef struct packed {
+    logic add_spe;
+    logic add_j1;
+    logic add_v1;
+    logic ho_ais;
+    logic ho_uneq;
+  } fzo_tx_mark_t;
+
+  typedef struct packed {
+    logic                          valid;
+    logic                          fs;
+    fzo_row_t                      row;
+    fzo_col_t                      col;
+    fzo_word_idx_t                 word_idx;
+    fzo_data_t                     data;
+    fzo_lane_mark_t [LANE_NUM-1:0] mark;
+    fzo_tx_mark_t [LANE_NUM-1:0]   tx;
+  } fzo_tx_word_t;
 
   // ===========================================================================
   // Protection and APS ports

@@ -127,6 +127,21 @@ module fzo_top #(
   fzo_event_t    [LANE_NUM-1:0] hpm_dcpm_event;
   fzo_event_t    [LANE_NUM-1:0] lpm_dcpm_event;
   logic          [ STS_MAX-1:0] dcpm_es_ais;
+  fzo_trib_t     [LANE_NUM-1:0] lpm_dcpm_ais_trib;
+  logic          [LANE_NUM-1:0] dcpm_lpm_ais;
+  logic          [ STS_MAX-1:0] dcpm_lpm_tu3_ais;
+  logic          [  REIL_W-1:0] dcpm_tx_line_rei;
+  logic                         dcpm_tx_line_rdi;
+  logic                         tx_dcpm_line_take;
+  logic          [  REIL_W-1:0] tx_dcpm_line_rei_max;
+  fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_path_req;
+  fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_path_rsp;
+  fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_trib_req;
+  fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp;
+  fzo_aps_t                     tx_soh_aps;
+  logic                         tx_es_busy;
+  logic                         es_tx_req;
+  logic                         es_tx_fs_req;
   fzo_prot_t                    dcpm_prot;
   fzo_aps_t                     soh_aps;
   fzo_oh_byte_t                 soh_dcc_drop;
@@ -275,16 +290,42 @@ module fzo_top #(
       .irq_o           (unit_host_irq[UNIT_HPM])
   );
 
-  // Low-order path monitor not present yet: the stream passes through.
-  assign lpm_es_word = hpm_lpm_word;
-  assign lpm_dcpm_event = '0;
-  assign unit_host_win_rsp[UNIT_LPM] = '{
-          ack: host_unit_win_req[UNIT_LPM].req,
-          err: 1'b1,
-          rdata: '0
-      };
-  assign unit_host_init_busy[UNIT_LPM] = 1'b0;
-  assign unit_host_irq[UNIT_LPM] = 1'b0;
+  if (LO_EN) begin : g_lpm
+    fzo_rx_lpm #(
+        .STS_NUM(STS_NUM)
+    ) u_rx_lpm (
+        .clk                (clk),
+        .rst_n              (core_rst_n),
+        .cfg_glob_i         (host_all_cfg_glob),
+        .tick_i             (host_all_tick),
+        .hpi_all_clr_i      (hpi_all_clr),
+        .lpi_all_clr_i      (lpi_all_clr),
+        .hpm_lpm_word_i     (hpm_lpm_word),
+        .lpm_es_word_o      (lpm_es_word),
+        .lpm_dcpm_event_o   (lpm_dcpm_event),
+        .lpm_dcpm_ais_trib_o(lpm_dcpm_ais_trib),
+        .dcpm_lpm_ais_i     (dcpm_lpm_ais),
+        .dcpm_lpm_tu3_ais_i (dcpm_lpm_tu3_ais),
+        .win_req_i          (host_unit_win_req[UNIT_LPM]),
+        .win_rsp_o          (unit_host_win_rsp[UNIT_LPM]),
+        .init_busy_o        (unit_host_init_busy[UNIT_LPM]),
+        .irq_o              (unit_host_irq[UNIT_LPM])
+    );
+  end else begin : g_no_lpm
+    assign lpm_es_word = hpm_lpm_word;
+    assign lpm_dcpm_event = '0;
+    assign lpm_dcpm_ais_trib = '0;
+    assign unit_host_win_rsp[UNIT_LPM] = '{
+            ack: host_unit_win_req[UNIT_LPM].req,
+            err: 1'b1,
+            rdata: '0
+        };
+    assign unit_host_init_busy[UNIT_LPM] = 1'b0;
+    assign unit_host_irq[UNIT_LPM] = 1'b0;
+
+    logic unused_lo_ais;
+    assign unused_lo_ais = ^{dcpm_lpm_ais, dcpm_lpm_tu3_ais};
+  end
 
   // ===========================================================================
   // Elastic store and drop bus
@@ -308,8 +349,8 @@ module fzo_top #(
       .drop_spe_o    (drop_spe),
       .drop_j1_o     (drop_j1),
       .drop_v1_o     (drop_v1),
-      .add_req_o     (add_req),
-      .add_fs_req_o  (add_fs_req),
+      .add_req_o     (es_tx_req),
+      .add_fs_req_o  (es_tx_fs_req),
       .win_req_i     (host_unit_win_req[UNIT_ES]),
       .win_rsp_o     (unit_host_win_rsp[UNIT_ES]),
       .init_busy_o   (unit_host_init_busy[UNIT_ES]),
@@ -323,64 +364,108 @@ module fzo_top #(
   fzo_dcpm #(
       .STS_NUM(STS_NUM)
   ) u_dcpm (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .cfg_glob_i      (host_all_cfg_glob),
-      .tick_i          (host_all_tick),
-      .hpi_all_clr_i   (hpi_all_clr),
-      .lpi_all_clr_i   (lpi_all_clr),
-      .soh_dcpm_event_i(soh_dcpm_event),
-      .hpm_dcpm_event_i(hpm_dcpm_event),
-      .lpm_dcpm_event_i(lpm_dcpm_event),
-      .dcpm_es_ais_o   (dcpm_es_ais),
-      .dcpm_prot_o     (dcpm_prot),
-      .dcpm_line_sf_o  (line_sf),
-      .dcpm_line_sd_o  (line_sd),
-      .win_req_i       (host_unit_win_req[UNIT_DCPM]),
-      .win_rsp_o       (unit_host_win_rsp[UNIT_DCPM]),
-      .init_busy_o     (unit_host_init_busy[UNIT_DCPM]),
-      .irq_o           (unit_host_irq[UNIT_DCPM])
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .cfg_glob_i            (host_all_cfg_glob),
+      .tick_i                (host_all_tick),
+      .hpi_all_clr_i         (hpi_all_clr),
+      .lpi_all_clr_i         (lpi_all_clr),
+      .soh_dcpm_event_i      (soh_dcpm_event),
+      .hpm_dcpm_event_i      (hpm_dcpm_event),
+      .lpm_dcpm_event_i      (lpm_dcpm_event),
+      .dcpm_es_ais_o         (dcpm_es_ais),
+      .lpm_dcpm_ais_trib_i   (lpm_dcpm_ais_trib),
+      .dcpm_lpm_ais_o        (dcpm_lpm_ais),
+      .dcpm_lpm_tu3_ais_o    (dcpm_lpm_tu3_ais),
+      .dcpm_tx_line_rei_o    (dcpm_tx_line_rei),
+      .dcpm_tx_line_rdi_o    (dcpm_tx_line_rdi),
+      .tx_dcpm_line_take_i   (tx_dcpm_line_take),
+      .tx_dcpm_line_rei_max_i(tx_dcpm_line_rei_max),
+      .tx_dcpm_path_req_i    (tx_dcpm_path_req),
+      .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp),
+      .tx_dcpm_trib_req_i    (tx_dcpm_trib_req),
+      .dcpm_tx_trib_rsp_o    (dcpm_tx_trib_rsp),
+      .dcpm_prot_o           (dcpm_prot),
+      .dcpm_line_sf_o        (line_sf),
+      .dcpm_line_sd_o        (line_sd),
+      .win_req_i             (host_unit_win_req[UNIT_DCPM]),
+      .win_rsp_o             (unit_host_win_rsp[UNIT_DCPM]),
+      .init_busy_o           (unit_host_init_busy[UNIT_DCPM]),
+      .irq_o                 (unit_host_irq[UNIT_DCPM])
   );
 
-  assign prot_valid = dcpm_prot.valid;
-  assign prot_layer = dcpm_prot.layer;
-  assign prot_chan = dcpm_prot.chan;
-  assign prot_sf = dcpm_prot.sf;
-  assign prot_sd = dcpm_prot.sd;
+  assign prot_valid      = dcpm_prot.valid;
+  assign prot_layer      = dcpm_prot.layer;
+  assign prot_chan       = dcpm_prot.chan;
+  assign prot_sf         = dcpm_prot.sf;
+  assign prot_sd         = dcpm_prot.sd;
 
   // ===========================================================================
   // Overhead byte ports
   // ===========================================================================
 
-  assign aps_valid = soh_aps.valid;
-  assign aps_k1 = soh_aps.k1;
-  assign aps_k2 = soh_aps.k2;
-  assign aps_fop = soh_aps.fop;
+  assign aps_valid       = soh_aps.valid;
+  assign aps_k1          = soh_aps.k1;
+  assign aps_k2          = soh_aps.k2;
+  assign aps_fop         = soh_aps.fop;
 
   assign dcc_drop_strobe = DCC_EN && soh_dcc_drop.strobe;
-  assign dcc_drop_index = soh_dcc_drop.index;
-  assign dcc_drop_data = soh_dcc_drop.data;
-  assign ow_drop_strobe = DCC_EN && soh_ow_drop.strobe;
-  assign ow_drop_index = soh_ow_drop.index[1:0];
-  assign ow_drop_data = soh_ow_drop.data;
+  assign dcc_drop_index  = soh_dcc_drop.index;
+  assign dcc_drop_data   = soh_dcc_drop.data;
+  assign ow_drop_strobe  = DCC_EN && soh_ow_drop.strobe;
+  assign ow_drop_index   = soh_ow_drop.index[1:0];
+  assign ow_drop_data    = soh_ow_drop.data;
 
   // ===========================================================================
-  // Transmit direction, not present yet: idle line and no add requests
+  // Transmit direction
   // ===========================================================================
 
-  assign line_tx_data = '0;
-  assign line_tx_valid = 1'b0;
-  assign dcc_add_req = 1'b0;
-  assign dcc_add_index = '0;
-  assign ow_add_req = 1'b0;
-  assign ow_add_index = '0;
+  assign add_req         = es_tx_req;
+  assign add_fs_req      = es_tx_fs_req;
 
-  assign unit_host_win_rsp[UNIT_TX] = '{
-          ack: host_unit_win_req[UNIT_TX].req,
-          err: 1'b1,
-          rdata: '0
-      };
-  assign unit_host_init_busy[UNIT_TX] = 1'b0;
-  assign unit_host_irq[UNIT_TX] = 1'b0;
+  fzo_tx #(
+      .STS_NUM(STS_NUM),
+      .LO_EN  (LO_EN),
+      .DCC_EN (DCC_EN)
+  ) u_tx (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .cfg_glob_i            (host_all_cfg_glob),
+      .tick_i                (host_all_tick),
+      .es_tx_req_i           (es_tx_req),
+      .es_tx_fs_req_i        (es_tx_fs_req),
+      .add_data_i            (add_data),
+      .add_valid_i           (add_valid),
+      .add_spe_i             (add_spe),
+      .add_j1_i              (add_j1),
+      .add_v1_i              (add_v1),
+      .dcpm_tx_line_rei_i    (dcpm_tx_line_rei),
+      .dcpm_tx_line_rdi_i    (dcpm_tx_line_rdi),
+      .tx_dcpm_line_take_o   (tx_dcpm_line_take),
+      .tx_dcpm_line_rei_max_o(tx_dcpm_line_rei_max),
+      .tx_dcpm_path_req_o    (tx_dcpm_path_req),
+      .dcpm_tx_path_rsp_i    (dcpm_tx_path_rsp),
+      .tx_dcpm_trib_req_o    (tx_dcpm_trib_req),
+      .dcpm_tx_trib_rsp_i    (dcpm_tx_trib_rsp),
+      .tx_soh_aps_o          (tx_soh_aps),
+      .line_tx_data_o        (line_tx_data),
+      .line_tx_valid_o       (line_tx_valid),
+      .tx_es_busy_o          (tx_es_busy),
+      .dcc_add_req_o         (dcc_add_req),
+      .dcc_add_index_o       (dcc_add_index),
+      .dcc_add_data_i        (dcc_add_data),
+      .ow_add_req_o          (ow_add_req),
+      .ow_add_index_o        (ow_add_index),
+      .ow_add_data_i         (ow_add_data),
+      .win_req_i             (host_unit_win_req[UNIT_TX]),
+      .win_rsp_o             (unit_host_win_rsp[UNIT_TX]),
+      .init_busy_o           (unit_host_init_busy[UNIT_TX]),
+      .irq_o                 (unit_host_irq[UNIT_TX])
+  );
+
+  // Used once the section monitor checks the transmitted K bytes and the
+  // system timing holds add requests during the transmit sweep
+  logic unused_tx;
+  assign unused_tx = ^{tx_soh_aps, tx_es_busy};
 
 endmodule
