@@ -3,12 +3,14 @@
 # elab.sh : Yosys elaboration check of each shipped build
 # =============================================================================
 # Fails on any latch, combinational loop, undriven or multiply driven net.
+# The builds are elaborated side by side and reported in order.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 command -v yosys >/dev/null || { echo "elab: yosys not found"; exit 1; }
 mkdir -p build/elab
-status=0
-for flist in "$@"; do
+
+elab_one() {
+  local flist=$1 name log
   name=$(basename "$flist" .f)
   log=build/elab/$name.log
   if yosys -q -l "$log" -p "
@@ -27,7 +29,23 @@ for flist in "$@"; do
     grep -iE "warning|error|assert" "$log" | head -20 || true
     # read_slang drives an undriven net with x, so such nets show as x connections
     grep -E "^  connect .*'[01]*x" "build/elab/$name.il" 2>/dev/null | head -20 || true
-    status=1
+    return 1
   fi
+}
+
+pids=()
+for flist in "$@"; do
+  name=$(basename "$flist" .f)
+  elab_one "$flist" > "build/elab/$name.result" 2>&1 &
+  pids+=($!)
+done
+
+status=0
+i=0
+for flist in "$@"; do
+  name=$(basename "$flist" .f)
+  wait "${pids[$i]}" || status=1
+  cat "build/elab/$name.result"
+  i=$((i + 1))
 done
 exit $status
