@@ -61,6 +61,10 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm.sv
+rtl/tx/fzo_tx_hpoh_pkg.sv
+rtl/tx/fzo_tx_hpoh_lane.sv
+rtl/tx/fzo_tx_hpoh_b3.sv
+rtl/tx/fzo_tx_hpoh_host.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_toh.sv
 rtl/tx/fzo_tx.sv

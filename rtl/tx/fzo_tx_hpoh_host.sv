@@ -1,0 +1,223 @@
+// =============================================================================
+// fzo_tx_hpoh_host.sv : path configuration, trace memory and window
+// =============================================================================
+
+module fzo_tx_hpoh_host
+  import fzo_pkg::*;
+  import fzo_tx_hpoh_pkg::*;
+#(
+    parameter  int unsigned STS_NUM   = 192,
+    localparam int unsigned ENTRY_NUM = STS_NUM / 3,
+    localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM),
+    localparam int unsigned TRACE_AW  = $clog2(ENTRY_NUM * TRACE_WORDS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output hpoh_cfg_t [LANE_NUM-1:0][ENTRY_NUM-1:0] cfg_o,
+
+    // datapath reads of the trace memory
+    input  logic      [LANE_NUM-1:0]               rd_en_i,
+    input  logic      [LANE_NUM-1:0][TRACE_AW-1:0] rd_addr_i,
+    output fzo_data_t [LANE_NUM-1:0]               rd_data_o,
+
+    // Byte strobes are ignored, every write stores the whole word
+    // verilator lint_off UNUSEDSIGNAL
+    input  fzo_win_req_t win_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output fzo_win_rsp_t win_rsp_o,
+    output logic         init_busy_o
+);
+
+  localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
+  localparam int unsigned TRACE_DEPTH = ENTRY_NUM * TRACE_WORDS;
+
+  typedef enum logic [1:0] {
+    ACC_ERR,
+    ACC_STATUS,
+    ACC_CFG,
+    ACC_TRACE
+  } access_e;
+
+  // ===========================================================================
+  // Trace memory sweep
+  // ===========================================================================
+
+  logic                init_busy_q;
+  logic [TRACE_AW-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + TRACE_AW'(1);
+      if (init_addr_q == TRACE_AW'(TRACE_DEPTH - 1)) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy_o = init_busy_q;
+
+  // ===========================================================================
+  // Request decode
+  // ===========================================================================
+
+  logic    [      SUB_AW-1:0] addr;
+  logic    [      PATH_W-1:0] path;
+  logic                       path_ok;
+  access_e                    access;
+  logic    [     ENTRY_W-1:0] entry;
+  logic    [      LANE_W-1:0] lane;
+  logic    [TRACE_WORD_W-1:0] word;
+
+  assign addr = win_req_i.addr[SUB_AW-1:0];
+
+  always_comb begin
+    access = ACC_ERR;
+    path   = '0;
+    word   = TRACE_WORD_W'(addr);
+    if (addr == ADDR_STATUS) begin
+      access = win_req_i.write ? ACC_ERR : ACC_STATUS;
+    end else if (addr[SUB_AW-1:10] == ADDR_CFG[SUB_AW-1:10]) begin
+      access = ACC_CFG;
+      path   = PATH_W'(addr[9:0]);
+    end else if (addr[SUB_AW-1:12] == ADDR_TRACE[SUB_AW-1:12]) begin
+      access = ACC_TRACE;
+      path   = PATH_W'(addr[11:TRACE_WORD_W]);
+    end
+    path_ok = 32'(path) < PATH_NUM;
+    if (access == ACC_CFG && 32'(addr[9:0]) >= PATH_NUM) begin
+      path_ok = 1'b0;
+    end
+    if (access == ACC_TRACE && 32'(addr[11:TRACE_WORD_W]) >= PATH_NUM) begin
+      path_ok = 1'b0;
+    end
+    if ((access == ACC_CFG || access == ACC_TRACE) && !path_ok) begin
+      access = ACC_ERR;
+    end
+  end
+
+  assign lane  = path[LANE_W-1:0];
+  assign entry = ENTRY_W'(path >> 2);
+
+  // ===========================================================================
+  // Request sequencing
+  // ===========================================================================
+
+  logic                                       take;
+  logic                                       taken_q;
+  access_e                                    access_q;
+  logic                                       write_q;
+  logic         [  LANE_W-1:0]                lane_q;
+  hpoh_cfg_t                                  cfg_read_q;
+  fzo_win_rsp_t                               rsp_q;
+
+  hpoh_cfg_t    [LANE_NUM-1:0][ENTRY_NUM-1:0] cfg_q;
+
+  // A trace access needs its lane's memory port
+  always_comb begin
+    take = win_req_i.req && !taken_q && !rsp_q.ack;
+    if (access == ACC_TRACE && (init_busy_q || rd_en_i[lane])) begin
+      take = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q    <= 1'b0;
+      access_q   <= ACC_ERR;
+      write_q    <= 1'b0;
+      lane_q     <= '0;
+      cfg_read_q <= CFG_RESET;
+    end else begin
+      taken_q <= take;
+      if (take) begin
+        access_q   <= access;
+        write_q    <= win_req_i.write;
+        lane_q     <= lane;
+        cfg_read_q <= cfg_q[lane][entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (taken_q) begin
+        rsp_q.ack <= 1'b1;
+        rsp_q.err <= access_q == ACC_ERR;
+        if (!write_q) begin
+          case (access_q)
+            ACC_STATUS: rsp_q.rdata <= DATA_W'(init_busy_q);
+            ACC_CFG:    rsp_q.rdata <= cfg_to_word(cfg_read_q);
+            ACC_TRACE:  rsp_q.rdata <= rd_data_o[lane_q];
+            default:    rsp_q.rdata <= '0;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign win_rsp_o = rsp_q;
+
+  // ===========================================================================
+  // Path configuration
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= {(LANE_NUM * ENTRY_NUM) {CFG_RESET}};
+    end else if (take && access == ACC_CFG && win_req_i.write) begin
+      cfg_q[lane][entry] <= cfg_from_word(win_req_i.wdata);
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // ===========================================================================
+  // Trace memory, one single-port RAM per lane
+  // ===========================================================================
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+    logic                     host_here;
+    logic                     en;
+    logic                     write;
+    logic      [TRACE_AW-1:0] ram_addr;
+    fzo_data_t                wdata;
+
+    assign host_here = take && access == ACC_TRACE && lane == LANE_W'(l);
+
+    always_comb begin
+      en       = rd_en_i[l] || host_here;
+      write    = 1'b0;
+      ram_addr = rd_addr_i[l];
+      wdata    = win_req_i.wdata;
+      if (init_busy_q) begin
+        en       = 1'b1;
+        write    = 1'b1;
+        ram_addr = init_addr_q;
+        wdata    = '0;
+      end else if (host_here) begin
+        write    = win_req_i.write;
+        ram_addr = TRACE_AW'({entry, word});
+      end
+    end
+
+    fzo_ram_sp #(
+        .DEPTH(TRACE_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_trace (
+        .clk    (clk),
+        .en_i   (en),
+        .write_i(write),
+        .addr_i (ram_addr),
+        .wdata_i(wdata),
+        .rdata_o(rd_data_o[l])
+    );
+  end
+
+endmodule
