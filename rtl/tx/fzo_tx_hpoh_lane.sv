@@ -74,7 +74,8 @@ module fzo_tx_hpoh_lane
   logic         [  ENTRY_NUM-1:0] j1_pend_q;
   logic         [  ENTRY_NUM-1:0] g1_pend_q;
 
-  assign toh_q1 = mark_q1_i.soh || mark_q1_i.loh || mark_q1_i.hptr;
+  // H3 carries a VC byte in a decrement frame, which may be path overhead
+  assign toh_q1 = (mark_q1_i.soh || mark_q1_i.loh || mark_q1_i.hptr) && !mark_q1_i.spe;
   assign entry_q1 = ENTRY_W'(mark_q1_i.path >> 2);
   assign proc_q1  = valid_q1_i && mark_q1_i.hopoh && !toh_q1
                  && 32'(mark_q1_i.path) < PATH_NUM && 32'(mark_q1_i.path[1:0]) == LANE;
