@@ -91,6 +91,7 @@ module tb_tx_hpoh #(
   int rdi_mode;  // 0 none, 1 random runs, 2 one frame at rdi_frame
   int rdi_frame;
   int clr_rate;  // per mille of frames with a channel clear
+  int reset_frame;  // frame with a core reset in mid traffic, -1 none
 
   // ===========================================================================
   // Line structure and source programs
@@ -492,7 +493,9 @@ module tb_tx_hpoh #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_d1 <= '0;
+      req_d1  <= '0;
+      word_in <= '0;
+      hpi_clr <= '0;
     end else begin
       // output against the model
       if (word_out.valid) begin
@@ -683,42 +686,13 @@ module tb_tx_hpoh #(
   // Test sequence
   // ===========================================================================
 
-  initial begin
-    int rdata;
-    bit seen_busy = 0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "default";
-    if (!$value$plusargs("frames=%d", frames)) frames = 4;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("sdh=%d", sdh)) sdh = 0;
-    if (!$value$plusargs("gaps=%d", gaps)) gaps = 1;
-    if (!$value$plusargs("struct=%s", structure)) structure = "sts1";
-    if (!$value$plusargs("term_rate=%d", term_rate)) term_rate = 1000;
-    if (!$value$plusargs("j1_mode=%d", j1_mode)) j1_mode = 2;
-    if (!$value$plusargs("erdi=%d", erdi_mode)) erdi_mode = 2;
-    if (!$value$plusargs("alarm_rate=%d", alarm_rate)) alarm_rate = 0;
-    if (!$value$plusargs("move_rate=%d", move_rate)) move_rate = 0;
-    if (!$value$plusargs("rei_rate=%d", rei_rate)) rei_rate = 0;
-    if (!$value$plusargs("rei_raw=%d", rei_raw)) rei_raw = 0;
-    if (!$value$plusargs("rdi_mode=%d", rdi_mode)) rdi_mode = 0;
-    if (!$value$plusargs("rdi_frame=%d", rdi_frame)) rdi_frame = 3;
-    if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
-    void'($urandom(seed));
-    budget      = longint'(frames + 4) * WORDS_PER_FRAME * 2 + 400000;
-
-    cfg_glob    = '{sdh: sdh, sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
-    tick        = '0;
-    hpi_clr     = '0;
-    word_in     = '0;
-    rsp         = '0;
-    win_req     = '0;
-    running     = 1'b0;
-    done        = 1'b0;
+  function automatic void model_reset();
     frame_in    = 0;
     row_in      = 0;
     col_in      = 0;
     word_idx_in = 0;
     frame_out   = 0;
-    out_words   = 0;
+    done        = 1'b0;
     crc_good    = 0;
     msgs_16     = 0;
     msgs_64     = 0;
@@ -727,6 +701,10 @@ module tb_tx_hpoh #(
     b3_count    = 0;
     alarm_bytes = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
+      cfg_term[p]   = 1'b0;
+      cfg_j1_64[p]  = 1'b0;
+      cfg_erdi[p]   = 1'b0;
+      cfg_c2[p]     = 8'h01;
       bip_cur[p]    = 0;
       bip_prev[p]   = 0;
       pend_m[p]     = 0;
@@ -740,23 +718,14 @@ module tb_tx_hpoh #(
       rei_sent[p]   = 0;
       rdi_frames[p] = 0;
       crc_bad[p]    = 0;
-      ptr[p]        = $urandom_range(30, 750);
-      // a decrement from these pointers puts a POH byte into H3
-      if ($urandom_range(0, 3) == 0) ptr[p] = 783 - 87 * $urandom_range(1, 8);
-      inc[p]   = 0;
-      dec[p]   = 0;
-      alarm[p] = 0;
       model_clear(p);
     end
-    build_structure();
-    build_schedule();
+  endfunction
 
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // status and configuration answer during the sweep
-    @(posedge clk);
+  task automatic start_after_reset();
+    int rdata;
+    bit seen_busy = 0;
+    // status answers from the first cycle after reset, during the sweep
     win_read('h0, rdata);
     if (rdata[0] !== 1'b1) fail("status does not show the sweep");
     while (init_busy) begin
@@ -764,15 +733,12 @@ module tb_tx_hpoh #(
       @(posedge clk);
     end
     if (!seen_busy) fail("no sweep after reset");
-
     check_window_errors();
     program_paths();
-
     running = 1'b1;
-    wait (done);
-    repeat (LATENCY + 10) @(posedge clk);
-    running = 1'b0;
+  endtask
 
+  task automatic finish_test();
     if (exp_q.size() != 0) fail($sformatf("%0d words never left", exp_q.size()));
 
     // directed checks
@@ -801,6 +767,71 @@ module tb_tx_hpoh #(
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "default";
+    if (!$value$plusargs("frames=%d", frames)) frames = 4;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("sdh=%d", sdh)) sdh = 0;
+    if (!$value$plusargs("gaps=%d", gaps)) gaps = 1;
+    if (!$value$plusargs("struct=%s", structure)) structure = "sts1";
+    if (!$value$plusargs("term_rate=%d", term_rate)) term_rate = 1000;
+    if (!$value$plusargs("j1_mode=%d", j1_mode)) j1_mode = 2;
+    if (!$value$plusargs("erdi=%d", erdi_mode)) erdi_mode = 2;
+    if (!$value$plusargs("alarm_rate=%d", alarm_rate)) alarm_rate = 0;
+    if (!$value$plusargs("move_rate=%d", move_rate)) move_rate = 0;
+    if (!$value$plusargs("rei_rate=%d", rei_rate)) rei_rate = 0;
+    if (!$value$plusargs("rei_raw=%d", rei_raw)) rei_raw = 0;
+    if (!$value$plusargs("rdi_mode=%d", rdi_mode)) rdi_mode = 0;
+    if (!$value$plusargs("rdi_frame=%d", rdi_frame)) rdi_frame = 3;
+    if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
+    if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
+    void'($urandom(seed));
+    budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
+
+    cfg_glob  = '{sdh: sdh, sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
+    tick      = '0;
+    hpi_clr   = '0;
+    word_in   = '0;
+    rsp       = '0;
+    win_req   = '0;
+    running   = 1'b0;
+    out_words = 0;
+    model_reset();
+    for (int p = 0; p < PATH_NUM; p++) begin
+      ptr[p] = $urandom_range(30, 750);
+      // a decrement from these pointers puts a POH byte into H3
+      if ($urandom_range(0, 3) == 0) ptr[p] = 783 - 87 * $urandom_range(1, 8);
+      inc[p]   = 1'b0;
+      dec[p]   = 1'b0;
+      alarm[p] = 0;
+    end
+    build_structure();
+    build_schedule();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    start_after_reset();
+
+    if (reset_frame >= 0) begin
+      // core reset in mid frame, then a window access in its first cycle
+      wait (frame_in == reset_frame && row_in == 5);
+      @(posedge clk);
+      running = 1'b0;
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      exp_q.delete();
+      model_reset();
+      rst_n <= 1'b1;
+      start_after_reset();
+    end
+
+    wait (done);
+    repeat (LATENCY + 10) @(posedge clk);
+    running = 1'b0;
+    finish_test();
   end
 
 endmodule
