@@ -147,6 +147,19 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
+   * - TX path overhead
+     - The CRC-7 of a 16-byte J1 is computed over the previous message as
+       sent. The first message after a reset, a channel clear or a format
+       change, and up to two messages after a trace rewrite, carry a wrong
+       CRC-7 that the far end counts as a CRC error.
+   * - TX path overhead
+     - The stage is not yet instantiated in the transmit unit, so it runs in
+       its unit testbench only. Until then its package waives unused
+       parameters, and ``make lint`` and ``make elab`` do not reach it. It was
+       linted and elaborated alone in both builds.
+   * - TX path overhead
+     - A trace rewrite and a J1 format change under traffic, and host
+       accesses timed against J1 reads, are not tested.
 
 3. Failing tests and open mutants
 =================================
