@@ -34,6 +34,8 @@ module fzo_tx_hpoh
   localparam int unsigned ENTRY_W = $clog2(ENTRY_NUM);
   localparam int unsigned TRACE_AW = $clog2(ENTRY_NUM * TRACE_WORDS);
   localparam int unsigned STS3_NUM = STS_NUM / 3;
+  localparam int unsigned MEMBER_STEP = STS3_NUM / LANE_NUM;
+  localparam int unsigned GROUP_BASE = STS_NUM / LANE_NUM;
 
   // ===========================================================================
   // Stream pipeline
@@ -81,15 +83,20 @@ module fzo_tx_hpoh
   // ===========================================================================
 
   logic [LANE_NUM-1:0][ENTRY_NUM-1:0] clr_entry;
+  logic [  LANE_W-1:0]                clr_lane;
+  logic [ ENTRY_W-1:0]                clr_base;
+
+  assign clr_lane = hpi_clr_i.slot[LANE_W-1:0];
+  assign clr_base = ENTRY_W'(hpi_clr_i.slot >> LANE_W);
 
   // CLR_STS3 g: the member slots' own records and the group record
   always_comb begin
     clr_entry = '0;
     if (hpi_clr_i.valid && hpi_clr_i.kind == CLR_STS3 && 32'(hpi_clr_i.slot) < STS3_NUM) begin
-      for (int m = 0; m < 3; m++) begin
-        clr_entry[hpi_clr_i.slot[LANE_W-1:0]][(32'(hpi_clr_i.slot)+m*STS3_NUM)/LANE_NUM] = 1'b1;
-      end
-      clr_entry[hpi_clr_i.slot[LANE_W-1:0]][(STS_NUM+32'(hpi_clr_i.slot))/LANE_NUM] = 1'b1;
+      clr_entry[clr_lane][clr_base]                         = 1'b1;
+      clr_entry[clr_lane][clr_base+ENTRY_W'(MEMBER_STEP)]   = 1'b1;
+      clr_entry[clr_lane][clr_base+ENTRY_W'(2*MEMBER_STEP)] = 1'b1;
+      clr_entry[clr_lane][clr_base+ENTRY_W'(GROUP_BASE)]    = 1'b1;
     end
   end
 
