@@ -158,8 +158,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        parameters, and ``make lint`` and ``make elab`` do not reach it. It was
        linted and elaborated alone in both builds.
    * - TX path overhead
-     - A trace rewrite and a J1 format change under traffic, and host
-       accesses timed against J1 reads, are not tested.
+     - Host changes under traffic are tested only when written right after
+       the path's J1. A trace access waiting for a J1 read of its lane is not
+       tested in a dense run of J1 bytes.
 
 3. Failing tests and open mutants
 =================================

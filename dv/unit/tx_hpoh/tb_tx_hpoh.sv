@@ -92,6 +92,7 @@ module tb_tx_hpoh #(
   int rdi_frame;
   int clr_rate;  // per mille of frames with a channel clear
   int reset_frame;  // frame with a core reset in mid traffic, -1 none
+  int rewrite_rate;  // per mille of J1 bytes followed by a host change of the path
 
   // ===========================================================================
   // Line structure and source programs
@@ -125,7 +126,12 @@ module tb_tx_hpoh #(
   byte unsigned bip_prev[PATH_NUM];
   int j1_pos[PATH_NUM];
   byte unsigned j1_msg[PATH_NUM][16];
-  byte unsigned j1_crc[PATH_NUM];
+  byte unsigned since[PATH_NUM][128];
+  int since_len[PATH_NUM];
+  int allowed_bad[PATH_NUM];
+  bit change_pending;
+  int change_path;
+  int changes;
   int hold_code[PATH_NUM];
   int hold_count[PATH_NUM];
   int pend_m[PATH_NUM];
@@ -172,31 +178,55 @@ module tb_tx_hpoh #(
 
   function automatic void model_clear(int p);
     j1_pos[p]     = 0;
-    j1_crc[p]     = 0;
+    since_len[p]  = 0;
     hold_code[p]  = 0;
     hold_count[p] = 0;
   endfunction
 
   // J1 byte of a terminated path, with the CRC over the previous message
+  // CRC-7 of the bytes sent since the last position 0
+  function automatic byte unsigned crc_since(int p);
+    bit [6:0] reg7 = '0;
+    for (int b = 0; b < since_len[p]; b++) begin
+      for (int i = 7; i >= 0; i--) begin
+        bit top = reg7[6];
+        reg7 = {reg7[5:0], 1'b0};
+        if (top ^ since[p][b][i]) reg7 = reg7 ^ 7'b0001001;
+      end
+    end
+    return byte'(reg7);
+  endfunction
+
   function automatic byte unsigned model_j1(int p);
     byte unsigned value;
-    int           pos = j1_pos[p];
+    int           pos = cfg_j1_64[p] ? j1_pos[p] : j1_pos[p] % 16;
+    if (cfg_j1_64[p]) value = trace[p][pos];
+    else if (pos == 0) value = 8'h80 | crc_since(p);
+    else value = {1'b0, trace[p][pos][6:0]};
+    if (pos == 0) begin
+      since[p][0]  = 8'h80;
+      since_len[p] = 1;
+    end else begin
+      since[p][since_len[p]] = value;
+      since_len[p]++;
+    end
+    // a host change of this path follows its J1, far from its other POH bytes
+    if (rewrite_rate > 0 && !change_pending && $urandom_range(0, 999) < rewrite_rate) begin
+      change_pending = 1'b1;
+      change_path    = p;
+    end
     if (cfg_j1_64[p]) begin
-      value     = trace[p][pos];
-      j1_pos[p] = (pos + 1) % 64;
       if (pos == 63) msgs_64++;
+      j1_pos[p] = (pos + 1) % 64;
       return value;
     end
-    pos            = pos % 16;
-    value          = pos == 0 ? (8'h80 | j1_crc[p]) : {1'b0, trace[p][pos][6:0]};
     j1_msg[p][pos] = value;
     if (pos == 15) begin
       byte unsigned zeroed[16];
       zeroed    = j1_msg[p];
       zeroed[0] = 8'h80;
-      j1_crc[p] = crc7(zeroed);
       // receive check of the message just completed
-      if ((j1_msg[p][0] & 8'h7F) == j1_crc[p]) crc_good++;
+      if ((j1_msg[p][0] & 8'h7F) == crc7(zeroed)) crc_good++;
       else crc_bad[p]++;
       msgs_16++;
     end
@@ -687,37 +717,40 @@ module tb_tx_hpoh #(
   // ===========================================================================
 
   function automatic void model_reset();
-    frame_in    = 0;
-    row_in      = 0;
-    col_in      = 0;
-    word_idx_in = 0;
-    frame_out   = 0;
-    done        = 1'b0;
-    crc_good    = 0;
-    msgs_16     = 0;
-    msgs_64     = 0;
-    g1_count    = 0;
-    takes       = 0;
-    b3_count    = 0;
-    alarm_bytes = 0;
+    frame_in       = 0;
+    row_in         = 0;
+    col_in         = 0;
+    word_idx_in    = 0;
+    frame_out      = 0;
+    done           = 1'b0;
+    change_pending = 1'b0;
+    changes        = 0;
+    crc_good       = 0;
+    msgs_16        = 0;
+    msgs_64        = 0;
+    g1_count       = 0;
+    takes          = 0;
+    b3_count       = 0;
+    alarm_bytes    = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
-      cfg_term[p]   = 1'b0;
-      cfg_j1_64[p]  = 1'b0;
-      cfg_erdi[p]   = 1'b0;
-      cfg_c2[p]     = 8'h01;
-      bip_cur[p]    = 0;
-      bip_prev[p]   = 0;
-      pend_m[p]     = 0;
-      rdi_m[p]      = 0;
-      erdi_m[p]     = 0;
-      pend_live[p]  = 0;
-      rdi_live[p]   = 0;
-      erdi_live[p]  = 0;
-      rei_added[p]  = 0;
-      rei_lost[p]   = 0;
-      rei_sent[p]   = 0;
-      rdi_frames[p] = 0;
-      crc_bad[p]    = 0;
+      cfg_term[p]    = 1'b0;
+      cfg_j1_64[p]   = 1'b0;
+      cfg_erdi[p]    = 1'b0;
+      cfg_c2[p]      = 8'h01;
+      bip_cur[p]     = 0;
+      bip_prev[p]    = 0;
+      pend_m[p]      = 0;
+      rdi_m[p]       = 0;
+      erdi_m[p]      = 0;
+      pend_live[p]   = 0;
+      rdi_live[p]    = 0;
+      erdi_live[p]   = 0;
+      rei_added[p]   = 0;
+      rei_lost[p]    = 0;
+      rei_sent[p]    = 0;
+      rdi_frames[p]  = 0;
+      crc_bad[p]     = 0;
+      allowed_bad[p] = 1;
       model_clear(p);
     end
   endfunction
@@ -738,6 +771,59 @@ module tb_tx_hpoh #(
     running = 1'b1;
   endtask
 
+  // Host changes of one path under traffic, applied to the model at the
+  // acknowledge. The path's next overhead byte is at least a row away.
+  task automatic host_changes();
+    forever begin
+      @(posedge clk);
+      if (change_pending && running && !done) begin
+        int        p;
+        int        action;
+        int        w;
+        bit [31:0] word;
+        p      = change_path;
+        action = $urandom_range(0, 3);
+        case (action)
+          0: begin
+            w = $urandom_range(0, 15);
+            word = {
+              8'($urandom_range(32, 126)),
+              8'($urandom_range(32, 126)),
+              8'($urandom_range(32, 126)),
+              8'($urandom_range(32, 126))
+            };
+            win_write('h1000 + 16 * p + w, word);
+            for (int b = 0; b < 4; b++) trace[p][4*w+b] = word[31-8*b-:8];
+          end
+          1: begin
+            win_write('h400 + p, {16'h0, cfg_c2[p], 5'h0, cfg_erdi[p], !cfg_j1_64[p], cfg_term[p]});
+            cfg_j1_64[p] = !cfg_j1_64[p];
+          end
+          2: begin
+            word = {
+              16'h0,
+              8'($urandom_range(0, 255)),
+              5'h0,
+              1'($urandom_range(0, 1)),
+              cfg_j1_64[p],
+              cfg_term[p]
+            };
+            win_write('h400 + p, word);
+            cfg_c2[p]   = word[15:8];
+            cfg_erdi[p] = word[2];
+          end
+          default: begin
+            win_write('h400 + p, {16'h0, cfg_c2[p], 5'h0, cfg_erdi[p], cfg_j1_64[p], !cfg_term[p]});
+            cfg_term[p] = !cfg_term[p];
+          end
+        endcase
+        allowed_bad[p] += 2;
+        changes++;
+        change_pending = 1'b0;
+      end
+    end
+  endtask
+
   task automatic finish_test();
     if (exp_q.size() != 0) fail($sformatf("%0d words never left", exp_q.size()));
 
@@ -755,11 +841,15 @@ module tb_tx_hpoh #(
              ));
       if (rdi_mode == 2 && alarm_rate == 0 && rdi_frames[p] != (sdh ? 1 : 20))
         fail($sformatf("path %0d sent RDI in %0d frames", p, rdi_frames[p]));
-      if (clr_rate == 0 && crc_bad[p] > 1)
+      if (clr_rate == 0 && crc_bad[p] > allowed_bad[p])
         fail($sformatf("path %0d sent %0d messages with a bad CRC-7", p, crc_bad[p]));
     end
     if (out_words == 0) fail("no output");
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
+    if (rewrite_rate > 0) begin
+      if (changes == 0) fail("no host change under traffic");
+      $display("FIGURE host changes under traffic %0d", changes);
+    end
 
     $display(
         "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d",
@@ -787,6 +877,7 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("rdi_frame=%d", rdi_frame)) rdi_frame = 3;
     if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
+    if (!$value$plusargs("rewrite_rate=%d", rewrite_rate)) rewrite_rate = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
 
@@ -814,6 +905,11 @@ module tb_tx_hpoh #(
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     start_after_reset();
+    if (rewrite_rate > 0) begin
+      fork
+        host_changes();
+      join_none
+    end
 
     if (reset_frame >= 0) begin
       // core reset in mid frame, then a window access in its first cycle
