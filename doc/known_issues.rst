@@ -159,8 +159,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        linted and elaborated alone in both builds.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
-       the path's J1. A trace access waiting for a J1 read of its lane is not
-       tested in a dense run of J1 bytes.
+       the path's J1, and the acknowledge bound is measured, not proven.
 
 3. Failing tests and open mutants
 =================================

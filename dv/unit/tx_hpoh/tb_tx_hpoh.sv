@@ -60,6 +60,7 @@ module tb_tx_hpoh #(
   longint unsigned cyc = 0;
   longint unsigned budget;
   int              errors = 0;
+  int              max_wait = 0;
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -93,6 +94,7 @@ module tb_tx_hpoh #(
   int clr_rate;  // per mille of frames with a channel clear
   int reset_frame;  // frame with a core reset in mid traffic, -1 none
   int rewrite_rate;  // per mille of J1 bytes followed by a host change of the path
+  int equal_ptr;  // every path at this pointer, none moving, 0 for random
 
   // ===========================================================================
   // Line structure and source programs
@@ -645,6 +647,7 @@ module tb_tx_hpoh #(
     win_req.req <= 1'b0;
     @(posedge clk);
     if (waited > ACK_BOUND) fail($sformatf("acknowledge after %0d cycles", waited));
+    if (waited > max_wait) max_wait = waited;
   endtask
 
   task automatic win_write(int addr, int wdata, bit exp_err = 0);
@@ -781,6 +784,7 @@ module tb_tx_hpoh #(
         int        action;
         int        w;
         bit [31:0] word;
+        int        readback;
         p      = change_path;
         action = $urandom_range(0, 3);
         case (action)
@@ -794,6 +798,9 @@ module tb_tx_hpoh #(
             };
             win_write('h1000 + 16 * p + w, word);
             for (int b = 0; b < 4; b++) trace[p][4*w+b] = word[31-8*b-:8];
+            win_read('h1000 + 16 * p + w, readback);
+            if (readback !== word)
+              fail($sformatf("trace word of path %0d reads %08x", p, readback));
           end
           1: begin
             win_write('h400 + p, {16'h0, cfg_c2[p], 5'h0, cfg_erdi[p], !cfg_j1_64[p], cfg_term[p]});
@@ -848,7 +855,8 @@ module tb_tx_hpoh #(
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");
-      $display("FIGURE host changes under traffic %0d", changes);
+      $display("FIGURE host changes under traffic %0d, longest acknowledge %0d cycles", changes,
+               max_wait);
     end
 
     $display(
@@ -878,6 +886,7 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("rewrite_rate=%d", rewrite_rate)) rewrite_rate = 0;
+    if (!$value$plusargs("equal_ptr=%d", equal_ptr)) equal_ptr = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
 
@@ -894,6 +903,7 @@ module tb_tx_hpoh #(
       ptr[p] = $urandom_range(30, 750);
       // a decrement from these pointers puts a POH byte into H3
       if ($urandom_range(0, 3) == 0) ptr[p] = 783 - 87 * $urandom_range(1, 8);
+      if (equal_ptr > 0) ptr[p] = equal_ptr;
       inc[p]   = 1'b0;
       dec[p]   = 1'b0;
       alarm[p] = 0;
