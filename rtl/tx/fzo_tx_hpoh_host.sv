@@ -65,36 +65,31 @@ module fzo_tx_hpoh_host
   // ===========================================================================
 
   logic    [      SUB_AW-1:0] addr;
+  logic    [             9:0] path_field;
   logic    [      PATH_W-1:0] path;
-  logic                       path_ok;
   access_e                    access;
   logic    [     ENTRY_W-1:0] entry;
   logic    [      LANE_W-1:0] lane;
   logic    [TRACE_WORD_W-1:0] word;
 
   assign addr = win_req_i.addr[SUB_AW-1:0];
+  assign word = TRACE_WORD_W'(addr);
+  assign path = PATH_W'(path_field);
 
+  // A path past the last record is an error
   always_comb begin
-    access = ACC_ERR;
-    path   = '0;
-    word   = TRACE_WORD_W'(addr);
+    access     = ACC_ERR;
+    path_field = '0;
     if (addr == ADDR_STATUS) begin
       access = win_req_i.write ? ACC_ERR : ACC_STATUS;
     end else if (addr[SUB_AW-1:10] == ADDR_CFG[SUB_AW-1:10]) begin
-      access = ACC_CFG;
-      path   = PATH_W'(addr[9:0]);
+      access     = ACC_CFG;
+      path_field = addr[9:0];
     end else if (addr[SUB_AW-1:12] == ADDR_TRACE[SUB_AW-1:12]) begin
-      access = ACC_TRACE;
-      path   = PATH_W'(addr[11:TRACE_WORD_W]);
+      access     = ACC_TRACE;
+      path_field = 10'(addr[11:TRACE_WORD_W]);
     end
-    path_ok = 32'(path) < PATH_NUM;
-    if (access == ACC_CFG && 32'(addr[9:0]) >= PATH_NUM) begin
-      path_ok = 1'b0;
-    end
-    if (access == ACC_TRACE && 32'(addr[11:TRACE_WORD_W]) >= PATH_NUM) begin
-      path_ok = 1'b0;
-    end
-    if ((access == ACC_CFG || access == ACC_TRACE) && !path_ok) begin
+    if (32'(path_field) >= PATH_NUM) begin
       access = ACC_ERR;
     end
   end
