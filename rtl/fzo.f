@@ -62,6 +62,11 @@ rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm.sv
 rtl/tx/fzo_tx_hpoh.sv
+rtl/tx/fzo_tx_scr.sv
+rtl/tx/fzo_tx_toh_regs.sv
+rtl/tx/fzo_tx_toh_j0.sv
+rtl/tx/fzo_tx_toh_add.sv
+rtl/tx/fzo_tx_toh_b2.sv
 rtl/tx/fzo_tx_toh.sv
 rtl/tx/fzo_tx.sv
 rtl/host/fzo_host_apb.sv
