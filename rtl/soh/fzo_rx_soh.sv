@@ -13,6 +13,9 @@ module fzo_rx_soh #(
     input fzo_pkg::fzo_rx_word_t frm_soh_word_i,
     input fzo_pkg::fzo_frm_sts_t frm_soh_sts_i,
 
+    // K1 and K2 as transmitted, for the channel mismatch check
+    input fzo_pkg::fzo_aps_t tx_soh_aps_i,
+
     output fzo_pkg::fzo_rx_word_t soh_hpi_word_o,
     output fzo_pkg::fzo_event_t   soh_dcpm_event_o,
     output fzo_pkg::fzo_aps_t     soh_aps_o,
@@ -326,6 +329,7 @@ module fzo_rx_soh #(
   logic     aps_fop_incons;
   logic     aps_fop_code;
   logic     aps_fop_mode;
+  logic     aps_fop_chan;
   logic     aps_change;
 
   fzo_rx_soh_aps u_aps (
@@ -334,6 +338,7 @@ module fzo_rx_soh #(
       .cfg_sdh_i       (cfg_glob_i.sdh),
       .cfg_ring_i      (cfg_ring),
       .cfg_arch_1n_i   (cfg_arch_1n),
+      .tx_aps_i        (tx_soh_aps_i),
       .k1_stb_i        (k1_stb_q2),
       .k2_stb_i        (k2_stb_q2),
       .k_byte_i        (byte0_q2),
@@ -343,6 +348,7 @@ module fzo_rx_soh #(
       .aps_fop_incons_o(aps_fop_incons),
       .aps_fop_code_o  (aps_fop_code),
       .aps_fop_mode_o  (aps_fop_mode),
+      .aps_fop_chan_o  (aps_fop_chan),
       .aps_change_o    (aps_change)
   );
 
@@ -437,6 +443,7 @@ module fzo_rx_soh #(
       .sts_fop_incons_i(aps_fop_incons),
       .sts_fop_code_i  (aps_fop_code),
       .sts_fop_mode_i  (aps_fop_mode),
+      .sts_fop_chan_i  (aps_fop_chan),
       .sts_j0_valid_i  (j0_valid),
       .sts_j0_byte_i   (j0_acc_byte),
       .sts_aps_i       (aps),

@@ -10,6 +10,8 @@ module fzo_rx_soh_aps (
     input logic cfg_ring_i,
     input logic cfg_arch_1n_i,
 
+    input fzo_pkg::fzo_aps_t tx_aps_i,
+
     input logic               k1_stb_i,
     input logic               k2_stb_i,
     input fzo_pkg::fzo_byte_t k_byte_i,
@@ -20,6 +22,7 @@ module fzo_rx_soh_aps (
     output logic              aps_fop_incons_o,
     output logic              aps_fop_code_o,
     output logic              aps_fop_mode_o,
+    output logic              aps_fop_chan_o,
     output logic              aps_change_o
 );
 
@@ -27,14 +30,17 @@ module fzo_rx_soh_aps (
 
   localparam int unsigned RUN_W = 2;
   localparam int unsigned GAP_W = 4;
+  localparam int unsigned MISMATCH_W = 9;
   localparam int unsigned PERS_W = 3;
   localparam logic [RUN_W-1:0] RUN_ACCEPT = 2'd3;
   localparam logic [GAP_W-1:0] GAP_FOP = 4'd12;
+  localparam logic [MISMATCH_W-1:0] MISMATCH_FOP = 9'd400;
   localparam logic [PERS_W-1:0] AIS_SONET = 3'd5;
   localparam logic [PERS_W-1:0] AIS_SDH = 3'd3;
   localparam logic [PERS_W-1:0] RDI_BOTH = 3'd5;
   localparam logic [2:0] CODE_AIS = 3'b111;
   localparam logic [2:0] CODE_RDI = 3'b110;
+  localparam logic [2:0] CODE_BIDIR = 3'b101;
 
   typedef struct packed {
     fzo_byte_t        last;
@@ -141,12 +147,44 @@ module fzo_rx_soh_aps (
   logic             incons_d;
   logic             code_d;
   logic             mode_d;
+  logic             chan_d;
   logic             fop_d;
   logic             incons_q;
   logic             code_q;
   logic             mode_q;
+  logic             chan_q;
   logic             fop_q;
   logic [      3:0] k1_request;
+
+  // Channel of the last transmitted K1, mode of the last transmitted K2
+  logic [      3:0] tx_chan_q;
+  logic [      2:0] tx_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_chan_q <= '0;
+      tx_mode_q <= '0;
+    end else if (tx_aps_i.valid) begin
+      tx_chan_q <= tx_aps_i.k1[3:0];
+      tx_mode_q <= tx_aps_i.k2[2:0];
+    end
+  end
+
+  // Channel mismatch: accepted K2 bits 1 to 4 against sent K1 bits 5 to 8
+  logic [MISMATCH_W-1:0] chan_run_q;
+  logic [MISMATCH_W-1:0] chan_run_d;
+  logic                  chan_check;
+
+  assign chan_check = !cfg_ring_i && (tx_mode_q == CODE_BIDIR) && k2_d.seen;
+
+  always_comb begin
+    chan_run_d = '0;
+    if (chan_check && (k2_d.acc[7:4] != tx_chan_q)) begin
+      chan_run_d = (chan_run_q == MISMATCH_FOP) ? MISMATCH_FOP : chan_run_q + MISMATCH_W'(1);
+    end
+  end
+
+  assign chan_d = (chan_run_d == MISMATCH_FOP);
 
   always_comb begin
     gap_d = gap_q;
@@ -171,21 +209,25 @@ module fzo_rx_soh_aps (
     end
   end
 
-  assign fop_d = incons_d || code_d || mode_d;
+  assign fop_d = incons_d || code_d || mode_d || chan_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q    <= '0;
-      incons_q <= 1'b0;
-      code_q   <= 1'b0;
-      mode_q   <= 1'b0;
-      fop_q    <= 1'b0;
+      gap_q      <= '0;
+      incons_q   <= 1'b0;
+      code_q     <= 1'b0;
+      mode_q     <= 1'b0;
+      chan_q     <= 1'b0;
+      chan_run_q <= '0;
+      fop_q      <= 1'b0;
     end else if (k2_stb_i) begin
-      gap_q    <= gap_d;
-      incons_q <= incons_d;
-      code_q   <= code_d;
-      mode_q   <= mode_d;
-      fop_q    <= fop_d;
+      gap_q      <= gap_d;
+      incons_q   <= incons_d;
+      code_q     <= code_d;
+      mode_q     <= mode_d;
+      chan_q     <= chan_d;
+      chan_run_q <= chan_run_d;
+      fop_q      <= fop_d;
     end
   end
 
@@ -215,6 +257,11 @@ module fzo_rx_soh_aps (
   assign aps_fop_incons_o = incons_q;
   assign aps_fop_code_o   = code_q;
   assign aps_fop_mode_o   = mode_q;
+  assign aps_fop_chan_o   = chan_q;
   assign aps_change_o     = change_q;
+
+  logic unused_tx;
+
+  assign unused_tx = ^{tx_aps_i.fop, tx_aps_i.k1[7:4], tx_aps_i.k2[7:3]};
 
 endmodule

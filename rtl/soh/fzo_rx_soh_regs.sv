@@ -26,6 +26,7 @@ module fzo_rx_soh_regs #(
     input logic                     sts_fop_incons_i,
     input logic                     sts_fop_code_i,
     input logic                     sts_fop_mode_i,
+    input logic                     sts_fop_chan_i,
     input logic                     sts_j0_valid_i,
     input fzo_pkg::fzo_byte_t       sts_j0_byte_i,
     input fzo_pkg::fzo_aps_t        sts_aps_i,
@@ -260,6 +261,7 @@ module fzo_rx_soh_regs #(
     status_word[6]    = sts_fop_code_i;
     status_word[7]    = sts_fop_mode_i;
     status_word[15:8] = sts_j0_byte_i;
+    status_word[16]   = sts_fop_chan_i;
   end
 
   always_comb begin

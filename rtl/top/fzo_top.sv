@@ -216,6 +216,7 @@ module fzo_top #(
       .tick_i          (host_all_tick),
       .frm_soh_word_i  (frm_soh_word),
       .frm_soh_sts_i   (frm_soh_sts),
+      .tx_soh_aps_i    (tx_soh_aps),
       .soh_hpi_word_o  (soh_hpi_word),
       .soh_dcpm_event_o(soh_dcpm_event),
       .soh_aps_o       (soh_aps),
@@ -466,6 +467,6 @@ module fzo_top #(
   // Used once the section monitor checks the transmitted K bytes and the
   // system timing holds add requests during the transmit sweep
   logic unused_tx;
-  assign unused_tx = ^{tx_soh_aps, tx_es_busy};
+  assign unused_tx = ^{tx_es_busy};
 
 endmodule

@@ -47,6 +47,7 @@ module tb_soh #(
       .tick_i          (tick),
       .frm_soh_word_i  (word_in),
       .frm_soh_sts_i   (sts_in),
+      .tx_soh_aps_i    ('0),
       .soh_hpi_word_o  (word_out),
       .soh_dcpm_event_o(event_out),
       .soh_aps_o       (aps_out),
