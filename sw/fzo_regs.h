@@ -249,6 +249,8 @@
 #define FZO_SOH_STATUS_FOP_MODE_MASK       0x00000080u
 #define FZO_SOH_STATUS_J0_BYTE_SHIFT       8u
 #define FZO_SOH_STATUS_J0_BYTE_MASK        0x0000FF00u
+#define FZO_SOH_STATUS_FOP_CHAN_SHIFT      16u
+#define FZO_SOH_STATUS_FOP_CHAN_MASK       0x00010000u
 
 /* Accepted K1 and K2 */
 #define FZO_SOH_APS                        0x200008u
@@ -1476,6 +1478,75 @@
   X(BER_HP, FZO_DCPM_BER_HP, FZO_ACCESS_RW, 1, FZO_DCPM_BER_HP_RESET, FZO_DCPM_BER_HP_WMASK) \
   X(DEG_MS, FZO_DCPM_DEG_MS, FZO_ACCESS_RW, 1, FZO_DCPM_DEG_MS_RESET, FZO_DCPM_DEG_MS_WMASK) \
   X(DEG_HP, FZO_DCPM_DEG_HP, FZO_ACCESS_RW, 1, FZO_DCPM_DEG_HP_RESET, FZO_DCPM_DEG_HP_WMASK) \
+
+
+/* TX registers */
+
+/* Transport overhead configuration */
+#define FZO_TX_TOH_CFG                     0x980000u
+#define FZO_TX_TOH_CFG_OFFSET              0x20000u
+#define FZO_TX_TOH_CFG_RESET               0x00000000u
+#define FZO_TX_TOH_CFG_WMASK               0x0000FF3Fu
+#define FZO_TX_TOH_CFG_SCR_OFF_SHIFT       0u
+#define FZO_TX_TOH_CFG_SCR_OFF_MASK        0x00000001u
+#define FZO_TX_TOH_CFG_AIS_L_FORCE_SHIFT   1u
+#define FZO_TX_TOH_CFG_AIS_L_FORCE_MASK    0x00000002u
+#define FZO_TX_TOH_CFG_RDI_L_FORCE_SHIFT   2u
+#define FZO_TX_TOH_CFG_RDI_L_FORCE_MASK    0x00000004u
+#define FZO_TX_TOH_CFG_M0M1_EN_SHIFT       3u
+#define FZO_TX_TOH_CFG_M0M1_EN_MASK        0x00000008u
+#define FZO_TX_TOH_CFG_J0_MODE_SHIFT       4u
+#define FZO_TX_TOH_CFG_J0_MODE_MASK        0x00000030u
+#define FZO_TX_TOH_CFG_Z0_SHIFT            8u
+#define FZO_TX_TOH_CFG_Z0_MASK             0x0000FF00u
+
+/* Transmitted K1 and K2 */
+#define FZO_TX_TOH_APS                     0x980004u
+#define FZO_TX_TOH_APS_OFFSET              0x20001u
+#define FZO_TX_TOH_APS_RESET               0x00000000u
+#define FZO_TX_TOH_APS_WMASK               0x0000FFFFu
+#define FZO_TX_TOH_APS_K1_SHIFT            0u
+#define FZO_TX_TOH_APS_K1_MASK             0x000000FFu
+#define FZO_TX_TOH_APS_K2_SHIFT            8u
+#define FZO_TX_TOH_APS_K2_MASK             0x0000FF00u
+
+/* Transmitted S1 */
+#define FZO_TX_TOH_S1                      0x980008u
+#define FZO_TX_TOH_S1_OFFSET               0x20002u
+#define FZO_TX_TOH_S1_RESET                0x00000000u
+#define FZO_TX_TOH_S1_WMASK                0x000000FFu
+#define FZO_TX_TOH_S1_S1_SHIFT             0u
+#define FZO_TX_TOH_S1_S1_MASK              0x000000FFu
+
+/* Transport overhead state */
+#define FZO_TX_TOH_STATUS                  0x98000Cu
+#define FZO_TX_TOH_STATUS_OFFSET           0x20003u
+#define FZO_TX_TOH_STATUS_RESET            0x00000000u
+#define FZO_TX_TOH_STATUS_WMASK            0x00000000u
+#define FZO_TX_TOH_STATUS_AIS_L_SHIFT      0u
+#define FZO_TX_TOH_STATUS_AIS_L_MASK       0x00000001u
+#define FZO_TX_TOH_STATUS_RDI_L_SHIFT      1u
+#define FZO_TX_TOH_STATUS_RDI_L_MASK       0x00000002u
+#define FZO_TX_TOH_STATUS_J0_INDEX_SHIFT   2u
+#define FZO_TX_TOH_STATUS_J0_INDEX_MASK    0x000000FCu
+#define FZO_TX_TOH_STATUS_REI_L_SHIFT      16u
+#define FZO_TX_TOH_STATUS_REI_L_MASK       0x07FF0000u
+
+/* Transmitted trace entry 0 */
+#define FZO_TX_TOH_J0                      0x984000u
+#define FZO_TX_TOH_J0_OFFSET               0x21000u
+#define FZO_TX_TOH_J0_RESET                0x00000000u
+#define FZO_TX_TOH_J0_WMASK                0x000000FFu
+#define FZO_TX_TOH_J0_BYTE_SHIFT           0u
+#define FZO_TX_TOH_J0_BYTE_MASK            0x000000FFu
+
+/* X(name, address, access, has_reset, reset, writable mask) */
+#define FZO_TX_REGS(X) \
+  X(TOH_CFG, FZO_TX_TOH_CFG, FZO_ACCESS_RW, 1, FZO_TX_TOH_CFG_RESET, FZO_TX_TOH_CFG_WMASK) \
+  X(TOH_APS, FZO_TX_TOH_APS, FZO_ACCESS_RW, 1, FZO_TX_TOH_APS_RESET, FZO_TX_TOH_APS_WMASK) \
+  X(TOH_S1, FZO_TX_TOH_S1, FZO_ACCESS_RW, 1, FZO_TX_TOH_S1_RESET, FZO_TX_TOH_S1_WMASK) \
+  X(TOH_STATUS, FZO_TX_TOH_STATUS, FZO_ACCESS_RO, 1, FZO_TX_TOH_STATUS_RESET, FZO_TX_TOH_STATUS_WMASK) \
+  X(TOH_J0, FZO_TX_TOH_J0, FZO_ACCESS_RW, 1, FZO_TX_TOH_J0_RESET, FZO_TX_TOH_J0_WMASK) \
 
 
 #endif

@@ -60,6 +60,10 @@ The ports are listed in the following table. Every port is synchronous to
      - in
      - ``fzo_frm_sts_t``
      - Framer status and B1 parity of the previous frame
+   * - ``tx_soh_aps_i``
+     - in
+     - ``fzo_aps_t``
+     - K1 and K2 as transmitted, one ``valid`` pulse per frame (section 6.3)
    * - ``soh_hpi_word_o``
      - out
      - ``fzo_rx_word_t``
@@ -470,10 +474,34 @@ APS byte failure criteria.
      - Accepted K2 bits 6 to 8 are 100 or 101, which are reserved in ITU-T
        G.841, "Types and characteristics of SDH network protection
        architectures", MS shared protection ring APS protocol.
+   * - Channel mismatch
+     - linear
+     - The bridged channel in the accepted K2 differs from the request
+       channel of the transmitted K1 for 400 frames, in bidirectional
+       operation only (described below).
 
-FOP is the OR of the conditions of the selected mode. The K2 channel number
-check against the transmitted K1 is left to the protection controller, which
-owns the transmitted request. STATUS shows each condition.
+FOP is the OR of the conditions of the selected mode. STATUS shows each
+condition.
+
+The channel mismatch condition compares the received and transmitted bytes of
+bidirectional linear APS. The unit keeps bits 5 to 8 of the last transmitted K1
+(``tx_soh_aps_i.k1[3:0]``, the request channel) and bits 6 to 8 of the last
+transmitted K2, both loaded at each ``tx_soh_aps_i.valid``. At every K2 byte
+taken in frame, a mismatch count increases by one (saturating at 400) when all
+of the following hold, and returns to 0 otherwise:
+
+- CFG.APS_RING is 0,
+- the last transmitted K2 bits 6 to 8 are 101 (provisioned bidirectional),
+- an accepted K2 exists,
+- the accepted K2 bits 1 to 4 (``K2[7:4]``, the bridged channel) differ from
+  the transmitted request channel.
+
+The condition holds while the count is 400, that is after a mismatch in 400
+consecutive frames (50 ms, the channel mismatch time of ITU-T G.783 dFOP and
+GR-253-CORE). Because the transmitted K2 bits 6 to 8 read 110 while RDI-L is
+sent and 111 under line AIS, the count restarts in those frames. With the
+transmit stage idle (no ``valid`` pulse since reset) both held values are zero
+and the check never runs.
 
 6.4 APS port
 ------------
@@ -828,6 +856,9 @@ The STATUS fields are listed in the following table. Bits not listed read zero.
    * - 15:8
      - J0_BYTE
      - Entry 0 of the accepted trace
+   * - 16
+     - FOP_CHAN
+     - Channel mismatch condition (bidirectional linear)
 
 10.4 Interrupts
 ---------------
