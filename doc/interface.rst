@@ -188,6 +188,17 @@ Port                 Direction  Width  Description
 ``line_sd``          out        1      Line signal degrade
 ===================  =========  =====  ===============================================================
 
+The DCC and order-wire add ports follow the add bus timing. A byte is requested
+with ``dcc_add_req`` or ``ow_add_req`` in the same cycle as the ``add_req`` of
+the word that carries it (word 0 of its transport overhead column), and the
+byte must be on ``dcc_add_data`` or ``ow_add_data`` exactly 2 cycles later,
+the latency of the add bus. The index is coded as on the drop ports. A frame
+gives 12 DCC requests (D1 to D3 in row 2, D4 to D12 in rows 5 to 7, counting
+rows from 0) and 3 order-wire requests (E1 and F1 in row 1, E2 in row 8), and
+no two requests fall in one cycle. No request is made while the core is in
+reset, in a build without the DCC ports, or while ``dcc_en`` is 0, and the
+bytes are then sent as all ones.
+
 5. Address map
 ==============
 
