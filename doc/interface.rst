@@ -196,8 +196,8 @@ the latency of the add bus. The index is coded as on the drop ports. A frame
 gives 12 DCC requests (D1 to D3 in row 2, D4 to D12 in rows 5 to 7, counting
 rows from 0) and 3 order-wire requests (E1 and F1 in row 1, E2 in row 8), and
 no two requests fall in one cycle. No request is made while the core is in
-reset, in a build without the DCC ports, or while ``dcc_en`` is 0, and the
-bytes are then sent as all ones.
+reset. A build with ``DCC_EN = 0`` makes no request and sends the bytes as all
+ones.
 
 5. Address map
 ==============
