@@ -221,7 +221,10 @@ taken from ``dcc_add_data_i`` or ``ow_add_data_i`` ``ADD_LAT`` (2) cycles later
 and held until the word reaches the stage, which requires the transmit chain
 from ``add_req`` to ``hpoh_toh_word_i`` to take more than 3 cycles and less
 than one frame. A frame gives 12 DCC requests (D1 to D3, then D4 to D12) and 3
-order-wire requests (E1, F1, then E2).
+order-wire requests (E1, F1, then E2). The position of the request timing is unknown
+after a core reset until the first ``es_tx_fs_req_i``, because the system
+timing keeps running through it. No add byte is requested before that frame
+start, and the bytes of that first part frame are sent as FFh.
 
 8.8 Scrambling
 --------------

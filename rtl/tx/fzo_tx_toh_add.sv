@@ -40,22 +40,27 @@ module fzo_tx_toh_add #(
   // Position of the next request
   // ===========================================================================
 
+  // The position is known only from the first frame request after reset,
+  // because the system timing keeps running through a core reset.
+  logic          known_q;
   fzo_row_t      row_q;
   fzo_col_t      col_q;
   fzo_word_idx_t word_q;
   logic          req_other;
 
-  assign req_other = es_tx_req_i && !es_tx_fs_req_i;
+  assign req_other = es_tx_req_i && !es_tx_fs_req_i && known_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_q  <= '0;
-      col_q  <= '0;
-      word_q <= '0;
+      known_q <= 1'b0;
+      row_q   <= '0;
+      col_q   <= '0;
+      word_q  <= '0;
     end else if (es_tx_fs_req_i) begin
-      row_q  <= '0;
-      col_q  <= '0;
-      word_q <= WORD_W'(1);
+      known_q <= 1'b1;
+      row_q   <= '0;
+      col_q   <= '0;
+      word_q  <= WORD_W'(1);
     end else if (es_tx_req_i) begin
       if (word_q != WORD_W'(WORD_NUM - 1)) begin
         word_q <= word_q + WORD_W'(1);
