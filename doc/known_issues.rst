@@ -63,8 +63,23 @@ the design against its specification, or by reasoning, and are not fixed yet.
        address a cycle early, which changes the port timing of every unit,
        and the wrapper reset needs a new port on ``fzo_ram_sp``.
    * - Section monitor
-     - The K2 channel-mismatch part of failure of protocol is not checked,
-       because it needs the transmitted K1.
+     - The channel mismatch check is exercised only through the loopback of
+       the transmit overhead stage's unit testbench. The section monitor's
+       own testbench ties ``tx_soh_aps_i`` to zero, and its model has no
+       channel mismatch condition.
+   * - TX overhead
+     - The stage is not yet placed in the transmit chain, so it is tested
+       only in its unit testbench. Its checker ``fzo_tx_toh_chk`` is bound
+       there and not yet in the top-level file list.
+   * - TX overhead
+     - A J0 trace written while a message is being sent can give one message
+       that mixes the old and new bytes. The far end accepts only three
+       identical messages, so the mixed one only delays acceptance.
+   * - TX overhead
+     - The DCC and order-wire bytes are requested from the request timing and
+       held until the stream word arrives. The rule that the transmit chain
+       takes more than 3 cycles and less than one frame is stated, not
+       checked by an assertion.
    * - Section monitor
      - The M0 and M1 byte positions for STS-192/STM-64 (slots 129 and 130 of
        the Z2 column) follow G.707 and agree with a second published

@@ -992,6 +992,10 @@ All run in both the 48-slot build and, where marked, the 192-slot build.
      - 48, 192
      - All processes at once with random configuration
 
+The testbench ties ``tx_soh_aps_i`` to zero, so the channel mismatch condition
+never runs there. It is tested by ``tx_toh_aps_chan`` in the transmit overhead
+stage's testbench, which loops the transmitted frame into this unit.
+
 The B2 slot file is proved in SymbiYosys (``dv/formal/soh``) for one slot of a
 four-entry lane with the abc pdr engine, which gives an unbounded proof. The
 properties compare the comparison result, its valid and last flags, and the
