@@ -48,7 +48,10 @@ finding whose covering test does not exist yet says so.
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - Not built yet (transmit direction).
+     - ``tx_toh_basic``, ``tx_toh_basic_192`` and ``tx_toh_random`` (transport
+       overhead stage looped into the receive framer and section monitor,
+       no B1 or B2 violation in either build). The loopback through the
+       whole transmit chain is not built yet.
    * - R4
      - Generated justification counts have no path into the one-second banks,
        because the elastic store sits after every monitor.
@@ -251,8 +254,11 @@ requirements in the same way. The findings are given in the following table.
      - Each received block adds its count (one per errored block for V5), each
        transmitted field sends the pending count and clears it, and the count
        saturates at the field maximum.
-     - Not built yet (transmit direction). Planned: REI-V and REI-L at a high
-       error rate and after the errors stop, line 20 ppm fast and slow.
+     - REI-L at the transmit stage: ``tx_toh_rei``, ``tx_toh_rei_192`` and
+       ``tx_toh_rei_m0m1_192`` (pending counts above the field maximum, one
+       take per frame, the far end counts exactly what was sent). Not
+       covered yet: REI-V, and the pending count of the correlator with the
+       line 20 ppm fast and slow.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
