@@ -5,17 +5,17 @@
 module fzo_tx_toh_chk #(
     parameter int unsigned STS_NUM = 192
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input fzo_pkg::fzo_tx_word_t       hpoh_toh_word_i,
-    input logic                        line_tx_valid_o,
-    input logic                        tx_dcpm_line_take_o,
-    input fzo_pkg::fzo_aps_t           tx_soh_aps_o,
-    input logic                        es_tx_req_i,
-    input logic                        dcc_add_req_o,
-    input logic                        ow_add_req_o,
-    input fzo_pkg::fzo_win_req_t       win_req_i,
-    input fzo_pkg::fzo_win_rsp_t       win_rsp_o
+    input logic                  clk,
+    input logic                  rst_n,
+    input fzo_pkg::fzo_tx_word_t hpoh_toh_word_i,
+    input logic                  line_tx_valid_o,
+    input logic                  tx_dcpm_line_take_o,
+    input fzo_pkg::fzo_aps_t     tx_soh_aps_o,
+    input logic                  es_tx_req_i,
+    input logic                  dcc_add_req_o,
+    input logic                  ow_add_req_o,
+    input fzo_pkg::fzo_win_req_t win_req_i,
+    input fzo_pkg::fzo_win_rsp_t win_rsp_o
 );
 
   localparam int unsigned LATENCY = 3;
@@ -37,7 +37,9 @@ module fzo_tx_toh_chk #(
 
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset_q > 4'(LATENCY) |-> line_tx_valid_o == $past(hpoh_toh_word_i.valid, LATENCY))
+      since_reset_q > 4'(LATENCY) |-> line_tx_valid_o == $past(
+      hpoh_toh_word_i.valid, LATENCY
+  ))
   else $error("line word not exactly %0d cycles after its input", LATENCY);
 
   a_no_early_valid :

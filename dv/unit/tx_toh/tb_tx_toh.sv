@@ -35,31 +35,31 @@ module tb_tx_toh #(
   // Clock, reset and units
   // ===========================================================================
 
-  logic          clk = 1'b0;
-  logic          rst_n;
-  fzo_cfg_glob_t cfg_glob;
-  fzo_tick_t     tick;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  fzo_cfg_glob_t              cfg_glob;
+  fzo_tick_t                  tick;
 
-  logic          es_tx_req;
-  logic          es_tx_fs_req;
-  fzo_tx_word_t  word_in;
-  fzo_data_t     line_data;
-  logic          line_valid;
-  logic [REIL_W-1:0] rei_in;
-  logic          rdi_in;
-  logic          take;
-  logic [REIL_W-1:0] rei_max;
-  fzo_aps_t      tx_aps;
-  logic          dcc_req;
-  logic [3:0]    dcc_index;
-  fzo_byte_t     dcc_data;
-  logic          ow_req;
-  logic [1:0]    ow_index;
-  fzo_byte_t     ow_data;
-  fzo_win_req_t  tx_win_req;
-  fzo_win_rsp_t  tx_win_rsp;
-  logic          tx_init_busy;
-  logic          tx_irq;
+  logic                       es_tx_req;
+  logic                       es_tx_fs_req;
+  fzo_tx_word_t               word_in;
+  fzo_data_t                  line_data;
+  logic                       line_valid;
+  logic          [REIL_W-1:0] rei_in;
+  logic                       rdi_in;
+  logic                       take;
+  logic          [REIL_W-1:0] rei_max;
+  fzo_aps_t                   tx_aps;
+  logic                       dcc_req;
+  logic          [       3:0] dcc_index;
+  fzo_byte_t                  dcc_data;
+  logic                       ow_req;
+  logic          [       1:0] ow_index;
+  fzo_byte_t                  ow_data;
+  fzo_win_req_t               tx_win_req;
+  fzo_win_rsp_t               tx_win_rsp;
+  logic                       tx_init_busy;
+  logic                       tx_irq;
 
   always #1 clk = ~clk;
 
@@ -93,21 +93,21 @@ module tb_tx_toh #(
       .irq_o                 (tx_irq)
   );
 
-  fzo_rx_word_t  frm_word;
-  fzo_frm_sts_t  frm_sts;
-  fzo_win_req_t  frm_win_req;
-  fzo_win_rsp_t  frm_win_rsp;
-  logic          frm_init_busy;
-  logic          frm_irq;
-  fzo_rx_word_t  soh_word;
-  fzo_event_t    soh_event;
-  fzo_aps_t      soh_aps;
-  fzo_oh_byte_t  soh_dcc;
-  fzo_oh_byte_t  soh_ow;
-  fzo_win_req_t  rx_win_req;
-  fzo_win_rsp_t  rx_win_rsp;
-  logic          soh_init_busy;
-  logic          soh_irq;
+  fzo_rx_word_t frm_word;
+  fzo_frm_sts_t frm_sts;
+  fzo_win_req_t frm_win_req;
+  fzo_win_rsp_t frm_win_rsp;
+  logic         frm_init_busy;
+  logic         frm_irq;
+  fzo_rx_word_t soh_word;
+  fzo_event_t   soh_event;
+  fzo_aps_t     soh_aps;
+  fzo_oh_byte_t soh_dcc;
+  fzo_oh_byte_t soh_ow;
+  fzo_win_req_t rx_win_req;
+  fzo_win_rsp_t rx_win_rsp;
+  logic         soh_init_busy;
+  logic         soh_irq;
 
   fzo_rx_frm #(
       .STS_NUM(STS_NUM)
@@ -155,14 +155,14 @@ module tb_tx_toh #(
   // Run state and failure report
   // ===========================================================================
 
-  int unsigned cyc;
-  int unsigned cur;
-  int unsigned frame_no;
-  int unsigned errors;
-  int unsigned seed;
-  int unsigned lead;
-  string       test_name;
-  logic [31:0] rnd_state;
+  int unsigned        cyc;
+  int unsigned        cur;
+  int unsigned        frame_no;
+  int unsigned        errors;
+  int unsigned        seed;
+  int unsigned        lead;
+  string              test_name;
+  logic        [31:0] rnd_state;
 
   function automatic void fail(string msg);
     errors++;
@@ -195,7 +195,7 @@ module tb_tx_toh #(
   } cfg_model_t;
 
   cfg_model_t m_cfg;
-  fzo_byte_t  m_trace    [64];
+  fzo_byte_t  m_trace     [     64];
   int         m_j0_index;
   bit         m_ais_frame;
   int         m_rdi_count;
@@ -205,12 +205,12 @@ module tb_tx_toh #(
   int         m_rei;
   fzo_byte_t  m_b1;
   fzo_byte_t  m_b1_acc;
-  fzo_byte_t  m_b2_run   [STS_MAX];
-  fzo_byte_t  m_b2_fin   [STS_MAX];
+  fzo_byte_t  m_b2_run    [STS_MAX];
+  fzo_byte_t  m_b2_fin    [STS_MAX];
   int         m_seq_pos;
-  bit         m_seq      [SEQ_LEN];
-  fzo_byte_t  m_dcc      [12];
-  fzo_byte_t  m_ow       [3];
+  bit         m_seq       [SEQ_LEN];
+  fzo_byte_t  m_dcc       [     12];
+  fzo_byte_t  m_ow        [      3];
   bit         m_dcc_on;
   bit         m_pos_known;
   int         m_raw_mode;
@@ -221,7 +221,7 @@ module tb_tx_toh #(
     fzo_data_t   data;
   } out_item_t;
 
-  out_item_t   exp_out     [$];
+  out_item_t   exp_out         [$];
   int unsigned exp_take_cyc;
   int unsigned exp_aps_cyc;
   fzo_byte_t   exp_aps_k1;
@@ -231,8 +231,8 @@ module tb_tx_toh #(
 
   // x^7 + x^6 + 1 sequence from the all-ones state, as one period of bits
   function automatic void build_sequence();
-    bit [6:0] s;
-    fzo_byte_t first;
+    bit        [6:0] s;
+    fzo_byte_t       first;
     s = 7'h7F;
     for (int i = 0; i < SEQ_LEN; i++) begin
       m_seq[i] = s[6];
@@ -244,7 +244,7 @@ module tb_tx_toh #(
 
   // CRC-7 by polynomial long division of M(x) * x^7 by x^7 + x^3 + 1
   function automatic logic [6:0] crc7_model(fzo_byte_t msg[16]);
-    bit poly[8] = '{1, 0, 0, 0, 1, 0, 0, 1};
+    bit poly[  8] = '{1, 0, 0, 0, 1, 0, 0, 1};
     bit bits[135];
     for (int i = 0; i < 16; i++) begin
       for (int k = 0; k < 8; k++) bits[8*i+k] = msg[i][7-k];
@@ -268,7 +268,7 @@ module tb_tx_toh #(
         if (index == 0) return {1'b1, crc7_model(msg)};
         return msg[index];
       end
-      2: return m_trace[index];
+      2:       return m_trace[index];
       default: return m_trace[0];
     endcase
   endfunction
@@ -278,17 +278,17 @@ module tb_tx_toh #(
   endfunction
 
   function automatic void model_reset();
-    m_cfg          = '{default: 0};
+    m_cfg = '{default: 0};
     foreach (m_trace[i]) m_trace[i] = '0;
-    m_j0_index     = 0;
-    m_ais_frame    = 0;
-    m_rdi_count    = 0;
-    m_rdi_sent     = 0;
-    m_k1_sent      = '0;
-    m_k2           = '0;
-    m_rei          = 0;
-    m_b1           = '0;
-    m_b1_acc       = '0;
+    m_j0_index  = 0;
+    m_ais_frame = 0;
+    m_rdi_count = 0;
+    m_rdi_sent  = 0;
+    m_k1_sent   = '0;
+    m_k2        = '0;
+    m_rei       = 0;
+    m_b1        = '0;
+    m_b1_acc    = '0;
     foreach (m_b2_run[i]) m_b2_run[i] = '0;
     foreach (m_b2_fin[i]) m_b2_fin[i] = '0;
     m_seq_pos = 0;
@@ -305,8 +305,7 @@ module tb_tx_toh #(
 
   // One input word through the model. rei and rdi are the values driven in
   // the same cycle.
-  function automatic void model_word(int row, int col, int word, fzo_data_t data, int rei,
-                                     bit rdi);
+  function automatic void model_word(int row, int col, int word, fzo_data_t data, int rei, bit rdi);
     fzo_data_t out;
     bit        scrambled;
     for (int l = 0; l < 4; l++) begin
@@ -322,7 +321,9 @@ module tb_tx_toh #(
         o = b;
       end else begin
         case (row)
-          0: o = (col == 0) ? 8'hF6 : (col == 1) ? 8'h28 : first ? model_j0_byte(m_j0_index) : m_cfg.z0;
+          0:
+          o = (col == 0) ?
+              8'hF6 : (col == 1) ? 8'h28 : first ? model_j0_byte(m_j0_index) : m_cfg.z0;
           1: begin
             if (first) o = (col == 0) ? m_b1 : (m_dcc_on ? m_ow[col-1] : 8'hFF);
           end
@@ -376,28 +377,28 @@ module tb_tx_toh #(
   endfunction
 
   // Frame decisions taken when the word is on the input, ahead of the bytes
-  function automatic void model_decide(int row, int col, int word, int rei_in_now,
-                                       bit rdi_in_now, output int rei);
+  function automatic void model_decide(int row, int col, int word, int rei_in_now, bit rdi_in_now,
+                                       output int rei);
     rei = m_rei;
     if (row == 0 && col == 0 && word == 0) m_ais_frame = m_cfg.ais;
     if (row == 4 && col == 2 && word == 0) begin
       bit req;
       bit send;
       int min_frames;
-      min_frames = cfg_glob.sdh ? 1 : 20;
-      req = rdi_in_now || m_cfg.rdi;
-      send = req || (m_rdi_count != 0 && m_rdi_count < min_frames);
+      min_frames  = cfg_glob.sdh ? 1 : 20;
+      req         = rdi_in_now || m_cfg.rdi;
+      send        = req || (m_rdi_count != 0 && m_rdi_count < min_frames);
       m_rdi_count = send ? ((m_rdi_count == 20) ? 20 : m_rdi_count + 1) : 0;
-      m_rdi_sent = send;
-      m_k2 = {m_cfg.k2[7:3], send ? 3'b110 : m_cfg.k2[2:0]};
-      m_k1_sent = m_ais_frame ? 8'hFF : m_cfg.k1;
+      m_rdi_sent  = send;
+      m_k2        = {m_cfg.k2[7:3], send ? 3'b110 : m_cfg.k2[2:0]};
+      m_k1_sent   = m_ais_frame ? 8'hFF : m_cfg.k1;
       exp_aps_cyc = cur + 2;
-      exp_aps_k1 = m_k1_sent;
-      exp_aps_k2 = m_ais_frame ? 8'hFF : m_k2;
+      exp_aps_k1  = m_k1_sent;
+      exp_aps_k2  = m_ais_frame ? 8'hFF : m_k2;
     end
     if (row == 8 && col == 1 && word == M1_SLOT / 4) begin
-      m_rei = (rei_in_now > rei_limit()) ? rei_limit() : rei_in_now;
-      rei = m_rei;
+      m_rei        = (rei_in_now > rei_limit()) ? rei_limit() : rei_in_now;
+      rei          = m_rei;
       exp_take_cyc = cur;
       if (!m_ais_frame) begin
         rei_sent_total += m_rei;
@@ -420,10 +421,10 @@ module tb_tx_toh #(
   bit          stream_on;
   int unsigned valid_acc;
   pos_t        req_pos;
-  pos_t        word_at    [int unsigned];
-  fzo_byte_t   dcc_at     [int unsigned];
-  fzo_byte_t   ow_at      [int unsigned];
-  fzo_byte_t   dcc_sent   [int unsigned];
+  pos_t        word_at       [int unsigned];
+  fzo_byte_t   dcc_at        [int unsigned];
+  fzo_byte_t   ow_at         [int unsigned];
+  fzo_byte_t   dcc_sent      [int unsigned];
   int unsigned exp_dcc_cyc;
   int          exp_dcc_index;
   int unsigned exp_ow_cyc;
@@ -450,7 +451,8 @@ module tb_tx_toh #(
     if (p.row == 0 && p.col == 0 && p.word == 0) m_pos_known = 1'b1;
     if (!m_dcc_on || !m_pos_known || p.word != 0 || p.col >= 3) return;
     case (p.row)
-      1: if (p.col > 0) begin
+      1:
+      if (p.col > 0) begin
         exp_ow_cyc   = cur;
         exp_ow_index = p.col - 1;
       end
@@ -462,7 +464,8 @@ module tb_tx_toh #(
         exp_dcc_cyc   = cur;
         exp_dcc_index = 3 + 3 * (p.row - 5) + p.col;
       end
-      8: if (p.col == 2) begin
+      8:
+      if (p.col == 2) begin
         exp_ow_cyc   = cur;
         exp_ow_index = 2;
       end
@@ -491,8 +494,8 @@ module tb_tx_toh #(
       if (take !== (exp_take_cyc == last)) fail($sformatf("take %0b", take));
       if (tx_aps.valid !== (exp_aps_cyc == last)) fail("APS pulse timing");
       if (tx_aps.valid && (tx_aps.k1 !== exp_aps_k1 || tx_aps.k2 !== exp_aps_k2 || tx_aps.fop))
-        fail($sformatf("APS %02h %02h, expected %02h %02h", tx_aps.k1, tx_aps.k2, exp_aps_k1,
-                       exp_aps_k2));
+        fail($sformatf(
+             "APS %02h %02h, expected %02h %02h", tx_aps.k1, tx_aps.k2, exp_aps_k1, exp_aps_k2));
       if (dcc_req !== (exp_dcc_cyc == last)) fail("DCC request timing");
       if (dcc_req && dcc_index !== 4'(exp_dcc_index)) fail("DCC request index");
       if (ow_req !== (exp_ow_cyc == last)) fail("order-wire request timing");
@@ -502,7 +505,8 @@ module tb_tx_toh #(
         else begin
           out_item_t item;
           item = exp_out.pop_front();
-          if (item.due != last) fail($sformatf("line word at %0d, expected at %0d", last, item.due));
+          if (item.due != last)
+            fail($sformatf("line word at %0d, expected at %0d", last, item.due));
           if (line_data !== item.data)
             fail($sformatf("line word %08h, expected %08h", line_data, item.data));
         end
@@ -514,15 +518,15 @@ module tb_tx_toh #(
       // add sources answer ADD_LAT cycles after the request
       if (dcc_req) begin
         fzo_byte_t value;
-        value = 8'(rnd());
+        value                = 8'(rnd());
         dcc_at[last+ADD_LAT] = value;
-        m_dcc[dcc_index] = value;
+        m_dcc[dcc_index]     = value;
       end
       if (ow_req) begin
         fzo_byte_t value;
-        value = 8'(rnd());
+        value               = 8'(rnd());
         ow_at[last+ADD_LAT] = value;
-        m_ow[ow_index] = value;
+        m_ow[ow_index]      = value;
       end
       dcc_data <= dcc_at.exists(now) ? dcc_at[now] : 8'(rnd());
       ow_data  <= ow_at.exists(now) ? ow_at[now] : 8'(rnd());
@@ -551,8 +555,8 @@ module tb_tx_toh #(
 
       // stream word and correlator levels of this cycle
       begin
-        int        rei_now;
-        bit        rdi_now;
+        int           rei_now;
+        bit           rdi_now;
         fzo_tx_word_t w;
         rei_now = rei_pending;
         rdi_now = (rdi_level != 0);
@@ -668,8 +672,8 @@ module tb_tx_toh #(
     fzo_data_t rdata;
     read_reg(unit, addr, rdata);
     if ((rdata & mask) !== (value & mask))
-      fail($sformatf("register %0h of unit %0d reads %08h, expected %08h", addr, unit, rdata,
-                     value));
+      fail($sformatf("register %0h of unit %0d reads %08h, expected %08h", addr, unit, rdata, value
+           ));
   endtask
 
   // Stops the request timing and waits until every word has left both
@@ -684,16 +688,18 @@ module tb_tx_toh #(
   endtask
 
   function automatic fzo_data_t cfg_word();
-    return {16'd0, m_cfg.z0, 2'd0, 2'(m_cfg.j0_mode), m_cfg.m0m1, m_cfg.rdi, m_cfg.ais,
-            m_cfg.scr_off};
+    return {
+      16'd0, m_cfg.z0, 2'd0, 2'(m_cfg.j0_mode), m_cfg.m0m1, m_cfg.rdi, m_cfg.ais, m_cfg.scr_off
+    };
   endfunction
 
   task automatic apply_cfg(cfg_model_t value);
     pause();
     m_cfg = value;
     if (m_cfg.j0_mode == 3) m_cfg.j0_mode = 0;
-    write_reg(TX_WIN, T_CFG, {16'd0, value.z0, 2'd0, 2'(value.j0_mode), value.m0m1, value.rdi,
-                              value.ais, value.scr_off});
+    write_reg(
+        TX_WIN, T_CFG, {
+        16'd0, value.z0, 2'd0, 2'(value.j0_mode), value.m0m1, value.rdi, value.ais, value.scr_off});
     write_reg(TX_WIN, T_APS, {16'd0, value.k2, value.k1});
     write_reg(TX_WIN, T_S1, {24'd0, value.s1});
     if (value.j0_mode != m_raw_mode) m_j0_index = 0;
@@ -882,7 +888,7 @@ module tb_tx_toh #(
       if (k % 4 == 2) begin
         pause();
         cfg_glob.dcc_en = !cfg_glob.dcc_en;
-        m_dcc_on = DCC_EN && cfg_glob.dcc_en;
+        m_dcc_on        = DCC_EN && cfg_glob.dcc_en;
         resume();
       end
       run_frames(1);
@@ -895,15 +901,16 @@ module tb_tx_toh #(
     apply_cfg(c);
     start_stream();
     run_frames(2);
+    // The far end still descrambles its B1 and B2 bytes, so only the model
+    // checks the frames sent unscrambled
+    rx_check  = 1'b0;
     c.scr_off = 1;
     apply_cfg(c);
-    // The far end still descrambles, so only B1 over the line bits holds
-    rx_b2_check = 1'b0;
     run_frames(4);
     c.scr_off = 0;
     apply_cfg(c);
     run_frames(2);
-    rx_b2_check = 1'b1;
+    rx_check = 1'b1;
     run_frames(3);
   endtask
 
@@ -924,7 +931,7 @@ module tb_tx_toh #(
         fail("output active in reset");
     end
     model_reset();
-    m_dcc_on = DCC_EN && cfg_glob.dcc_en;
+    m_dcc_on     = DCC_EN && cfg_glob.dcc_en;
     exp_take_cyc = '1;
     exp_aps_cyc  = '1;
     exp_dcc_cyc  = '1;
@@ -945,8 +952,8 @@ module tb_tx_toh #(
   endtask
 
   task automatic test_host();
-    fzo_data_t value;
-    bit        err;
+    fzo_data_t   value;
+    bit          err;
     int unsigned unmapped[] = '{'h004, 'h0FF, 'h0800, 'h1040, 'h2000, 'h7FFF};
     foreach (unmapped[i]) begin
       host_op(TX_WIN, 1'b0, unmapped[i], '0, value, err);
@@ -964,11 +971,11 @@ module tb_tx_toh #(
     write_reg(TX_WIN, T_STATUS, 32'hFFFF_FFFF);
     expect_reg(TX_WIN, T_STATUS, 32'hFFFF_FFFF, 32'h0);
     for (int i = 0; i < 64; i++) write_reg(TX_WIN, T_J0 + i, 32'hFFFF_FF00 | 32'(i * 3));
-    for (int i = 0; i < 64; i++) expect_reg(TX_WIN, T_J0 + i, 32'hFFFF_FFFF, 32'(8'(i * 3)));
+    for (int i = 0; i < 64; i++) expect_reg(TX_WIN, T_J0 + i, 32'hFFFF_FFFF, 32'(i * 3) & 32'hFF);
     write_reg(TX_WIN, T_APS, 32'h0);
     write_reg(TX_WIN, T_S1, 32'h0);
     for (int i = 0; i < 64; i++) m_trace[i] = 8'(i * 3);
-    test_basic(3);
+    test_basic(10);
   endtask
 
   task automatic test_aps_chan();
@@ -1017,16 +1024,16 @@ module tb_tx_toh #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("lead=%d", lead)) lead = 20;
-    rnd_state  = 32'h9E37_79B9 ^ (seed * 32'h0101_0101);
-    cfg_glob   = '{sdh: $test$plusargs("sdh"), sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
-    rst_n      = 1'b0;
-    tx_win_req = '0;
-    rx_win_req = '0;
-    rei_in     = '0;
-    rdi_in     = 1'b0;
-    dcc_data   = '0;
-    ow_data    = '0;
-    rx_b2_check = 1'b1;
+    rnd_state    = 32'h9E37_79B9 ^ (seed * 32'h0101_0101);
+    cfg_glob     = '{sdh: $test$plusargs("sdh"), sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
+    rst_n        = 1'b0;
+    tx_win_req   = '0;
+    rx_win_req   = '0;
+    rei_in       = '0;
+    rdi_in       = 1'b0;
+    dcc_data     = '0;
+    ow_data      = '0;
+    rx_b2_check  = 1'b1;
     exp_take_cyc = '1;
     exp_aps_cyc  = '1;
     exp_dcc_cyc  = '1;
@@ -1039,21 +1046,21 @@ module tb_tx_toh #(
     @(posedge clk);
 
     case (test_name)
-      "basic":     test_basic(10);
-      "j0_1":      test_j0(0, 4);
-      "j0_16":     test_j0(1, 4);
-      "j0_64":     test_j0(2, 4);
-      "rei":       test_rei(1'b0, STS_NUM == 192 ? 6 : 24);
-      "rei_m0m1":  test_rei(1'b1, STS_NUM == 192 ? 6 : 24);
-      "rdi":       test_rdi(100);
-      "ais":       test_ais();
-      "dcc":       test_dcc(12);
-      "scr_off":   test_scr_off();
-      "reset":     test_reset();
-      "host":      test_host();
-      "aps_chan":  test_aps_chan();
-      "random":    test_random(STS_NUM == 192 ? 3 : 12);
-      default:     fail({"unknown test ", test_name});
+      "basic":    test_basic(10);
+      "j0_1":     test_j0(0, 4);
+      "j0_16":    test_j0(1, 4);
+      "j0_64":    test_j0(2, 4);
+      "rei":      test_rei(1'b0, STS_NUM == 192 ? 6 : 24);
+      "rei_m0m1": test_rei(1'b1, STS_NUM == 192 ? 6 : 24);
+      "rdi":      test_rdi(100);
+      "ais":      test_ais();
+      "dcc":      test_dcc(12);
+      "scr_off":  test_scr_off();
+      "reset":    test_reset();
+      "host":     test_host();
+      "aps_chan": test_aps_chan();
+      "random":   test_random(STS_NUM == 192 ? 3 : 12);
+      default:    fail({"unknown test ", test_name});
     endcase
 
     pause();
