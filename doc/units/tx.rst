@@ -289,15 +289,62 @@ is acknowledged while ``rst_n`` is low.
 A core reset clears every register, parity, counter and the trace table.
 ``line_tx_valid_o`` stays low, and no take pulse, APS pulse or add request is
 made while ``rst_n`` is low. The first valid input word after reset leaves 3
-cycles later.
+cycles later. An M1 word in the first cycle after reset is not sampled and
+gives no take pulse.
 
 8.11 Verification
 -----------------
 
-The unit testbench (``dv/unit/tx_toh``) drives the input word directly with
-81 valid words in every 100 cycles and the request timing a fixed number of
-cycles ahead. A model in the testbench, written from this section, builds the
-expected frame before scrambling, scrambles it and predicts every output byte,
-take pulse, APS pulse and add request. The output also feeds the receive
-framer and section and line monitor, which must stay in frame with no B1 or B2
-violation and report the K1, K2, S1, J0 and REI-L that were sent.
+The unit testbench (``dv/unit/tx_toh``) drives the input word directly, with
+81 valid words in every 100 cycles and the request timing 20 cycles ahead of
+the stream (4 in ``tx_toh_dcc``). A model in the testbench, written from this
+section, builds each frame before scrambling, scrambles it by position in one
+period of the x^7 + x^6 + 1 sequence, computes the CRC-7 by long division and
+predicts every line word with its cycle, every take pulse, APS pulse and add
+request. It also plays the correlator (pending REI-L cleared by take, RDI-L
+levels) and the DCC and order-wire sources. The line output feeds the receive
+framer and the section and line monitor, which must stay in frame with no B1
+or B2 violation and report the K1, K2, S1, J0, RDI-L, AIS-L and REI-L that
+were sent. The bound checker ``fzo_tx_toh_chk`` adds the latency, take, APS,
+add request and window assertions.
+
+The tests are listed in the following table. All run in the 48-slot build
+unless marked 192. Configuration changes are made with the stream paused, so
+no word is in flight when a register changes.
+
+=======================  ==========================================================
+Test                     Covers
+=======================  ==========================================================
+``tx_toh_basic``         Every overhead byte of 10 frames, SONET, far end accepts
+                         K1, K2, S1 and J0. Also ``_sdh`` and ``_192`` (SDH)
+``tx_toh_j0_1``          1-byte trace
+``tx_toh_j0_16``         16-byte trace with CRC-7, accepted by the far end, then
+                         rewritten in the middle of a message
+``tx_toh_j0_64``         64-byte trace, same steps
+``tx_toh_rei``           M1-only REI-L with pending counts above 255, take per
+                         frame, far-end total equal to the total sent. Also
+                         ``_192``, and ``_m0m1_192`` with the M0/M1 coding
+``tx_toh_rdi_sonet``     RDI-L requests of 1 to 12 frames against the 20-frame
+                         minimum, forced RDI-L declared and cleared at the far end
+``tx_toh_rdi_sdh``       Same with the 1-frame minimum
+``tx_toh_ais``           Forced line AIS, far-end AIS-L declared and cleared, B2
+                         correct during and after AIS. Also ``_sdh``
+``tx_toh_dcc``           Add request timing and bytes, ``dcc_en`` toggled
+``tx_toh_dcc0``          Build with ``DCC_EN = 0``: no request, all-ones bytes
+``tx_toh_scr_off``       Scrambler off and on again, far end back in step
+``tx_toh_reset``         Core reset in the middle of a frame under traffic, window
+                         access in the first cycle after it
+``tx_toh_host``          Unmapped offsets, read-only writes, field masks, trace
+                         table readback
+``tx_toh_aps_chan``      Far-end channel mismatch after 400 frames, cleared when
+                         the channels agree, never in unidirectional mode
+``tx_toh_random``        Random configuration, traces and REI-L, RDI-L. Also
+                         ``_192``
+=======================  ==========================================================
+
+The stage alone was synthesized for ASAP7 in the 192-slot build
+(``make synth UNIT=fzo_tx_toh``). Before placement it has 20,516 cells with
+4,044 flops, a worst setup slack of 1,279 ps at the slow corner and a worst
+hold slack of 31 ps at the fast corner, at 384 MHz. The worst paths run from
+the input word to ``tx_dcpm_line_take_o`` and from the host window to the
+configuration registers.

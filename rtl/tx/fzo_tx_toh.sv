@@ -178,6 +178,18 @@ module fzo_tx_toh
   // Position decode
   // ===========================================================================
 
+  // Low in reset and in the first cycle after it, so no take pulse leaves
+  // while the stage is in reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   fzo_tx_word_t       in;
   logic               toh_col;
   logic               head;
@@ -193,7 +205,7 @@ module fzo_tx_toh
   assign fs_word = head && in.row == '0 && in.col == '0;
   assign j0_stb = head && in.row == '0 && in.col == COL_W'(2);
   assign k2_word = head && in.row == ROW_W'(4) && in.col == COL_W'(2);
-  assign m1_word = in.valid && in.row == ROW_W'(ROW_LAST) && in.col == COL_W'(1) &&
+  assign m1_word = live_q && in.valid && in.row == ROW_W'(ROW_LAST) && in.col == COL_W'(1) &&
       in.word_idx == WORD_W'(M1_WORD);
 
   always_comb begin
