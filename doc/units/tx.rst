@@ -82,7 +82,7 @@ Port                            Dir  Type                 Description
 ``ow_add_req_o``                out  logic                Order-wire add byte request
 ``ow_add_index_o``              out  2 bits               Requested order-wire byte, coded as the drop index
 ``ow_add_data_i``               in   8 bits               Order-wire add byte, ``ADD_LAT`` cycles after its request
-``win_req_i``, ``win_rsp_o``    --   window               Host window, sub-window 4 of the transmit unit
+``win_req_i``, ``win_rsp_o``    i/o  window               Host window, sub-window 4 of the transmit unit
 ``init_busy_o``, ``irq_o``      out  logic                Always 0
 ==============================  ===  ===================  ==========================================================
 
