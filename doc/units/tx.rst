@@ -343,8 +343,9 @@ Test                     Covers
 =======================  ==========================================================
 
 The stage alone was synthesized for ASAP7 in the 192-slot build
-(``make synth UNIT=fzo_tx_toh``). Before placement it has 20,516 cells with
-4,044 flops, a worst setup slack of 1,279 ps at the slow corner and a worst
-hold slack of 31 ps at the fast corner, at 384 MHz. The worst paths run from
+(``make synth UNIT=fzo_tx_toh``). Before placement it has 20,496 cells with
+4,045 flops, a worst setup slack of 1,223 ps at the slow corner and a worst
+hold slack of 31 ps at the fast corner, at 384 MHz. Placement and routing
+were not run. The worst paths run from
 the input word to ``tx_dcpm_line_take_o`` and from the host window to the
 configuration registers.
