@@ -66,6 +66,11 @@ rtl/tx/fzo_tx_hpoh_lane.sv
 rtl/tx/fzo_tx_hpoh_b3.sv
 rtl/tx/fzo_tx_hpoh_host.sv
 rtl/tx/fzo_tx_hpoh.sv
+rtl/tx/fzo_tx_scr.sv
+rtl/tx/fzo_tx_toh_regs.sv
+rtl/tx/fzo_tx_toh_j0.sv
+rtl/tx/fzo_tx_toh_add.sv
+rtl/tx/fzo_tx_toh_b2.sv
 rtl/tx/fzo_tx_toh.sv
 rtl/tx/fzo_tx.sv
 rtl/host/fzo_host_apb.sv
