@@ -28,6 +28,7 @@ The unit specifications hold the behaviour of each part of the block:
    units/rx_lpi
    units/rx_hpm
    units/es
+   units/tx
    units/host
 
 2. Build parameters
@@ -154,7 +155,51 @@ Port              Direction  Width  Description
 The drop bus timing, the outgoing pointers and the request timing are given in
 the elastic store specification.
 
-4.4 Overhead and protection ports
+4.4 Add bus
+-----------
+
+The add bus is slaved to the system timing. ``add_req`` is high for one cycle
+for every system word of the transmitted frame, in the system word pattern
+(81 words in every 100 cycles), and ``add_fs_req`` is high with the request of
+word 0 of the frame. The source answers every request with its word exactly
+``ADD_LAT`` = 2 cycles later: ``add_valid`` high with ``add_data`` and the
+marks ``add_spe``, ``add_j1`` and ``add_v1``. A request in cycle ``t`` is
+therefore answered in cycle ``t + 2``, and ``add_valid`` must be low in every
+cycle that answers no request. No word is requested while the core is in
+reset or while the elastic store or any transmit stage sweeps its memories.
+``line_tx_valid`` follows the requests, so the line carries one word for each
+requested word, 17 cycles plus the latency of the path and transport overhead
+stages after its request.
+
+Word ``w`` of the frame has the position of the drop bus word ``w`` (elastic
+store specification, section 3.1). The source codes its pointers in the
+standard way, as the drop bus does, so a drop bus looped back to the add bus
+is a valid add stream. The content expected in each position is given in
+the following table.
+
+==================================  =============================================================
+Position                            Add bus content
+==================================  =============================================================
+H1, H2 of a head or STS-1           AU/STS pointer with NDF, increments and decrements coded as
+                                    in ITU-T G.707 clause 8.1, or all ones for AIS-P
+H1, H2 of a member                  Concatenation indication ``1001 SS 11 1111 1111``
+H3                                  A data byte with ``add_spe`` set in a decrement frame,
+                                    otherwise any value with ``add_spe`` clear
+Byte after H3                       Stuff with ``add_spe`` clear in an increment frame
+Other transport overhead            Any value, replaced by the transmitter, marks clear
+SPE bytes                           Data with ``add_spe`` set, ``add_j1`` on the J1 of a head
+                                    or STS-1 only, ``add_v1`` on the V1 bytes of tributaries
+TU-3 H1/H2, V1/V2 in the payload    Coded as in ITU-T G.707 clause 8.2
+==================================  =============================================================
+
+A requested word with ``add_valid`` low is taken as all ones with no marks
+and counted, and a word with ``add_valid`` high that answers no request is
+ignored and counted (``tx`` unit specification, section 4.2). The ``add_spe``
+and ``add_j1`` marks are checked against the pointer interpreted from H1/H2,
+and every mismatch is reported (section 6.4 there). ``add_v1`` aligns the H4
+multiframe of every VT-structured path (section 5 there).
+
+4.5 Overhead and protection ports
 ---------------------------------
 
 The overhead byte and protection ports are listed in the following table. They

@@ -34,3 +34,339 @@ High-order path (G1)   1 frame             20 frames
 TU-3 path (G1)         1 frame             20 frames
 Low-order path (V5)    1 V5 byte           20 V5 bytes
 =====================  ==================  ==================
+
+3. Transmit chain
+=================
+
+3.1 Stages
+----------
+
+The transmit direction is one stream of ``fzo_tx_word_t`` words, one word for
+every add request, with no backpressure. The stages are listed in the
+following table in stream order, with their latency from input word to output
+word.
+
+==========================  =============================================  ========
+Stage                       Job                                            Cycles
+==========================  =============================================  ========
+``fzo_tx_add``              Add word, frame position and TOH marks         1
+``fzo_rx_hpi`` instance     AU/STS pointer marks of the add stream         5
+``fzo_tx_h4``               H4 bits 7 and 8 from the add V1 marks          1
+``fzo_rx_lpi`` instance     H4 multiframe and tributary marks (``LO_EN``)  6
+Low-order generator         Not built, the word passes unchanged           0
+``fzo_tx_hptr``             High-order pointer generator                   2
+``fzo_tx_hpoh``             High-order path overhead                       own
+``fzo_tx_toh``              Transport overhead, B1, scrambler              own
+==========================  =============================================  ========
+
+The cycle count of ``fzo_tx_add`` is counted from the add word on
+``add_data``, which itself follows its request by ``ADD_LAT`` (2) cycles. A
+request in cycle ``t`` therefore leaves ``fzo_tx_hptr`` in cycle ``t + 17``
+(``t + 11`` with ``LO_EN = 0``). The transmit-only marks (``tx``) are delayed
+beside the two interpreter instances, so every mark stays with its byte.
+
+Both interpreter instances run the receive rule set unchanged. The
+high-order instance has ``los`` and ``lof`` tied low, and its channel clears
+drive ``fzo_tx_hptr`` and ``fzo_tx_hpoh``. Its concatenation provisioning
+(``CONC``) and vote mode are its own registers in sub-window 1, and the
+slot modes of the low-order instance are its own registers in sub-window 2.
+Both follow ``cfg_glob_i.sdh``.
+
+3.2 Host window
+---------------
+
+The window of the unit is split by word-address bits 17:15 as listed in the
+following table. Each sub-unit sees bits 14:0 and keeps its own access
+timing. A select of 6 or 7, of 2 with ``LO_EN = 0``, or of 5 is answered in
+the cycle of the request with ``err`` set.
+
+=======  ==============  ===============================================
+Select   Unit address    Sub-unit
+=======  ==============  ===============================================
+0        ``0x00000``     ``fzo_tx_hptr`` and the add front (section 7)
+1        ``0x08000``     High-order interpreter instance
+2        ``0x10000``     Low-order interpreter instance
+3        ``0x18000``     ``fzo_tx_hpoh``
+4        ``0x20000``     ``fzo_tx_toh``
+5        ``0x28000``     Low-order generator (not built)
+=======  ==============  ===============================================
+
+3.3 Reset and sweep
+-------------------
+
+``init_busy_o`` and ``irq_o`` are the OR of the stages' own outputs.
+``tx_es_busy_o`` equals ``init_busy_o`` and holds the elastic store's add
+requests, so no add word is requested while any transmit stage sweeps. The
+elastic store also holds them during its own sweep and while the core is in
+reset. The front drops every word until its first frame-start request
+(section 4.1), so after a reset ``line_tx_valid`` stays low until the first
+``add_fs_req`` after the sweeps.
+
+4. Add front
+============
+
+4.1 Frame position
+------------------
+
+``fzo_tx_add`` rebuilds the frame position of every add word from the
+request timing alone. A request with ``es_tx_fs_req_i`` set is word 0 of a
+frame (row 0, column 0, word index 0). Every further request is the next word
+in row, column and word-index order, and the position wraps to word 0 after
+the last word of a frame if no frame-start request has come. A frame-start
+request always restarts at word 0, so a re-phase of the system timing cuts
+the transmitted frame short exactly as it cuts the system frame. Requests
+before the first frame-start request after reset make no word.
+
+The output word carries ``valid``, ``fs``, ``row``, ``col``, ``word_idx``, the
+data and the framer's marks ``soh``, ``loh``, ``hptr`` and ``hptr_idx`` with
+the values of the receive framer (the same on every lane), so the interpreter
+instance sees the add stream exactly as the receive side sees a framed line.
+The ``tx`` marks ``add_spe``, ``add_j1`` and ``add_v1`` are the add bus marks
+of the byte. Every other mark is 0.
+
+4.2 Add word checks
+-------------------
+
+The add word of a request is taken in the cycle ``ADD_LAT`` (2) cycles after
+it. The outcomes are given in the following table.
+
+======================================  =====================================================
+Case                                    Outcome
+======================================  =====================================================
+``add_valid`` high 2 cycles after a     Word taken with its data and marks
+request
+``add_valid`` low 2 cycles after a      Word taken as ``0xFFFFFFFF`` with every add mark 0,
+request                                 ``ADD_MISS`` counts 1, ``IRQ_CHG.ADD_MISS`` is set
+``add_valid`` high in a cycle with no   Word ignored, ``ADD_EXTRA`` counts 1,
+request 2 cycles before                 ``IRQ_CHG.ADD_EXTRA`` is set
+======================================  =====================================================
+
+A missing word in a path with a valid pointer is all ones in the payload and
+usually an invalid pointer in H1/H2, so the path follows the rules of the
+interpreter instance from there.
+
+5. H4 regeneration
+==================
+
+``fzo_tx_h4`` rewrites bits 7 and 8 of H4 (``data[1:0]`` of the byte marked
+``hopoh`` with ``poh_row`` 5) so that the multiframe follows the add V1
+marks. Following ITU-T G.707 clause 9.3.1.6, the H4 of an SPE carries the
+phase of the next SPE. The SPE whose row-0 bytes carry a V1 mark is phase 0,
+so the H4 bits of the SPEs are as listed in the following table.
+
+=====================  ===============
+SPE                    H4 bits 7 and 8
+=====================  ===============
+Carries V1 (phase 0)   01
+Carries V2 (phase 1)   10
+Carries V3 (phase 2)   11
+Carries V4 (phase 3)   00
+=====================  ===============
+
+A path is regenerated when the SLOT mode of its head in the low-order
+interpreter instance is VT (for a ``CONC_1`` slot) or TU3 or TUG2 (for an
+AU-4 head, ``CONC_3C``). The unit keeps its own copy of the MODE field of
+every SLOT register, taken from the writes acknowledged in sub-window 2.
+Every other H4 passes unchanged, and nothing is regenerated with
+``LO_EN = 0``.
+
+Each regenerated path keeps a phase and a V1 flag. The head's J1 (``hoj1``)
+clears the flag. A byte of any slot of the path with ``spe`` and ``add_v1``
+set sets it, so the V1 bytes of all three TUG-3s of an AU-4 count. At the H4
+byte the phase of the current SPE is 0 if the flag is set and the stored
+phase otherwise, the H4 bits are that phase plus 1 (modulo 4), and that value
+is stored as the phase of the next SPE. A path whose source sends no V1 mark
+therefore carries a continuous, correct H4 sequence, and the first V1 mark
+realigns it.
+
+6. High-order pointer generator
+===============================
+
+6.1 Frame modes
+---------------
+
+``fzo_tx_hptr`` decides, at the H1 byte of every slot, the mode of the slot
+for one frame, from that H1 to the byte before the next H1. The span covers
+H1, H2, H3 and exactly the payload positions of the pointer frame that starts
+at that H3 (rows 3 to 8 and rows 0 to 2 of the next frame). The inputs of the
+decision are uniform over a concatenation group, so every slot of a group
+takes the same mode. They are listed in the following table.
+
+=================  =============================================================
+Input              Value at the slot's H1
+=================  =============================================================
+``force_ais``      ``FORCE_AIS`` bit of the byte's ``path``, as sampled at the
+                   frame start word
+``force_uneq``     ``FORCE_UNEQ`` bit of the byte's ``path``, sampled likewise
+``fail``           ``ho_srv_fail`` of the H1 byte, the group's server fail in
+                   the previous pointer frame
+``restruct``       A channel clear of the interpreter instance for the slot's
+                   STS-3 group arrived in the previous frame, before its row-3,
+                   column-3, word-0 word reached stage 1
+=================  =============================================================
+
+A clear counts for the frame after the one in which it arrives, and a
+structure change that moves a slot between head and member also puts the
+group in LOP or LOPC, so ``fail`` holds AIS-P until the source's pointer is
+accepted again. ``src_ok`` is ``not fail and not restruct``. The modes are
+chosen in the order of the following table.
+
+====  ============  ===============================  ===============================
+Ord   Mode          Condition                        Pointer bytes sent
+====  ============  ===============================  ===============================
+1     ``AIS``       ``force_ais``                    All ones
+2     ``UNEQ_SRC``  ``force_uneq`` and ``src_ok``    Source H1, H2, H3 unchanged
+3     ``UNEQ_OWN``  ``force_uneq``                   Own pointer (section 6.3)
+4     ``AIS``       not ``src_ok``                   All ones
+5     ``PASS``      otherwise                        Source H1, H2, H3 unchanged
+====  ============  ===============================  ===============================
+
+6.2 Bytes and marks
+-------------------
+
+The generator changes only the bytes of a slot from its H1 to the byte before
+its next H1, and only H1, H2, H3 and the payload positions (columns 3 to 89)
+among them. Other transport overhead bytes pass unchanged with no mark. What
+each mode does to those bytes is given in the following table.
+
+============  ===========================================================================
+Mode          Bytes and marks
+============  ===========================================================================
+``PASS``      Data and marks unchanged. A payload byte whose ``ho_srv_fail`` is set
+              becomes ``0xFF`` with ``ho_ais``, so AIS-P starts at position 0 of the
+              pointer frame in which the source pointer fails.
+``AIS``       H1, H2, H3 and every payload byte become ``0xFF`` with ``ho_ais`` set.
+``UNEQ_SRC``  Data and marks unchanged, ``ho_uneq`` set.
+``UNEQ_OWN``  H1, H2 and H3 carry the own pointer, ``ho_uneq`` is set, and the SPE
+              marks are those of offset 522 (section 6.3).
+============  ===========================================================================
+
+Because ``PASS`` and ``UNEQ_SRC`` send the source's pointer bytes, a valid
+source pointer and its justifications leave in the same frame. In a
+decrement frame the source's data byte in H3 goes out, and in an increment
+frame the stuff byte after H3 goes out, both marked by the interpreter
+instance (``h3_data``, ``pj_stuff``). The generator never sends NDF of its
+own and never re-codes a source pointer. A return from ``AIS`` or
+``UNEQ_OWN`` to a source pointer sends the source's H1/H2 unchanged, which the
+far end accepts as three equal new pointers (or at once when the source sends
+NDF). A justification of the source in the return frame is sent as it came,
+and the far end follows the new offset once it accepts it.
+
+6.3 Own pointer
+---------------
+
+The own pointer is offset 522 with NDF disabled, which places J1 at row 0,
+column 3 of the frame. The bytes are listed in the following table. The SS
+bits are ``10`` in both standards, as on the drop bus.
+
+======  ===============  ===============
+Byte    Head             Member
+======  ===============  ===============
+H1      ``0x6A``         ``0x9B``
+H2      ``0x0A``         ``0xFF``
+H3      ``0x00``         ``0x00``
+======  ===============  ===============
+
+In a ``UNEQ_OWN`` frame every payload byte of the slot has ``spe`` set. On
+the head, the column-3 bytes have ``hopoh`` set with ``poh_row`` equal to the
+row, and the row-0 column-3 byte has ``hoj1``. ``fstuff`` is set in columns
+32 and 61 of a ``CONC_1`` slot and in column 3 of a member in the fixed stuff
+ranks. ``h3_data``, ``pj_stuff``, ``ptr_inc``, ``ptr_dec``, ``ptr_ndf`` and
+every low-order mark are 0.
+
+6.4 Mark check
+--------------
+
+In every byte of a slot whose frame mode was decided with ``src_ok`` set and
+whose ``ho_srv_fail`` is clear, the add marks are compared with the
+interpreter instance's marks: ``add_spe`` with ``spe`` and ``add_j1`` with
+``hoj1``. V1 marks are not checked here. A slot that had at least one
+mismatch since its last H1 reports it at its next H1: its ``MARK_ERR`` bit is
+set, ``MARK_COUNT`` counts 1 and ``IRQ_CHG.MARK`` is set. The bit and count
+are per slot, so a misplaced J1 shows on the head and a misplaced SPE on
+every slot of the group that sees it.
+
+6.5 Justification counts
+------------------------
+
+Per group head the generator keeps the counts of the following table in a
+``fzo_cnt_table`` (common blocks specification, section 8) of four 12-bit
+counters per head slot, swapped by ``tick_i.sec``. An event in the cycle of
+``tick_i.sec`` counts in the second that ends. A count is taken at the head's
+H3 byte on its ``ptr_inc`` or ``ptr_dec`` mark, in the cycle in which the
+byte leaves stage 1.
+
+============  ===========================================================
+Counter       Counts
+============  ===========================================================
+``PPJC_GEN``  Increments sent, in a ``PASS`` or ``UNEQ_SRC`` frame (PJE+)
+``NPJC_GEN``  Decrements sent, in a ``PASS`` or ``UNEQ_SRC`` frame (PJE-)
+``PPJC_ADD``  Increments received on the add bus, in any mode
+``NPJC_ADD``  Decrements received on the add bus, in any mode
+============  ===========================================================
+
+The counters saturate at 4,095. ``PJCS_GEN`` of a second is 1 when
+``PPJC_GEN + NPJC_GEN > 0``, and ``PJCDIFF`` is
+``|(PPJC_GEN - NPJC_GEN) - (PPJC_ADD - NPJC_ADD)|``. Both are computed from the
+snapshot when it is read.
+
+7. Registers of sub-window 0
+============================
+
+7.1 Access
+----------
+
+Every request is answered with ``ack`` exactly 3 cycles after the first cycle
+in which ``req`` is seen high. The request must be low in the cycle after
+``ack``. An unmapped address answers with ``err`` and has no effect. Writes to
+read-only words are acknowledged and ignored. Byte strobes are ignored. A
+``FORCE_AIS`` or ``FORCE_UNEQ`` write acknowledged before the frame start word
+reaches stage 1 of ``fzo_tx_hptr`` applies from the H1 bytes of that frame.
+
+7.2 Map
+-------
+
+The registers are listed in the following table at word offsets of
+sub-window 0. ``P`` is ``path_num(STS_NUM)`` (256 or 64). Path bits at ``P``
+or above and slot bits at ``STS_NUM`` or above read 0 and ignore writes.
+
+==================  ==============  ======  =====  =================================================
+Offset              Name            Access  Reset  Fields
+==================  ==============  ======  =====  =================================================
+0x000               ``STATUS``      RO      0      [0] ``INIT`` count table sweep, [1] ``SYNC`` a
+                                                   frame-start request has been seen
+0x001               ``IRQ_CHG``     W1C     0      [0] ``MARK``, [1] ``ADD_MISS``, [2] ``ADD_EXTRA``
+0x002               ``IRQ_MASK``    RW      0      Mask bits for ``IRQ_CHG``, 1 enables
+0x003               ``ADD_MISS``    WC      0      [15:0] requested words without ``add_valid``
+0x004               ``ADD_EXTRA``   WC      0      [15:0] ``add_valid`` words without a request
+0x005               ``MARK_COUNT``  WC      0      [15:0] slot frames with a mark mismatch
+0x040 + i           ``FORCE_AIS``   RW      0      Bit ``j`` forces AIS-P on path ``32i + j``,
+                                                   ``i`` 0 to 7
+0x048 + i           ``FORCE_UNEQ``  RW      0      Bit ``j`` forces unequipped on path ``32i + j``
+0x050 + i           ``MARK_ERR``    W1C     0      Bit ``j`` set on a mark mismatch of slot
+                                                   ``32i + j``, ``i`` 0 to 5
+0x1000 + s          ``SLOT``        RO      0      [1:0] mode (0 ``PASS``, 1 ``AIS``, 2
+                                                   ``UNEQ_SRC``, 3 ``UNEQ_OWN``), [2] ``src_ok``,
+                                                   of the current frame of slot ``s``
+0x2000 + 4s + k     ``PJC``         RO      0      Last completed second of head slot ``s``,
+                                                   word ``k`` of section 7.3
+==================  ==============  ======  =====  =================================================
+
+A ``WC`` count saturates at 65,535, and any write clears it. A clearing write
+and an increment in the same cycle leave the increment.
+
+7.3 Count words
+---------------
+
+The four words of a head slot are listed in the following table. The path
+of a head is its slot for ``CONC_1`` and ``STS_NUM`` plus its slot for a
+concatenated group, as in the elastic store. A member slot reads zero.
+
+=====  ============================================================
+Word   Fields
+=====  ============================================================
+0      [11:0] ``PPJC_GEN``, [27:16] ``NPJC_GEN``
+1      [11:0] ``PPJC_ADD``, [27:16] ``NPJC_ADD``
+2      [0] ``PJCS_GEN``
+3      [12:0] ``PJCDIFF``
+=====  ============================================================
