@@ -61,6 +61,11 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm.sv
+rtl/tx/fzo_tx_pkg.sv
+rtl/tx/fzo_tx_add.sv
+rtl/tx/fzo_tx_h4.sv
+rtl/tx/fzo_tx_hptr.sv
+rtl/tx/fzo_tx_regs.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_toh.sv
 rtl/tx/fzo_tx.sv

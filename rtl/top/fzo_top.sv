@@ -420,8 +420,14 @@ module fzo_top #(
   // Transmit direction
   // ===========================================================================
 
-  assign add_req         = es_tx_req;
-  assign add_fs_req      = es_tx_fs_req;
+  // The elastic store already holds its requests in its own sweep
+  logic tx_req;
+  logic tx_fs_req;
+
+  assign tx_req     = es_tx_req && !tx_es_busy;
+  assign tx_fs_req  = es_tx_fs_req && !tx_es_busy;
+  assign add_req    = tx_req;
+  assign add_fs_req = tx_fs_req;
 
   fzo_tx #(
       .STS_NUM(STS_NUM),
@@ -432,8 +438,8 @@ module fzo_top #(
       .rst_n                 (core_rst_n),
       .cfg_glob_i            (host_all_cfg_glob),
       .tick_i                (host_all_tick),
-      .es_tx_req_i           (es_tx_req),
-      .es_tx_fs_req_i        (es_tx_fs_req),
+      .es_tx_req_i           (tx_req),
+      .es_tx_fs_req_i        (tx_fs_req),
       .add_data_i            (add_data),
       .add_valid_i           (add_valid),
       .add_spe_i             (add_spe),
@@ -463,9 +469,8 @@ module fzo_top #(
       .irq_o                 (unit_host_irq[UNIT_TX])
   );
 
-  // Used once the section monitor checks the transmitted K bytes and the
-  // system timing holds add requests during the transmit sweep
+  // Used once the section monitor checks the transmitted K bytes
   logic unused_tx;
-  assign unused_tx = ^{tx_soh_aps, tx_es_busy};
+  assign unused_tx = ^tx_soh_aps;
 
 endmodule
