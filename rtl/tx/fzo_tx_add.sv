@@ -67,6 +67,8 @@ module fzo_tx_add
     end else if (es_tx_req_i) begin
       sync_q      <= sync_q || es_tx_fs_req_i;
       next_word_q <= last_word ? '0 : cur_word + fzo_word_idx_t'(1);
+      next_col_q  <= cur_col;
+      next_row_q  <= cur_row;
       if (last_word) begin
         next_col_q <= last_col ? '0 : cur_col + fzo_col_t'(1);
         if (last_col) begin

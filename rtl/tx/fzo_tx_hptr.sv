@@ -149,6 +149,15 @@ module fzo_tx_hptr
         end else begin
           cur.mode = MODE_PASS;
         end
+
+        // A far end in NORM on the own pointer can read the source offset as a
+        // justification, so it is first taken to AIS by three AIS-P frames.
+        if (cur.mode == MODE_UNEQ_OWN) begin
+          cur.bridge = 2'(BRIDGE_FRAMES);
+        end else if (cur.bridge != '0) begin
+          cur.mode   = MODE_AIS;
+          cur.bridge = cur.bridge - 2'd1;
+        end
       end
 
       // Add marks against the interpreted pointer
@@ -234,7 +243,7 @@ module fzo_tx_hptr
     if (!rst_n) begin
       for (int l = 0; l < LANE_NUM; l++) begin
         for (int w = 0; w < WORD_MAX; w++) begin
-          slot_q[l][w] <= '{mode: MODE_AIS, src_ok: 1'b0, mismatch: 1'b0};
+          slot_q[l][w] <= '{mode: MODE_AIS, src_ok: 1'b0, mismatch: 1'b0, bridge: '0};
         end
       end
     end else begin

@@ -17,11 +17,15 @@ package fzo_tx_pkg;
     MODE_UNEQ_OWN = 2'd3
   } fzo_tx_mode_e;
 
+  // AIS-P frames sent between an own pointer and a source pointer
+  localparam int unsigned BRIDGE_FRAMES = 3;
+
   // Slot entry, written at the slot's H1
   typedef struct packed {
     fzo_tx_mode_e mode;
     logic         src_ok;
     logic         mismatch;
+    logic [1:0]   bridge;
   } fzo_tx_slot_t;
 
   // Low-order interpreter SLOT modes, copied for H4 regeneration
