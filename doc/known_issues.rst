@@ -17,9 +17,8 @@ the idle values given in the table.
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
 Low-order path monitor                 No low-order event records, PSLVERR
-Transmit overhead generator            ``line_tx_valid`` low, ``line_tx_data`` zero, no
-                                       ``add_req`` use, no ``dcc_add_req`` or ``ow_add_req``,
-                                       PSLVERR
+Transmit low-order generator           Add words pass unchanged, no tributary back-reporting
+                                       request, sub-window 5 answers with PSLVERR
 Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
                                        transmit specification
 =====================================  ======================================================
@@ -140,6 +139,24 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - A TRIB read waits while its lane reads a V2 byte in every cycle, up to
        1,344 valid words. The stated bound is measured at 81% and 100% valid
        cycles and is not proven for every valid pattern.
+   * - Transmit front
+     - The add ``V1`` marks are used only to align H4. They are not checked
+       against the tributary pointers of the low-order interpreter instance.
+   * - Transmit front
+     - The H4 regeneration takes the slot modes from a copy of the writes
+       acknowledged in sub-window 2, so a mode written while ``LO_EN`` has no
+       effect on H4 only if it was refused by the instance.
+   * - Transmit front
+     - A source pointer after the generator's own pointer is preceded by three
+       AIS-P frames, because a far end in NORM on offset 522 can read the new
+       offset as a justification. Without NDF no shorter safe change exists.
+   * - Transmit front
+     - Mark mismatches are kept per slot, not per path, and counted in one
+       16-bit register for the whole line, not in the one-second tables.
+   * - Transmit front
+     - The unit testbench runs the 48-slot build in SDH mode only. The SONET
+       server fail on a single all-ones pointer, which makes the next frame
+       AIS-P, is not tested, and no top-level test drives the add bus yet.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not

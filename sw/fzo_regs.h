@@ -1478,4 +1478,268 @@
   X(DEG_HP, FZO_DCPM_DEG_HP, FZO_ACCESS_RW, 1, FZO_DCPM_DEG_HP_RESET, FZO_DCPM_DEG_HP_WMASK) \
 
 
+/* TX registers */
+
+/* Front and count table state */
+#define FZO_TX_STATUS                      0x900000u
+#define FZO_TX_STATUS_OFFSET               0x000u
+#define FZO_TX_STATUS_RESET                0x00000000u
+#define FZO_TX_STATUS_WMASK                0x00000000u
+#define FZO_TX_STATUS_INIT_SHIFT           0u
+#define FZO_TX_STATUS_INIT_MASK            0x00000001u
+#define FZO_TX_STATUS_SYNC_SHIFT           1u
+#define FZO_TX_STATUS_SYNC_MASK            0x00000002u
+
+/* Change bits */
+#define FZO_TX_IRQ_CHG                     0x900004u
+#define FZO_TX_IRQ_CHG_OFFSET              0x001u
+#define FZO_TX_IRQ_CHG_RESET               0x00000000u
+#define FZO_TX_IRQ_CHG_WMASK               0x00000007u
+#define FZO_TX_IRQ_CHG_MARK_SHIFT          0u
+#define FZO_TX_IRQ_CHG_MARK_MASK           0x00000001u
+#define FZO_TX_IRQ_CHG_ADD_MISS_SHIFT      1u
+#define FZO_TX_IRQ_CHG_ADD_MISS_MASK       0x00000002u
+#define FZO_TX_IRQ_CHG_ADD_EXTRA_SHIFT     2u
+#define FZO_TX_IRQ_CHG_ADD_EXTRA_MASK      0x00000004u
+
+/* Interrupt enables */
+#define FZO_TX_IRQ_MASK                    0x900008u
+#define FZO_TX_IRQ_MASK_OFFSET             0x002u
+#define FZO_TX_IRQ_MASK_RESET              0x00000000u
+#define FZO_TX_IRQ_MASK_WMASK              0x00000007u
+#define FZO_TX_IRQ_MASK_CHANGE_SHIFT       0u
+#define FZO_TX_IRQ_MASK_CHANGE_MASK        0x00000007u
+
+/* Requested words without add_valid */
+#define FZO_TX_ADD_MISS                    0x90000Cu
+#define FZO_TX_ADD_MISS_OFFSET             0x003u
+#define FZO_TX_ADD_MISS_RESET              0x00000000u
+#define FZO_TX_ADD_MISS_WMASK              0x00000000u
+#define FZO_TX_ADD_MISS_COUNT_SHIFT        0u
+#define FZO_TX_ADD_MISS_COUNT_MASK         0x0000FFFFu
+
+/* add_valid words without a request */
+#define FZO_TX_ADD_EXTRA                   0x900010u
+#define FZO_TX_ADD_EXTRA_OFFSET            0x004u
+#define FZO_TX_ADD_EXTRA_RESET             0x00000000u
+#define FZO_TX_ADD_EXTRA_WMASK             0x00000000u
+#define FZO_TX_ADD_EXTRA_COUNT_SHIFT       0u
+#define FZO_TX_ADD_EXTRA_COUNT_MASK        0x0000FFFFu
+
+/* Slot frames with a mark mismatch */
+#define FZO_TX_MARK_COUNT                  0x900014u
+#define FZO_TX_MARK_COUNT_OFFSET           0x005u
+#define FZO_TX_MARK_COUNT_RESET            0x00000000u
+#define FZO_TX_MARK_COUNT_WMASK            0x00000000u
+#define FZO_TX_MARK_COUNT_COUNT_SHIFT      0u
+#define FZO_TX_MARK_COUNT_COUNT_MASK       0x0000FFFFu
+
+/* Forced AIS-P, paths 0 to 31 */
+#define FZO_TX_FORCE_AIS_0                 0x900100u
+#define FZO_TX_FORCE_AIS_0_OFFSET          0x040u
+#define FZO_TX_FORCE_AIS_0_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_0_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_0_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_0_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 32 to 63 */
+#define FZO_TX_FORCE_AIS_1                 0x900104u
+#define FZO_TX_FORCE_AIS_1_OFFSET          0x041u
+#define FZO_TX_FORCE_AIS_1_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_1_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_1_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_1_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 64 to 95 */
+#define FZO_TX_FORCE_AIS_2                 0x900108u
+#define FZO_TX_FORCE_AIS_2_OFFSET          0x042u
+#define FZO_TX_FORCE_AIS_2_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_2_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_2_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_2_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 96 to 127 */
+#define FZO_TX_FORCE_AIS_3                 0x90010Cu
+#define FZO_TX_FORCE_AIS_3_OFFSET          0x043u
+#define FZO_TX_FORCE_AIS_3_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_3_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_3_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_3_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 128 to 159 */
+#define FZO_TX_FORCE_AIS_4                 0x900110u
+#define FZO_TX_FORCE_AIS_4_OFFSET          0x044u
+#define FZO_TX_FORCE_AIS_4_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_4_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_4_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_4_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 160 to 191 */
+#define FZO_TX_FORCE_AIS_5                 0x900114u
+#define FZO_TX_FORCE_AIS_5_OFFSET          0x045u
+#define FZO_TX_FORCE_AIS_5_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_5_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_5_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_5_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 192 to 223 */
+#define FZO_TX_FORCE_AIS_6                 0x900118u
+#define FZO_TX_FORCE_AIS_6_OFFSET          0x046u
+#define FZO_TX_FORCE_AIS_6_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_6_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_6_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_6_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced AIS-P, paths 224 to 255 */
+#define FZO_TX_FORCE_AIS_7                 0x90011Cu
+#define FZO_TX_FORCE_AIS_7_OFFSET          0x047u
+#define FZO_TX_FORCE_AIS_7_RESET           0x00000000u
+#define FZO_TX_FORCE_AIS_7_WMASK           0xFFFFFFFFu
+#define FZO_TX_FORCE_AIS_7_PATHS_SHIFT     0u
+#define FZO_TX_FORCE_AIS_7_PATHS_MASK      0xFFFFFFFFu
+
+/* Forced unequipped, paths 0 to 31 */
+#define FZO_TX_FORCE_UNEQ_0                0x900120u
+#define FZO_TX_FORCE_UNEQ_0_OFFSET         0x048u
+#define FZO_TX_FORCE_UNEQ_0_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_0_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_0_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_0_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 32 to 63 */
+#define FZO_TX_FORCE_UNEQ_1                0x900124u
+#define FZO_TX_FORCE_UNEQ_1_OFFSET         0x049u
+#define FZO_TX_FORCE_UNEQ_1_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_1_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_1_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_1_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 64 to 95 */
+#define FZO_TX_FORCE_UNEQ_2                0x900128u
+#define FZO_TX_FORCE_UNEQ_2_OFFSET         0x04Au
+#define FZO_TX_FORCE_UNEQ_2_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_2_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_2_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_2_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 96 to 127 */
+#define FZO_TX_FORCE_UNEQ_3                0x90012Cu
+#define FZO_TX_FORCE_UNEQ_3_OFFSET         0x04Bu
+#define FZO_TX_FORCE_UNEQ_3_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_3_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_3_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_3_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 128 to 159 */
+#define FZO_TX_FORCE_UNEQ_4                0x900130u
+#define FZO_TX_FORCE_UNEQ_4_OFFSET         0x04Cu
+#define FZO_TX_FORCE_UNEQ_4_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_4_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_4_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_4_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 160 to 191 */
+#define FZO_TX_FORCE_UNEQ_5                0x900134u
+#define FZO_TX_FORCE_UNEQ_5_OFFSET         0x04Du
+#define FZO_TX_FORCE_UNEQ_5_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_5_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_5_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_5_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 192 to 223 */
+#define FZO_TX_FORCE_UNEQ_6                0x900138u
+#define FZO_TX_FORCE_UNEQ_6_OFFSET         0x04Eu
+#define FZO_TX_FORCE_UNEQ_6_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_6_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_6_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_6_PATHS_MASK     0xFFFFFFFFu
+
+/* Forced unequipped, paths 224 to 255 */
+#define FZO_TX_FORCE_UNEQ_7                0x90013Cu
+#define FZO_TX_FORCE_UNEQ_7_OFFSET         0x04Fu
+#define FZO_TX_FORCE_UNEQ_7_RESET          0x00000000u
+#define FZO_TX_FORCE_UNEQ_7_WMASK          0xFFFFFFFFu
+#define FZO_TX_FORCE_UNEQ_7_PATHS_SHIFT    0u
+#define FZO_TX_FORCE_UNEQ_7_PATHS_MASK     0xFFFFFFFFu
+
+/* Mark mismatch, slots 0 to 31 */
+#define FZO_TX_MARK_ERR_0                  0x900140u
+#define FZO_TX_MARK_ERR_0_OFFSET           0x050u
+#define FZO_TX_MARK_ERR_0_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_0_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_0_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_0_SLOTS_MASK       0xFFFFFFFFu
+
+/* Mark mismatch, slots 32 to 63 */
+#define FZO_TX_MARK_ERR_1                  0x900144u
+#define FZO_TX_MARK_ERR_1_OFFSET           0x051u
+#define FZO_TX_MARK_ERR_1_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_1_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_1_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_1_SLOTS_MASK       0xFFFFFFFFu
+
+/* Mark mismatch, slots 64 to 95 */
+#define FZO_TX_MARK_ERR_2                  0x900148u
+#define FZO_TX_MARK_ERR_2_OFFSET           0x052u
+#define FZO_TX_MARK_ERR_2_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_2_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_2_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_2_SLOTS_MASK       0xFFFFFFFFu
+
+/* Mark mismatch, slots 96 to 127 */
+#define FZO_TX_MARK_ERR_3                  0x90014Cu
+#define FZO_TX_MARK_ERR_3_OFFSET           0x053u
+#define FZO_TX_MARK_ERR_3_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_3_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_3_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_3_SLOTS_MASK       0xFFFFFFFFu
+
+/* Mark mismatch, slots 128 to 159 */
+#define FZO_TX_MARK_ERR_4                  0x900150u
+#define FZO_TX_MARK_ERR_4_OFFSET           0x054u
+#define FZO_TX_MARK_ERR_4_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_4_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_4_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_4_SLOTS_MASK       0xFFFFFFFFu
+
+/* Mark mismatch, slots 160 to 191 */
+#define FZO_TX_MARK_ERR_5                  0x900154u
+#define FZO_TX_MARK_ERR_5_OFFSET           0x055u
+#define FZO_TX_MARK_ERR_5_RESET            0x00000000u
+#define FZO_TX_MARK_ERR_5_WMASK            0xFFFFFFFFu
+#define FZO_TX_MARK_ERR_5_SLOTS_SHIFT      0u
+#define FZO_TX_MARK_ERR_5_SLOTS_MASK       0xFFFFFFFFu
+
+/* X(name, address, access, has_reset, reset, writable mask) */
+#define FZO_TX_REGS(X) \
+  X(STATUS, FZO_TX_STATUS, FZO_ACCESS_RO, 1, FZO_TX_STATUS_RESET, FZO_TX_STATUS_WMASK) \
+  X(IRQ_CHG, FZO_TX_IRQ_CHG, FZO_ACCESS_W1C, 1, FZO_TX_IRQ_CHG_RESET, FZO_TX_IRQ_CHG_WMASK) \
+  X(IRQ_MASK, FZO_TX_IRQ_MASK, FZO_ACCESS_RW, 1, FZO_TX_IRQ_MASK_RESET, FZO_TX_IRQ_MASK_WMASK) \
+  X(ADD_MISS, FZO_TX_ADD_MISS, FZO_ACCESS_WC, 1, FZO_TX_ADD_MISS_RESET, FZO_TX_ADD_MISS_WMASK) \
+  X(ADD_EXTRA, FZO_TX_ADD_EXTRA, FZO_ACCESS_WC, 1, FZO_TX_ADD_EXTRA_RESET, FZO_TX_ADD_EXTRA_WMASK) \
+  X(MARK_COUNT, FZO_TX_MARK_COUNT, FZO_ACCESS_WC, 1, FZO_TX_MARK_COUNT_RESET, FZO_TX_MARK_COUNT_WMASK) \
+  X(FORCE_AIS_0, FZO_TX_FORCE_AIS_0, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_0_RESET, FZO_TX_FORCE_AIS_0_WMASK) \
+  X(FORCE_AIS_1, FZO_TX_FORCE_AIS_1, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_1_RESET, FZO_TX_FORCE_AIS_1_WMASK) \
+  X(FORCE_AIS_2, FZO_TX_FORCE_AIS_2, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_2_RESET, FZO_TX_FORCE_AIS_2_WMASK) \
+  X(FORCE_AIS_3, FZO_TX_FORCE_AIS_3, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_3_RESET, FZO_TX_FORCE_AIS_3_WMASK) \
+  X(FORCE_AIS_4, FZO_TX_FORCE_AIS_4, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_4_RESET, FZO_TX_FORCE_AIS_4_WMASK) \
+  X(FORCE_AIS_5, FZO_TX_FORCE_AIS_5, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_5_RESET, FZO_TX_FORCE_AIS_5_WMASK) \
+  X(FORCE_AIS_6, FZO_TX_FORCE_AIS_6, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_6_RESET, FZO_TX_FORCE_AIS_6_WMASK) \
+  X(FORCE_AIS_7, FZO_TX_FORCE_AIS_7, FZO_ACCESS_RW, 1, FZO_TX_FORCE_AIS_7_RESET, FZO_TX_FORCE_AIS_7_WMASK) \
+  X(FORCE_UNEQ_0, FZO_TX_FORCE_UNEQ_0, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_0_RESET, FZO_TX_FORCE_UNEQ_0_WMASK) \
+  X(FORCE_UNEQ_1, FZO_TX_FORCE_UNEQ_1, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_1_RESET, FZO_TX_FORCE_UNEQ_1_WMASK) \
+  X(FORCE_UNEQ_2, FZO_TX_FORCE_UNEQ_2, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_2_RESET, FZO_TX_FORCE_UNEQ_2_WMASK) \
+  X(FORCE_UNEQ_3, FZO_TX_FORCE_UNEQ_3, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_3_RESET, FZO_TX_FORCE_UNEQ_3_WMASK) \
+  X(FORCE_UNEQ_4, FZO_TX_FORCE_UNEQ_4, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_4_RESET, FZO_TX_FORCE_UNEQ_4_WMASK) \
+  X(FORCE_UNEQ_5, FZO_TX_FORCE_UNEQ_5, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_5_RESET, FZO_TX_FORCE_UNEQ_5_WMASK) \
+  X(FORCE_UNEQ_6, FZO_TX_FORCE_UNEQ_6, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_6_RESET, FZO_TX_FORCE_UNEQ_6_WMASK) \
+  X(FORCE_UNEQ_7, FZO_TX_FORCE_UNEQ_7, FZO_ACCESS_RW, 1, FZO_TX_FORCE_UNEQ_7_RESET, FZO_TX_FORCE_UNEQ_7_WMASK) \
+  X(MARK_ERR_0, FZO_TX_MARK_ERR_0, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_0_RESET, FZO_TX_MARK_ERR_0_WMASK) \
+  X(MARK_ERR_1, FZO_TX_MARK_ERR_1, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_1_RESET, FZO_TX_MARK_ERR_1_WMASK) \
+  X(MARK_ERR_2, FZO_TX_MARK_ERR_2, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_2_RESET, FZO_TX_MARK_ERR_2_WMASK) \
+  X(MARK_ERR_3, FZO_TX_MARK_ERR_3, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_3_RESET, FZO_TX_MARK_ERR_3_WMASK) \
+  X(MARK_ERR_4, FZO_TX_MARK_ERR_4, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_4_RESET, FZO_TX_MARK_ERR_4_WMASK) \
+  X(MARK_ERR_5, FZO_TX_MARK_ERR_5, FZO_ACCESS_W1C, 1, FZO_TX_MARK_ERR_5_RESET, FZO_TX_MARK_ERR_5_WMASK) \
+
+
 #endif

@@ -2,10 +2,15 @@
 Transmit overhead generator
 =============================
 
-The transmit overhead generator is not built yet. Its outputs are held idle
-(``line_tx_valid`` low, no add or overhead-add requests). This section fixes
-the back-reporting rules that the correlator, the generator and the reference
-model must share, so that the receive side can be built against them.
+The transmit overhead generator takes the add telecom bus on the system
+timing and builds the line signal. Its front rebuilds the frame position of
+every add word from the request timing and interprets the source's pointers
+with instances of the receive pointer interpreters. The high-order pointer
+generator passes valid source pointers and their justifications unchanged
+and sends AIS-P or an unequipped signal where the path or the host requires
+it. The path and transport overhead stages follow. Sections 1 and 2 fix the
+back-reporting rules that the correlator, the generator and the reference
+model share.
 
 1. Back-reported REI
 ====================
@@ -221,6 +226,16 @@ Ord   Mode          Condition                        Pointer bytes sent
 5     ``PASS``      otherwise                        Source H1, H2, H3 unchanged
 ====  ============  ===============================  ===============================
 
+A source pointer never follows the own pointer directly. A far end in NORM
+on offset 522 would take a source offset whose bits differ from it in an
+increment or decrement pattern as a justification, and so misalign the
+path. Each slot therefore keeps a bridge count, set to 3 in every
+``UNEQ_OWN`` frame. A frame that the table makes ``PASS`` or ``UNEQ_SRC``
+while the count is not 0 is sent as ``AIS`` instead, and every ``AIS`` frame
+lowers the count by one. After an own pointer the far end thus sees at least
+three AIS-P frames, so it is in AIS and accepts the source pointer as a new
+pointer.
+
 6.2 Bytes and marks
 -------------------
 
@@ -247,9 +262,9 @@ decrement frame the source's data byte in H3 goes out, and in an increment
 frame the stuff byte after H3 goes out, both marked by the interpreter
 instance (``h3_data``, ``pj_stuff``). The generator never sends NDF of its
 own and never re-codes a source pointer. A return from ``AIS`` or
-``UNEQ_OWN`` to a source pointer sends the source's H1/H2 unchanged, which the
-far end accepts as three equal new pointers (or at once when the source sends
-NDF). A justification of the source in the return frame is sent as it came,
+``UNEQ_OWN`` (after the bridge of section 6.1) to a source pointer sends the
+source's H1/H2 unchanged, which the far end accepts as three equal new
+pointers (or at once when the source sends NDF). A justification of the source in the return frame is sent as it came,
 and the far end follows the new offset once it accepts it.
 
 6.3 Own pointer
@@ -345,7 +360,7 @@ Offset              Name            Access  Reset  Fields
 0x048 + i           ``FORCE_UNEQ``  RW      0      Bit ``j`` forces unequipped on path ``32i + j``
 0x050 + i           ``MARK_ERR``    W1C     0      Bit ``j`` set on a mark mismatch of slot
                                                    ``32i + j``, ``i`` 0 to 5
-0x1000 + s          ``SLOT``        RO      0      [1:0] mode (0 ``PASS``, 1 ``AIS``, 2
+0x1000 + s          ``SLOT``        RO      1      [1:0] mode (0 ``PASS``, 1 ``AIS``, 2
                                                    ``UNEQ_SRC``, 3 ``UNEQ_OWN``), [2] ``src_ok``,
                                                    of the current frame of slot ``s``
 0x2000 + 4s + k     ``PJC``         RO      0      Last completed second of head slot ``s``,
@@ -353,7 +368,9 @@ Offset              Name            Access  Reset  Fields
 ==================  ==============  ======  =====  =================================================
 
 A ``WC`` count saturates at 65,535, and any write clears it. A clearing write
-and an increment in the same cycle leave the increment.
+and an increment in the same cycle leave the increment. A set of a
+``MARK_ERR`` or ``IRQ_CHG`` bit in the cycle of its write-one-to-clear is
+kept. After a reset every slot is in ``AIS`` until its first H1.
 
 7.3 Count words
 ---------------
@@ -370,3 +387,58 @@ Word   Fields
 2      [0] ``PJCS_GEN``
 3      [12:0] ``PJCDIFF``
 =====  ============================================================
+
+7.4 Storage
+-----------
+
+All state of the front, the H4 regeneration and the pointer generator is in
+flops. The largest parts are listed in the following table for the default
+build. No array exceeds 4,096 bits per lane, so no macro is used.
+
+=============================  ==========================================
+State                          Size
+=============================  ==========================================
+Slot entries (mode, bridge)    4 lanes x 48 x 6 bits
+H4 phase and V1 flag           4 lanes x 48 x 3 bits, 192 x 2 mode bits
+Forced modes and their copy    4 x 256 bits
+Justification count table      4 lanes x 2 banks x 48 x 50 bits (flops)
+``MARK_ERR``                   192 bits
+=============================  ==========================================
+
+8. Verification
+===============
+
+The unit testbench (``dv/unit/tx``) drives ``fzo_tx`` in the 48-slot build,
+SDH mode, with its own system timing and add source, and answers every
+request 2 cycles later. Its model, written from this specification, runs the
+pointer rules of the high-order interpreter on the source pointers and
+predicts the frame mode, the data, ``ho_ais``, ``ho_uneq``, ``spe`` and
+``hoj1`` of every byte leaving ``fzo_tx_hptr`` from the third frame on. A
+second copy of the pointer rules plays the far end on the transmitted H1/H2
+and fails the test whenever it accepts an offset other than the source's in
+a frame that sends the source pointer. Every test also compares
+``MARK_ERR``, ``MARK_COUNT`` and the four count words of every slot with the
+model after a second boundary. The checker ``dv/chk/fzo_tx_chk.sv`` is bound
+into ``fzo_tx``. The tests are listed in the following table.
+
+================  ======  ================================================================
+Test              Frames  Content
+================  ======  ================================================================
+``tx_pass``       14      Every slot justifying once in four frames, NDF moves to 782 and 0
+``tx_ais``        22      Forced AIS, source AIS and back with NDF, LOP and back with three
+                          new pointers, release of forced AIS in an increment and a
+                          decrement frame
+``tx_uneq``       28      Forced unequipped on a valid source, LOP under forced unequipped
+                          (own pointer, bridge), forced AIS over forced unequipped, releases
+                          in increment and decrement frames
+``tx_restruct``   12      Three STS-1s become an AU-4 by a fixed ``CONC`` write
+``tx_marks``      10      A missing J1 mark, a wrong SPE mark, a word without ``add_valid``
+                          and an unrequested ``add_valid``, with their counts and interrupt
+``tx_h4``         14      Every third slot VT-structured, H4 bits checked against the V1
+                          marks, the low-order instance in multiframe
+``tx_reset``      10      Core reset in mid-traffic, the sweep and an access in the first
+                          cycle after it
+================  ======  ================================================================
+
+All seven tests pass. The mutants of the transmit direction are not drawn
+yet, and the SONET rules are not run by this bench.
