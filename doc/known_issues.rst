@@ -143,9 +143,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The add ``V1`` marks are used only to align H4. They are not checked
        against the tributary pointers of the low-order interpreter instance.
    * - Transmit front
-     - The H4 regeneration takes the slot modes from a copy of the writes
-       acknowledged in sub-window 2, so a mode written while ``LO_EN`` has no
-       effect on H4 only if it was refused by the instance.
+     - The H4 regeneration follows a copy of the SLOT mode writes that the
+       low-order instance acknowledged, not the instance's own register, so
+       the two differ if the instance acknowledges a write it does not apply.
    * - Transmit front
      - A source pointer after the generator's own pointer is preceded by three
        AIS-P frames, because a far end in NORM on offset 522 can read the new
