@@ -154,9 +154,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - Mark mismatches are kept per slot, not per path, and counted in one
        16-bit register for the whole line, not in the one-second tables.
    * - Transmit front
-     - The unit testbench runs the 48-slot build in SDH mode only. The SONET
-       server fail on a single all-ones pointer, which makes the next frame
-       AIS-P, is not tested, and no top-level test drives the add bus yet.
+     - The unit testbench runs its defect scenarios in SDH mode only. The
+       SONET server fail on a single all-ones pointer, which makes the next
+       frame AIS-P, is not tested. The gating of ``add_req`` by the transmit
+       sweep sits in ``fzo_top`` and is covered by no test of its own.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not

@@ -408,8 +408,8 @@ Justification count table      4 lanes x 2 banks x 48 x 50 bits (flops)
 8. Verification
 ===============
 
-The unit testbench (``dv/unit/tx``) drives ``fzo_tx`` in the 48-slot build,
-SDH mode, with its own system timing and add source, and answers every
+The unit testbench (``dv/unit/tx``) drives ``fzo_tx`` with its own system
+timing and add source, and answers every
 request 2 cycles later. Its model, written from this specification, runs the
 pointer rules of the high-order interpreter on the source pointers and
 predicts the frame mode, the data, ``ho_ais``, ``ho_uneq``, ``spe`` and
@@ -425,6 +425,8 @@ into ``fzo_tx``. The tests are listed in the following table.
 Test              Frames  Content
 ================  ======  ================================================================
 ``tx_pass``       14      Every slot justifying once in four frames, NDF moves to 782 and 0
+``tx_pass_sonet`` 14      The same in SONET mode
+``tx_pass_192``   10      The same in the default build
 ``tx_ais``        22      Forced AIS, source AIS and back with NDF, LOP and back with three
                           new pointers, release of forced AIS in an increment and a
                           decrement frame
@@ -440,5 +442,7 @@ Test              Frames  Content
                           cycle after it
 ================  ======  ================================================================
 
-All seven tests pass. The mutants of the transmit direction are not drawn
-yet, and the SONET rules are not run by this bench.
+Every test runs in the 48-slot build and SDH mode unless its row says
+otherwise. All nine tests pass. Two faults put in by hand (no bridge frames,
+decrements counted as generated in AIS-P frames) are caught by ``tx_uneq``
+and ``tx_ais``. The mutants of the transmit direction are not drawn yet.

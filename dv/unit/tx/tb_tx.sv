@@ -106,6 +106,7 @@ module tb_tx;
 
   string       test_name;
   int          frames;
+  int          sdh;
   int unsigned rnd_state = 32'h1234_5678;
 
   function automatic int unsigned rnd();
@@ -853,7 +854,8 @@ module tb_tx;
     bit [31:0] r;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass";
     if (!$value$plusargs("frames=%d", frames)) frames = 12;
-    cfg_glob    = '{sdh: 1'b1, sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
+    if (!$value$plusargs("sdh=%d", sdh)) sdh = 1;
+    cfg_glob    = '{sdh: 1'(sdh), sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
     tick        = '0;
     win_req     = '0;
     extra_cycle = -1;
@@ -984,7 +986,7 @@ module tb_tx;
   end
 
   initial begin
-    #(64'd2 * 250 * STS_NUM * 40);
+    #(64'd2 * 250 * STS_NUM * 42);
     $fatal(1, "TEST FAILED: timeout");
   end
 
