@@ -421,26 +421,26 @@ a frame that sends the source pointer. Every test also compares
 model after a second boundary. The checker ``dv/chk/fzo_tx_chk.sv`` is bound
 into ``fzo_tx``. The tests are listed in the following table.
 
-================  ======  ================================================================
-Test              Frames  Content
-================  ======  ================================================================
-``tx_pass``       14      Every slot justifying once in four frames, NDF moves to 782 and 0
-``tx_pass_sonet`` 14      The same in SONET mode
-``tx_pass_192``   10      The same in the default build
-``tx_ais``        22      Forced AIS, source AIS and back with NDF, LOP and back with three
-                          new pointers, release of forced AIS in an increment and a
-                          decrement frame
-``tx_uneq``       28      Forced unequipped on a valid source, LOP under forced unequipped
-                          (own pointer, bridge), forced AIS over forced unequipped, releases
-                          in increment and decrement frames
-``tx_restruct``   12      Three STS-1s become an AU-4 by a fixed ``CONC`` write
-``tx_marks``      10      A missing J1 mark, a wrong SPE mark, a word without ``add_valid``
-                          and an unrequested ``add_valid``, with their counts and interrupt
-``tx_h4``         14      Every third slot VT-structured, H4 bits checked against the V1
-                          marks, the low-order instance in multiframe
-``tx_reset``      10      Core reset in mid-traffic, the sweep and an access in the first
-                          cycle after it
-================  ======  ================================================================
+=================  ======  ================================================================
+Test               Frames  Content
+=================  ======  ================================================================
+``tx_pass``        14      Every slot justifying once in four frames, NDF moves to 782 and 0
+``tx_pass_sonet``  14      The same in SONET mode
+``tx_pass_192``    10      The same in the default build
+``tx_ais``         22      Forced AIS, source AIS and back with NDF, LOP and back with three
+                           new pointers, release of forced AIS in an increment and a
+                           decrement frame
+``tx_uneq``        28      Forced unequipped on a valid source, LOP under forced unequipped
+                           (own pointer, bridge), forced AIS over forced unequipped, releases
+                           in increment and decrement frames
+``tx_restruct``    12      Three STS-1s become an AU-4 by a fixed ``CONC`` write
+``tx_marks``       10      A missing J1 mark, a wrong SPE mark, a word without ``add_valid``
+                           and an unrequested ``add_valid``, with their counts and interrupt
+``tx_h4``          14      Every third slot VT-structured, H4 bits checked against the V1
+                           marks, the low-order instance in multiframe
+``tx_reset``       10      Core reset in mid-traffic, the sweep and an access in the first
+                           cycle after it
+=================  ======  ================================================================
 
 Every test runs in the 48-slot build and SDH mode unless its row says
 otherwise. All nine tests pass. Two faults put in by hand (no bridge frames,
