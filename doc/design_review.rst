@@ -40,7 +40,10 @@ finding whose covering test does not exist yet says so.
        interpret them at H2 or V2, repeat the source's justifications in the
        same frame, and use their own pointer only for AIS, unequipped, an
        invalid source pointer and recovery, with NDF.
-     - Not built yet (transmit direction).
+     - High-order part: ``tx_pass``, ``tx_pass_192`` and ``tx_ais`` (every
+       source justification sent in its frame, checked by a far-end model).
+       The drop-to-add loopback and the low-order generator are not built
+       yet.
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -276,6 +279,7 @@ requirements in the same way. The findings are given in the following table.
        Forced unequipped keeps the source pointer where it is valid. A return
        from AIS or from the generator's own pointer passes the source pointers
        through, and the far end accepts them as three equal new pointers.
-     - Not built yet (transmit direction). Planned: release of forced AIS and
-       forced unequipped while the source justifies in the release
-       superframe.
+     - High-order part: ``tx_ais`` and ``tx_uneq`` (releases in increment and
+       decrement frames, far-end model). A return from the own pointer is
+       bridged by three AIS-P frames, because a far end in NORM can read the
+       new offset as a justification. The VT and TU-3 part is not built yet.
