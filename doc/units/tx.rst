@@ -446,3 +446,21 @@ Every test runs in the 48-slot build and SDH mode unless its row says
 otherwise. All nine tests pass. Two faults put in by hand (no bridge frames,
 decrements counted as generated in AIS-P frames) are caught by ``tx_uneq``
 and ``tx_ais``. The mutants of the transmit direction are not drawn yet.
+
+The stages of this part were synthesized alone in the default build with
+``make synth UNIT=...`` and timed before placement at 384 MHz. The results
+are listed in the following table. Most cells of ``fzo_tx_regs`` are the
+flop banks of the count table and their read multiplexers.
+
+=================  ========  ==================  =================
+Module             Cells     Setup slack, WC     Hold slack, BC
+=================  ========  ==================  =================
+``fzo_tx_add``     690       1,801 ps            31 ps
+``fzo_tx_h4``      5,943     1,438 ps            38 ps
+``fzo_tx_hptr``    14,518    1,758 ps            31 ps
+``fzo_tx_regs``    116,463   1,332 ps            32 ps
+=================  ========  ==================  =================
+
+``fzo_tx`` as a whole, with the interpreter instances, has not been
+synthesized.
+
