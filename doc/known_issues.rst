@@ -17,9 +17,8 @@ the idle values given in the table.
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
 Low-order path monitor                 No low-order event records, PSLVERR
-Transmit overhead generator            ``line_tx_valid`` low, ``line_tx_data`` zero, no
-                                       ``add_req`` use, no ``dcc_add_req`` or ``ow_add_req``,
-                                       PSLVERR
+Transmit low-order generator           Add words pass unchanged, no tributary back-reporting
+                                       request, sub-window 5 answers with PSLVERR
 Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
                                        transmit specification
 =====================================  ======================================================
@@ -155,6 +154,25 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - A TRIB read waits while its lane reads a V2 byte in every cycle, up to
        1,344 valid words. The stated bound is measured at 81% and 100% valid
        cycles and is not proven for every valid pattern.
+   * - Transmit front
+     - The add ``V1`` marks are used only to align H4. They are not checked
+       against the tributary pointers of the low-order interpreter instance.
+   * - Transmit front
+     - The H4 regeneration follows a copy of the SLOT mode writes that the
+       low-order instance acknowledged, not the instance's own register, so
+       the two differ if the instance acknowledges a write it does not apply.
+   * - Transmit front
+     - A source pointer after the generator's own pointer is preceded by three
+       AIS-P frames, because a far end in NORM on offset 522 can read the new
+       offset as a justification. Without NDF no shorter safe change exists.
+   * - Transmit front
+     - Mark mismatches are kept per slot, not per path, and counted in one
+       16-bit register for the whole line, not in the one-second tables.
+   * - Transmit front
+     - The unit testbench runs its defect scenarios in SDH mode only. The
+       SONET server fail on a single all-ones pointer, which makes the next
+       frame AIS-P, is not tested. The gating of ``add_req`` by the transmit
+       sweep sits in ``fzo_top`` and is covered by no test of its own.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not

@@ -65,6 +65,11 @@ rtl/tx/fzo_tx_hpoh_pkg.sv
 rtl/tx/fzo_tx_hpoh_lane.sv
 rtl/tx/fzo_tx_hpoh_b3.sv
 rtl/tx/fzo_tx_hpoh_host.sv
+rtl/tx/fzo_tx_pkg.sv
+rtl/tx/fzo_tx_add.sv
+rtl/tx/fzo_tx_h4.sv
+rtl/tx/fzo_tx_hptr.sv
+rtl/tx/fzo_tx_regs.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_scr.sv
 rtl/tx/fzo_tx_toh_regs.sv

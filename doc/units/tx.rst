@@ -2,10 +2,15 @@
 Transmit overhead generator
 =============================
 
-The transmit overhead generator is not built yet. Its outputs are held idle
-(``line_tx_valid`` low, no add or overhead-add requests). This section fixes
-the back-reporting rules that the correlator, the generator and the reference
-model must share, so that the receive side can be built against them.
+The transmit overhead generator takes the add telecom bus on the system
+timing and builds the line signal. Its front rebuilds the frame position of
+every add word from the request timing and interprets the source's pointers
+with instances of the receive pointer interpreters. The high-order pointer
+generator passes valid source pointers and their justifications unchanged
+and sends AIS-P or an unequipped signal where the path or the host requires
+it. The path and transport overhead stages follow. Sections 1 and 2 fix the
+back-reporting rules that the correlator, the generator and the reference
+model share.
 
 1. Back-reported REI
 ====================
@@ -35,10 +40,375 @@ TU-3 path (G1)         1 frame             20 frames
 Low-order path (V5)    1 V5 byte           20 V5 bytes
 =====================  ==================  ==================
 
-5. High-order path overhead
+3. Transmit chain
+=================
+
+3.1 Stages
+----------
+
+The transmit direction is one stream of ``fzo_tx_word_t`` words, one word for
+every add request, with no backpressure. The stages are listed in the
+following table in stream order, with their latency from input word to output
+word.
+
+==========================  =============================================  ========
+Stage                       Job                                            Cycles
+==========================  =============================================  ========
+``fzo_tx_add``              Add word, frame position and TOH marks         1
+``fzo_rx_hpi`` instance     AU/STS pointer marks of the add stream         5
+``fzo_tx_h4``               H4 bits 7 and 8 from the add V1 marks          1
+``fzo_rx_lpi`` instance     H4 multiframe and tributary marks (``LO_EN``)  6
+Low-order generator         Not built, the word passes unchanged           0
+``fzo_tx_hptr``             High-order pointer generator                   2
+``fzo_tx_hpoh``             High-order path overhead                       own
+``fzo_tx_toh``              Transport overhead, B1, scrambler              own
+==========================  =============================================  ========
+
+The cycle count of ``fzo_tx_add`` is counted from the add word on
+``add_data``, which itself follows its request by ``ADD_LAT`` (2) cycles. A
+request in cycle ``t`` therefore leaves ``fzo_tx_hptr`` in cycle ``t + 17``
+(``t + 11`` with ``LO_EN = 0``). The transmit-only marks (``tx``) are delayed
+beside the two interpreter instances, so every mark stays with its byte.
+
+Both interpreter instances run the receive rule set unchanged. The
+high-order instance has ``los`` and ``lof`` tied low, and its channel clears
+drive ``fzo_tx_hptr`` and ``fzo_tx_hpoh``. Its concatenation provisioning
+(``CONC``) and vote mode are its own registers in sub-window 1, and the
+slot modes of the low-order instance are its own registers in sub-window 2.
+Both follow ``cfg_glob_i.sdh``.
+
+3.2 Host window
+---------------
+
+The window of the unit is split by word-address bits 17:15 as listed in the
+following table. Each sub-unit sees bits 14:0 and keeps its own access
+timing. A select of 6 or 7, of 2 with ``LO_EN = 0``, or of 5 is answered in
+the cycle of the request with ``err`` set.
+
+=======  ==============  ===============================================
+Select   Unit address    Sub-unit
+=======  ==============  ===============================================
+0        ``0x00000``     ``fzo_tx_hptr`` and the add front (section 7)
+1        ``0x08000``     High-order interpreter instance
+2        ``0x10000``     Low-order interpreter instance
+3        ``0x18000``     ``fzo_tx_hpoh``
+4        ``0x20000``     ``fzo_tx_toh``
+5        ``0x28000``     Low-order generator (not built)
+=======  ==============  ===============================================
+
+3.3 Reset and sweep
+-------------------
+
+``init_busy_o`` and ``irq_o`` are the OR of the stages' own outputs.
+``tx_es_busy_o`` equals ``init_busy_o`` and holds the elastic store's add
+requests, so no add word is requested while any transmit stage sweeps. The
+elastic store also holds them during its own sweep and while the core is in
+reset. The front drops every word until its first frame-start request
+(section 4.1), so after a reset ``line_tx_valid`` stays low until the first
+``add_fs_req`` after the sweeps.
+
+4. Add front
+============
+
+4.1 Frame position
+------------------
+
+``fzo_tx_add`` rebuilds the frame position of every add word from the
+request timing alone. A request with ``es_tx_fs_req_i`` set is word 0 of a
+frame (row 0, column 0, word index 0). Every further request is the next word
+in row, column and word-index order, and the position wraps to word 0 after
+the last word of a frame if no frame-start request has come. A frame-start
+request always restarts at word 0, so a re-phase of the system timing cuts
+the transmitted frame short exactly as it cuts the system frame. Requests
+before the first frame-start request after reset make no word.
+
+The output word carries ``valid``, ``fs``, ``row``, ``col``, ``word_idx``, the
+data and the framer's marks ``soh``, ``loh``, ``hptr`` and ``hptr_idx`` with
+the values of the receive framer (the same on every lane), so the interpreter
+instance sees the add stream exactly as the receive side sees a framed line.
+The ``tx`` marks ``add_spe``, ``add_j1`` and ``add_v1`` are the add bus marks
+of the byte. Every other mark is 0.
+
+4.2 Add word checks
+-------------------
+
+The add word of a request is taken in the cycle ``ADD_LAT`` (2) cycles after
+it. The outcomes are given in the following table.
+
+======================================  =====================================================
+Case                                    Outcome
+======================================  =====================================================
+``add_valid`` high 2 cycles after a     Word taken with its data and marks
+request
+``add_valid`` low 2 cycles after a      Word taken as ``0xFFFFFFFF`` with every add mark 0,
+request                                 ``ADD_MISS`` counts 1, ``IRQ_CHG.ADD_MISS`` is set
+``add_valid`` high in a cycle with no   Word ignored, ``ADD_EXTRA`` counts 1,
+request 2 cycles before                 ``IRQ_CHG.ADD_EXTRA`` is set
+======================================  =====================================================
+
+A missing word in a path with a valid pointer is all ones in the payload and
+usually an invalid pointer in H1/H2, so the path follows the rules of the
+interpreter instance from there.
+
+5. H4 regeneration
+==================
+
+``fzo_tx_h4`` rewrites bits 7 and 8 of H4 (``data[1:0]`` of the byte marked
+``hopoh`` with ``poh_row`` 5) so that the multiframe follows the add V1
+marks. Following ITU-T G.707 clause 9.3.1.6, the H4 of an SPE carries the
+phase of the next SPE. The SPE whose row-0 bytes carry a V1 mark is phase 0,
+so the H4 bits of the SPEs are as listed in the following table.
+
+=====================  ===============
+SPE                    H4 bits 7 and 8
+=====================  ===============
+Carries V1 (phase 0)   01
+Carries V2 (phase 1)   10
+Carries V3 (phase 2)   11
+Carries V4 (phase 3)   00
+=====================  ===============
+
+A path is regenerated when the SLOT mode of its head in the low-order
+interpreter instance is VT (for a ``CONC_1`` slot) or TU3 or TUG2 (for an
+AU-4 head, ``CONC_3C``). The unit keeps its own copy of the MODE field of
+every SLOT register, taken from the writes acknowledged in sub-window 2.
+Every other H4 passes unchanged, and nothing is regenerated with
+``LO_EN = 0``.
+
+Each regenerated path keeps a phase and a V1 flag. The head's J1 (``hoj1``)
+clears the flag. A byte of any slot of the path with ``spe`` and ``add_v1``
+set sets it, so the V1 bytes of all three TUG-3s of an AU-4 count. At the H4
+byte the phase of the current SPE is 0 if the flag is set and the stored
+phase otherwise, the H4 bits are that phase plus 1 (modulo 4), and that value
+is stored as the phase of the next SPE. A path whose source sends no V1 mark
+therefore carries a continuous, correct H4 sequence, and the first V1 mark
+realigns it.
+
+6. High-order pointer generator
+===============================
+
+6.1 Frame modes
+---------------
+
+``fzo_tx_hptr`` decides, at the H1 byte of every slot, the mode of the slot
+for one frame, from that H1 to the byte before the next H1. The span covers
+H1, H2, H3 and exactly the payload positions of the pointer frame that starts
+at that H3 (rows 3 to 8 and rows 0 to 2 of the next frame). The inputs of the
+decision are uniform over a concatenation group, so every slot of a group
+takes the same mode. They are listed in the following table.
+
+=================  =============================================================
+Input              Value at the slot's H1
+=================  =============================================================
+``force_ais``      ``FORCE_AIS`` bit of the byte's ``path``, as sampled at the
+                   frame start word
+``force_uneq``     ``FORCE_UNEQ`` bit of the byte's ``path``, sampled likewise
+``fail``           ``ho_srv_fail`` of the H1 byte, the group's server fail in
+                   the previous pointer frame
+``restruct``       A channel clear of the interpreter instance for the slot's
+                   STS-3 group arrived in the previous frame, before its row-3,
+                   column-3, word-0 word reached stage 1
+=================  =============================================================
+
+A clear counts for the frame after the one in which it arrives, and a
+structure change that moves a slot between head and member also puts the
+group in LOP or LOPC, so ``fail`` holds AIS-P until the source's pointer is
+accepted again. ``src_ok`` is ``not fail and not restruct``. The modes are
+chosen in the order of the following table.
+
+====  ============  ===============================  ===============================
+Ord   Mode          Condition                        Pointer bytes sent
+====  ============  ===============================  ===============================
+1     ``AIS``       ``force_ais``                    All ones
+2     ``UNEQ_SRC``  ``force_uneq`` and ``src_ok``    Source H1, H2, H3 unchanged
+3     ``UNEQ_OWN``  ``force_uneq``                   Own pointer (section 6.3)
+4     ``AIS``       not ``src_ok``                   All ones
+5     ``PASS``      otherwise                        Source H1, H2, H3 unchanged
+====  ============  ===============================  ===============================
+
+A source pointer never follows the own pointer directly. A far end in NORM
+on offset 522 would take a source offset whose bits differ from it in an
+increment or decrement pattern as a justification, and so misalign the
+path. Each slot therefore keeps a bridge count, set to 3 in every
+``UNEQ_OWN`` frame. A frame that the table makes ``PASS`` or ``UNEQ_SRC``
+while the count is not 0 is sent as ``AIS`` instead, and every ``AIS`` frame
+lowers the count by one. After an own pointer the far end thus sees at least
+three AIS-P frames, so it is in AIS and accepts the source pointer as a new
+pointer.
+
+6.2 Bytes and marks
+-------------------
+
+The generator changes only the bytes of a slot from its H1 to the byte before
+its next H1, and only H1, H2, H3 and the payload positions (columns 3 to 89)
+among them. Other transport overhead bytes pass unchanged with no mark. What
+each mode does to those bytes is given in the following table.
+
+============  ===========================================================================
+Mode          Bytes and marks
+============  ===========================================================================
+``PASS``      Data and marks unchanged. A payload byte whose ``ho_srv_fail`` is set
+              becomes ``0xFF`` with ``ho_ais``, so AIS-P starts at position 0 of the
+              pointer frame in which the source pointer fails.
+``AIS``       H1, H2, H3 and every payload byte become ``0xFF`` with ``ho_ais`` set.
+``UNEQ_SRC``  Data and marks unchanged, ``ho_uneq`` set.
+``UNEQ_OWN``  H1, H2 and H3 carry the own pointer, ``ho_uneq`` is set, and the SPE
+              marks are those of offset 522 (section 6.3).
+============  ===========================================================================
+
+Because ``PASS`` and ``UNEQ_SRC`` send the source's pointer bytes, a valid
+source pointer and its justifications leave in the same frame. In a
+decrement frame the source's data byte in H3 goes out, and in an increment
+frame the stuff byte after H3 goes out, both marked by the interpreter
+instance (``h3_data``, ``pj_stuff``). The generator never sends NDF of its
+own and never re-codes a source pointer. A return from ``AIS`` or
+``UNEQ_OWN`` (after the bridge of section 6.1) to a source pointer sends the
+source's H1/H2 unchanged, which the far end accepts as three equal new
+pointers (or at once when the source sends NDF). A justification of the source in the return frame is sent as it came,
+and the far end follows the new offset once it accepts it.
+
+6.3 Own pointer
+---------------
+
+The own pointer is offset 522 with NDF disabled, which places J1 at row 0,
+column 3 of the frame. The bytes are listed in the following table. The SS
+bits are ``10`` in both standards, as on the drop bus.
+
+======  ===============  ===============
+Byte    Head             Member
+======  ===============  ===============
+H1      ``0x6A``         ``0x9B``
+H2      ``0x0A``         ``0xFF``
+H3      ``0x00``         ``0x00``
+======  ===============  ===============
+
+In a ``UNEQ_OWN`` frame every payload byte of the slot has ``spe`` set. On
+the head, the column-3 bytes have ``hopoh`` set with ``poh_row`` equal to the
+row, and the row-0 column-3 byte has ``hoj1``. ``fstuff`` is set in columns
+32 and 61 of a ``CONC_1`` slot and in column 3 of a member in the fixed stuff
+ranks. ``h3_data``, ``pj_stuff``, ``ptr_inc``, ``ptr_dec``, ``ptr_ndf`` and
+every low-order mark are 0.
+
+6.4 Mark check
+--------------
+
+In every byte of a slot whose frame mode was decided with ``src_ok`` set and
+whose ``ho_srv_fail`` is clear, the add marks are compared with the
+interpreter instance's marks: ``add_spe`` with ``spe`` and ``add_j1`` with
+``hoj1``. V1 marks are not checked here. A slot that had at least one
+mismatch since its last H1 reports it at its next H1: its ``MARK_ERR`` bit is
+set, ``MARK_COUNT`` counts 1 and ``IRQ_CHG.MARK`` is set. The bit and count
+are per slot, so a misplaced J1 shows on the head and a misplaced SPE on
+every slot of the group that sees it.
+
+6.5 Justification counts
+------------------------
+
+Per group head the generator keeps the counts of the following table in a
+``fzo_cnt_table`` (common blocks specification, section 8) of four 12-bit
+counters per head slot, swapped by ``tick_i.sec``. An event in the cycle of
+``tick_i.sec`` counts in the second that ends. A count is taken at the head's
+H3 byte on its ``ptr_inc`` or ``ptr_dec`` mark, in the cycle in which the
+byte leaves stage 1.
+
+============  ===========================================================
+Counter       Counts
+============  ===========================================================
+``PPJC_GEN``  Increments sent, in a ``PASS`` or ``UNEQ_SRC`` frame (PJE+)
+``NPJC_GEN``  Decrements sent, in a ``PASS`` or ``UNEQ_SRC`` frame (PJE-)
+``PPJC_ADD``  Increments received on the add bus, in any mode
+``NPJC_ADD``  Decrements received on the add bus, in any mode
+============  ===========================================================
+
+The counters saturate at 4,095. ``PJCS_GEN`` of a second is 1 when
+``PPJC_GEN + NPJC_GEN > 0``, and ``PJCDIFF`` is
+``|(PPJC_GEN - NPJC_GEN) - (PPJC_ADD - NPJC_ADD)|``. Both are computed from the
+snapshot when it is read.
+
+7. Registers of sub-window 0
+============================
+
+7.1 Access
+----------
+
+Every request is answered with ``ack`` exactly 3 cycles after the first cycle
+in which ``req`` is seen high. The request must be low in the cycle after
+``ack``. An unmapped address answers with ``err`` and has no effect. Writes to
+read-only words are acknowledged and ignored. Byte strobes are ignored. A
+``FORCE_AIS`` or ``FORCE_UNEQ`` write acknowledged before the frame start word
+reaches stage 1 of ``fzo_tx_hptr`` applies from the H1 bytes of that frame.
+
+7.2 Map
+-------
+
+The registers are listed in the following table at word offsets of
+sub-window 0. ``P`` is ``path_num(STS_NUM)`` (256 or 64). Path bits at ``P``
+or above and slot bits at ``STS_NUM`` or above read 0 and ignore writes.
+
+==================  ==============  ======  =====  =================================================
+Offset              Name            Access  Reset  Fields
+==================  ==============  ======  =====  =================================================
+0x000               ``STATUS``      RO      0      [0] ``INIT`` count table sweep, [1] ``SYNC`` a
+                                                   frame-start request has been seen
+0x001               ``IRQ_CHG``     W1C     0      [0] ``MARK``, [1] ``ADD_MISS``, [2] ``ADD_EXTRA``
+0x002               ``IRQ_MASK``    RW      0      Mask bits for ``IRQ_CHG``, 1 enables
+0x003               ``ADD_MISS``    WC      0      [15:0] requested words without ``add_valid``
+0x004               ``ADD_EXTRA``   WC      0      [15:0] ``add_valid`` words without a request
+0x005               ``MARK_COUNT``  WC      0      [15:0] slot frames with a mark mismatch
+0x040 + i           ``FORCE_AIS``   RW      0      Bit ``j`` forces AIS-P on path ``32i + j``,
+                                                   ``i`` 0 to 7
+0x048 + i           ``FORCE_UNEQ``  RW      0      Bit ``j`` forces unequipped on path ``32i + j``
+0x050 + i           ``MARK_ERR``    W1C     0      Bit ``j`` set on a mark mismatch of slot
+                                                   ``32i + j``, ``i`` 0 to 5
+0x1000 + s          ``SLOT``        RO      1      [1:0] mode (0 ``PASS``, 1 ``AIS``, 2
+                                                   ``UNEQ_SRC``, 3 ``UNEQ_OWN``), [2] ``src_ok``,
+                                                   of the current frame of slot ``s``
+0x2000 + 4s + k     ``PJC``         RO      0      Last completed second of head slot ``s``,
+                                                   word ``k`` of section 7.3
+==================  ==============  ======  =====  =================================================
+
+A ``WC`` count saturates at 65,535, and any write clears it. A clearing write
+and an increment in the same cycle leave the increment. A set of a
+``MARK_ERR`` or ``IRQ_CHG`` bit in the cycle of its write-one-to-clear is
+kept. After a reset every slot is in ``AIS`` until its first H1.
+
+7.3 Count words
+---------------
+
+The four words of a head slot are listed in the following table. The path
+of a head is its slot for ``CONC_1`` and ``STS_NUM`` plus its slot for a
+concatenated group, as in the elastic store. A member slot reads zero.
+
+=====  ============================================================
+Word   Fields
+=====  ============================================================
+0      [11:0] ``PPJC_GEN``, [27:16] ``NPJC_GEN``
+1      [11:0] ``PPJC_ADD``, [27:16] ``NPJC_ADD``
+2      [0] ``PJCS_GEN``
+3      [12:0] ``PJCDIFF``
+=====  ============================================================
+
+7.4 Storage
+-----------
+
+All state of the front, the H4 regeneration and the pointer generator is in
+flops. The largest parts are listed in the following table for the default
+build. No array exceeds 4,096 bits per lane, so no macro is used.
+
+=============================  ==========================================
+State                          Size
+=============================  ==========================================
+Slot entries (mode, bridge)    4 lanes x 48 x 6 bits
+H4 phase and V1 flag           4 lanes x 48 x 3 bits, 192 x 2 mode bits
+Forced modes and their copy    4 x 256 bits
+Justification count table      4 lanes x 2 banks x 48 x 50 bits (flops)
+``MARK_ERR``                   192 bits
+=============================  ==========================================
+
+8. High-order path overhead
 ===========================
 
-5.1 Function
+8.1 Function
 ------------
 
 The high-order path overhead stage (``fzo_tx_hpoh``) writes the path overhead
@@ -77,7 +447,7 @@ ITU-T G.783            Characteristics of SDH equipment functional blocks  Highe
 Telcordia GR-253-CORE  SONET transport systems, common criteria            STS path overhead, RDI-P and ERDI-P
 =====================  ==================================================  =======================================
 
-5.2 Ports
+8.2 Ports
 ---------
 
 The ports are listed in the following table. Every port is synchronous to
@@ -104,7 +474,7 @@ Port                      Dir   Type                          Description
 The output word equals the input word of 5 cycles earlier except for the
 data bytes replaced as described below. Every mark is passed unchanged.
 
-5.3 Input marks
+8.3 Input marks
 ---------------
 
 The marks read by the stage are listed in the following table. A mark is used
@@ -118,7 +488,7 @@ Mark                   Use
 ``hopoh``              POH byte of the row in ``poh_row`` (0 J1, 1 B3, 2 C2, 3 G1)
 ``path``               Path record of the byte
 ``conc``               ``CONC_192C`` (``CONC_48C`` in the 48-slot build) marks the
-                       group that spans all four lanes (section 5.5)
+                       group that spans all four lanes (section 8.5)
 ``soh``, ``loh``,      Transport overhead. These bytes are never changed, so H1 to H3
 ``hptr``               stay as the pointer generator wrote them. An H3 byte with ``spe``
                        set carries a VC byte (decrement) and is treated as one
@@ -130,7 +500,7 @@ A POH byte is processed only when ``path`` is below ``STS_NUM * 4 / 3`` and
 ``path mod 4`` equals the lane of the byte. Other POH bytes are handled as
 payload bytes.
 
-5.4 Byte substitution
+8.4 Byte substitution
 ---------------------
 
 Each byte leaves with the first value of the following table whose condition
@@ -142,12 +512,12 @@ Rule   Condition                                                   Byte sent
 =====  ==========================================================  ======================================
 1      ``soh``, ``loh`` or ``hptr`` set, ``spe`` clear             Input byte
 2      ``ho_ais`` set                                              0xFF
-3      ``ho_uneq`` set, POH row 1 of a processed path              B3 (section 5.5)
+3      ``ho_uneq`` set, POH row 1 of a processed path              B3 (section 8.5)
 4      ``ho_uneq`` set                                             0x00
-5      Terminated, POH row 0                                       J1 (section 5.6)
-6      Terminated, POH row 1                                       B3 (section 5.5)
+5      Terminated, POH row 0                                       J1 (section 8.6)
+6      Terminated, POH row 1                                       B3 (section 8.5)
 7      Terminated, POH row 2                                       C2 of the path configuration
-8      Terminated, POH row 3                                       G1 (section 5.7)
+8      Terminated, POH row 3                                       G1 (section 8.7)
 9      Any other byte                                              Input byte
 =====  ==========================================================  ======================================
 
@@ -157,13 +527,13 @@ transport overhead, B3 included. The pointer generator sets ``ho_ais`` and
 ``ho_uneq`` on every byte of the path, so the substitution does not depend on
 the ``spe`` marks, which may be missing under AIS.
 
-5.5 B3
+8.5 B3
 ------
 
 Every lane keeps, per entry, a BIP-8 sum and the saved result of the previous
 VC in flops. Each byte with ``spe`` set is added to the sum of entry
 ``path div 4`` of its own lane as it leaves the stage, after every
-substitution of section 5.4. A ``hoj1`` byte saves the sum as the result of
+substitution of section 8.4. A ``hoj1`` byte saves the sum as the result of
 the previous VC and starts a new sum with itself. The B3 byte sent in a VC is
 the saved result, so it covers every byte of the previous VC as sent, its
 own B3 and every inserted POH byte included. The bytes of a concatenated
@@ -176,7 +546,7 @@ word in lanes 1 to 3, and its B3 is the XOR of the four saved results.
 The sums and results reset to 0 and are not changed by a channel clear. The
 first B3 of a path after reset covers only the bytes since the reset.
 
-5.6 J1
+8.6 J1
 ------
 
 The trace of each path is read from the trace memory, one byte per J1 byte,
@@ -200,7 +570,7 @@ when no byte has been sent since a reset or a channel clear. The first
 message after a reset, a clear or a format change, and up to two messages
 after a trace rewrite, can carry a CRC-7 that the far end counts as an error.
 
-5.7 G1
+8.7 G1
 ------
 
 For each G1 byte of a terminated path without ``ho_ais`` or ``ho_uneq``, the
@@ -243,7 +613,7 @@ starts, and a defect that lasts longer is sent for exactly its own duration.
 A defect present at one G1 gives RDI in exactly 1 frame in SDH mode and 20
 frames in SONET mode.
 
-5.8 Channel clears
+8.8 Channel clears
 ------------------
 
 A clear of kind ``CLR_STS3`` for group ``g`` on ``hpi_clr_i`` marks the
@@ -254,7 +624,7 @@ input in cycle ``t`` applies to J1 and G1 bytes in stage 1 from cycle
 ``t + 1`` on. Other clear kinds are ignored. The configuration, the trace
 memory and the B3 sums are kept.
 
-5.9 Latency and resources
+8.9 Latency and resources
 -------------------------
 
 The figures of the stage are listed in the following table. The default
@@ -274,7 +644,7 @@ Host window acknowledge                at most ``STS_NUM / 3 + 2`` cycles after 
                                        request, trace accesses after the sweep
 =====================================  ===============================================
 
-5.10 Host window
+8.10 Host window
 ----------------
 
 The stage answers in sub-window 3 of the TX unit, word addresses 0x18000 to
@@ -331,7 +701,7 @@ Clear in the cycle a J1 or G1 of the record    The byte uses the old record. The
 is in stage 1                                  pending and the next J1 or G1 starts clean
 =============================================  ==================================================
 
-5.11 Reset
+8.11 Reset
 ----------
 
 A core reset clears the configuration (every path pass-through), the records,
@@ -341,7 +711,7 @@ clear. During the sweep every path is treated as pass-through, whatever its
 configuration, so the stream passes with only the AIS-P and unequipped
 substitution, and trace accesses wait.
 
-5.12 Verification
+8.12 Verification
 -----------------
 
 The unit testbench (``dv/unit/tx_hpoh``) drives the stream word from its own
@@ -391,7 +761,7 @@ Test                        Content
 
 Every test also checks the window error responses, the reset value of an
 unused path configuration and a read-back of configuration and trace words,
-and every acknowledge against the bound of section 5.9. With every J1 of a
+and every acknowledge against the bound of section 8.9. With every J1 of a
 lane in one column, the longest acknowledge measured was 14 cycles in the
 48-slot build and 51 cycles in the default build. The stage alone was
 linted with Verilator and slang and elaborated with Yosys in both builds with
@@ -415,7 +785,7 @@ Worst hold slack, fast        +29 ps                    +28 ps
 
 The worst setup paths start at the window request and end at the trace
 memory address.
-8. Transport overhead and scrambling
+9. Transport overhead and scrambling
 ====================================
 
 The last transmit stage (``fzo_tx_toh``) takes the stream word from the
@@ -434,7 +804,7 @@ to 89, ``word_idx``). Slot ``p`` and its STS-1 number are defined as in the
 section and line monitor, and byte ``b`` of word ``w`` is slot ``4w + b``. N
 is ``STS_NUM``.
 
-8.1 Ports
+9.1 Ports
 ---------
 
 The ports of the stage are listed in the following table. Every port is
@@ -466,7 +836,7 @@ Port                            Dir  Type                 Description
 ``init_busy_o``, ``irq_o``      out  logic                Always 0
 ==============================  ===  ===================  ==========================================================
 
-8.2 Overhead bytes
+9.2 Overhead bytes
 ------------------
 
 The bytes written in columns 0 to 2 are listed in the following table. Every
@@ -479,26 +849,26 @@ Byte          Row  Col  Slot                 Value
 ============  ===  ===  ===================  ===================================================
 A1            0    0    every slot           F6h
 A2            0    1    every slot           28h
-J0            0    2    0                    Trace byte (section 8.4)
+J0            0    2    0                    Trace byte (section 9.4)
 Z0            0    2    1 to N-1             TOH_CFG.Z0
-B1            1    0    0                    BIP-8 of the previous frame (section 8.3)
+B1            1    0    0                    BIP-8 of the previous frame (section 9.3)
 E1, F1        1    1,2  0                    Order-wire add bytes 0 and 1
 D1 to D3      2    0-2  0                    DCC add bytes 0 to 2
 H1, H2, H3    3    0-2  every slot           Input byte, unchanged
-B2            4    0    every slot           BIP-8 of the slot in the previous frame (section 8.3)
-K1            4    1    0                    TOH_APS.K1 (section 8.5)
-K2            4    2    0                    TOH_APS.K2 with bits 6 to 8 replaced (section 8.5)
+B2            4    0    every slot           BIP-8 of the slot in the previous frame (section 9.3)
+K1            4    1    0                    TOH_APS.K1 (section 9.5)
+K2            4    2    0                    TOH_APS.K2 with bits 6 to 8 replaced (section 9.5)
 D4 to D12     5-7  0-2  0                    DCC add bytes ``3 + 3*(row-5) + col``
 S1            8    0    0                    TOH_S1.S1
-M0            8    1    2N/3+1 (129 or 33)   REI-L high bits, M0/M1 coding only (section 8.6)
-M1            8    1    2N/3+2 (130 or 34)   REI-L (section 8.6)
+M0            8    1    2N/3+1 (129 or 33)   REI-L high bits, M0/M1 coding only (section 9.6)
+M1            8    1    2N/3+2 (130 or 34)   REI-L (section 9.6)
 E2            8    2    0                    Order-wire add byte 2
 ============  ===  ===  ===================  ===================================================
 
 When the build has ``DCC_EN = 0`` or ``cfg_glob_i.dcc_en`` is 0, E1, F1, E2
 and D1 to D12 are sent as FFh and no add byte is requested.
 
-8.3 Parity
+9.3 Parity
 ----------
 
 B2 of slot ``p`` in frame ``n+1`` is the even BIP-8 over every byte of slot
@@ -514,7 +884,7 @@ leaves on ``line_tx_data_o``, after scrambling, from row 0, column 0, word 0 to
 the last word of row 8. The first frame after reset carries the parity of the
 words sent since reset, or 00h when none were sent.
 
-8.4 Section trace J0
+9.4 Section trace J0
 --------------------
 
 The trace is held in the 64-entry table TOH_J0 and sent one byte per frame.
@@ -539,7 +909,7 @@ entries. A write to the table takes effect from the next J0 byte, so one message
 may mix old and new bytes. The far end accepts only three identical messages,
 so a mixed message delays the new trace by one message and is never accepted.
 
-8.5 K1, K2, RDI-L and line AIS
+9.5 K1, K2, RDI-L and line AIS
 ------------------------------
 
 K1 is TOH_APS.K1. K2 bits 1 to 5 (``K2[7:3]``) are TOH_APS.K2 bits 7:3. K2
@@ -567,7 +937,7 @@ if RDI-L had been sent.
 ``hpoh_toh_word_i``, once per frame, and ``k1`` and ``k2`` hold until the
 next pulse.
 
-8.6 REI-L in M0 and M1
+9.6 REI-L in M0 and M1
 ----------------------
 
 The REI-L count is sampled from ``dcpm_tx_line_rei_i`` in the cycle in which
@@ -589,7 +959,7 @@ M0/M1 (N = 192)        1536                  M0 = ``V[10:8]``, M1 = ``V[7:0]``
 Under line AIS the take pulse and the sample are made as usual and the bytes
 are sent as FFh, so the count taken in that frame is not reported.
 
-8.7 DCC and order-wire add
+9.7 DCC and order-wire add
 --------------------------
 
 The stage counts the request timing from ``es_tx_fs_req_i`` (word 0 of the
@@ -606,7 +976,7 @@ after a core reset until the first ``es_tx_fs_req_i``, because the system
 timing keeps running through it. No add byte is requested before that frame
 start, and the bytes of that first part frame are sent as FFh.
 
-8.8 Scrambling
+9.8 Scrambling
 --------------
 
 The frame-synchronous scrambler uses the generator x^7 + x^6 + 1. Its state is
@@ -616,7 +986,7 @@ end of the frame. Every byte except those of row 0, columns 0 to 2 (A1, A2,
 J0, Z0) is XORed with the sequence. TOH_CFG.SCR_OFF leaves every byte
 unscrambled for test, and B1 is then computed over the unscrambled output.
 
-8.9 Registers
+9.9 Registers
 -------------
 
 The stage answers word offsets of sub-window 4 of the transmit window
@@ -663,7 +1033,7 @@ The stage answers every request with ``ack`` one cycle after it first sees
 of ``ack``, so a field is used by the stream from the next cycle on. No request
 is acknowledged while ``rst_n`` is low.
 
-8.10 Reset
+9.10 Reset
 ----------
 
 A core reset clears every register, parity, counter and the trace table.
@@ -672,7 +1042,7 @@ made while ``rst_n`` is low. The first valid input word after reset leaves 3
 cycles later. An M1 word in the first cycle after reset is not sampled and
 gives no take pulse.
 
-8.11 Verification
+9.11 Verification
 -----------------
 
 The unit testbench (``dv/unit/tx_toh``) drives the input word directly, with
@@ -729,3 +1099,62 @@ hold slack of 31 ps at the fast corner, at 384 MHz. Placement and routing
 were not run. The worst paths run from
 the input word to ``tx_dcpm_line_take_o`` and from the host window to the
 configuration registers.
+10. Verification
+================
+
+The unit testbench (``dv/unit/tx``) drives ``fzo_tx`` with its own system
+timing and add source, and answers every
+request 2 cycles later. Its model, written from this specification, runs the
+pointer rules of the high-order interpreter on the source pointers and
+predicts the frame mode, the data, ``ho_ais``, ``ho_uneq``, ``spe`` and
+``hoj1`` of every byte leaving ``fzo_tx_hptr`` from the third frame on. A
+second copy of the pointer rules plays the far end on the transmitted H1/H2
+and fails the test whenever it accepts an offset other than the source's in
+a frame that sends the source pointer. Every test also compares
+``MARK_ERR``, ``MARK_COUNT`` and the four count words of every slot with the
+model after a second boundary. The checker ``dv/chk/fzo_tx_chk.sv`` is bound
+into ``fzo_tx``. The tests are listed in the following table.
+
+=================  ======  ================================================================
+Test               Frames  Content
+=================  ======  ================================================================
+``tx_pass``        14      Every slot justifying once in four frames, NDF moves to 782 and 0
+``tx_pass_sonet``  14      The same in SONET mode
+``tx_pass_192``    10      The same in the default build
+``tx_ais``         22      Forced AIS, source AIS and back with NDF, LOP and back with three
+                           new pointers, release of forced AIS in an increment and a
+                           decrement frame
+``tx_uneq``        28      Forced unequipped on a valid source, LOP under forced unequipped
+                           (own pointer, bridge), forced AIS over forced unequipped, releases
+                           in increment and decrement frames
+``tx_restruct``    12      Three STS-1s become an AU-4 by a fixed ``CONC`` write
+``tx_marks``       10      A missing J1 mark, a wrong SPE mark, a word without ``add_valid``
+                           and an unrequested ``add_valid``, with their counts and interrupt
+``tx_h4``          14      Every third slot VT-structured, H4 bits checked against the V1
+                           marks, the low-order instance in multiframe
+``tx_reset``       10      Core reset in mid-traffic, the sweep and an access in the first
+                           cycle after it
+=================  ======  ================================================================
+
+Every test runs in the 48-slot build and SDH mode unless its row says
+otherwise. All nine tests pass. Two faults put in by hand (no bridge frames,
+decrements counted as generated in AIS-P frames) are caught by ``tx_uneq``
+and ``tx_ais``. The mutants of the transmit direction are not drawn yet.
+
+The stages of this part were synthesized alone in the default build with
+``make synth UNIT=...`` and timed before placement at 384 MHz. The results
+are listed in the following table. Most cells of ``fzo_tx_regs`` are the
+flop banks of the count table and their read multiplexers.
+
+=================  ========  ==================  =================
+Module             Cells     Setup slack, WC     Hold slack, BC
+=================  ========  ==================  =================
+``fzo_tx_add``     690       1,801 ps            31 ps
+``fzo_tx_h4``      5,943     1,438 ps            38 ps
+``fzo_tx_hptr``    14,518    1,758 ps            31 ps
+``fzo_tx_regs``    116,463   1,332 ps            32 ps
+=================  ========  ==================  =================
+
+``fzo_tx`` as a whole, with the interpreter instances, has not been
+synthesized.
+

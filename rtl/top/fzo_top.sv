@@ -421,8 +421,14 @@ module fzo_top #(
   // Transmit direction
   // ===========================================================================
 
-  assign add_req         = es_tx_req;
-  assign add_fs_req      = es_tx_fs_req;
+  // The elastic store already holds its requests in its own sweep
+  logic tx_req;
+  logic tx_fs_req;
+
+  assign tx_req     = es_tx_req && !tx_es_busy;
+  assign tx_fs_req  = es_tx_fs_req && !tx_es_busy;
+  assign add_req    = tx_req;
+  assign add_fs_req = tx_fs_req;
 
   fzo_tx #(
       .STS_NUM(STS_NUM),
@@ -433,8 +439,8 @@ module fzo_top #(
       .rst_n                 (core_rst_n),
       .cfg_glob_i            (host_all_cfg_glob),
       .tick_i                (host_all_tick),
-      .es_tx_req_i           (es_tx_req),
-      .es_tx_fs_req_i        (es_tx_fs_req),
+      .es_tx_req_i           (tx_req),
+      .es_tx_fs_req_i        (tx_fs_req),
       .add_data_i            (add_data),
       .add_valid_i           (add_valid),
       .add_spe_i             (add_spe),
@@ -463,10 +469,5 @@ module fzo_top #(
       .init_busy_o           (unit_host_init_busy[UNIT_TX]),
       .irq_o                 (unit_host_irq[UNIT_TX])
   );
-
-  // Used once the section monitor checks the transmitted K bytes and the
-  // system timing holds add requests during the transmit sweep
-  logic unused_tx;
-  assign unused_tx = ^{tx_es_busy};
 
 endmodule
