@@ -27,6 +27,7 @@ The unit specifications hold the behaviour of each part of the block:
    units/rx_hpi
    units/rx_lpi
    units/rx_hpm
+   units/rx_lpm
    units/es
    units/host
 
@@ -281,4 +282,13 @@ its slot                                        applied there. Otherwise the new
                                                 next boundary byte of the slot.
 Low-order TRIB read during a run of V2 bytes    The read waits for idle cycles of the lane, within the bound
 in its lane                                     of the low-order pointer specification.
+Low-order path status read or J2 trace access   The access waits for a cycle free of events in its lane,
+during a run of V3, V5, J2 or K4 bytes          within the bound of the low-order path monitor
+                                                specification.
+Host write of an expected J2 trace word and     The J2 byte uses the new word when its trace access, four
+the J2 byte of the same tributary               cycles after the byte is at the unit's input, is in the
+                                                acknowledge cycle of the write or later, and the old word
+                                                otherwise (``rx_lpm`` unit specification).
+AIS-V lookup and the byte it replaces           The answer read ``BACK_LAT`` cycles after the lookup is
+                                                applied to exactly the byte that was looked up.
 ==============================================  ===============================================================
