@@ -46,6 +46,11 @@ rtl/hpm/fzo_rx_hpm_b3.sv
 rtl/hpm/fzo_rx_hpm_lane.sv
 rtl/hpm/fzo_rx_hpm_host.sv
 rtl/hpm/fzo_rx_hpm.sv
+rtl/lpm/fzo_rx_lpm_pkg.sv
+rtl/lpm/fzo_rx_lpm_upd.sv
+rtl/lpm/fzo_rx_lpm_trace.sv
+rtl/lpm/fzo_rx_lpm_lane.sv
+rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv
 rtl/es/fzo_es_pkg.sv
 rtl/es/fzo_es_timing.sv

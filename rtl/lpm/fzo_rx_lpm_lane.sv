@@ -1,0 +1,792 @@
+// =============================================================================
+// fzo_rx_lpm_lane.sv : tributary records and overhead pipeline of one lane
+// =============================================================================
+
+module fzo_rx_lpm_lane
+  import fzo_pkg::*;
+  import fzo_rx_lpm_pkg::*;
+#(
+    parameter  int unsigned STS_NUM   = 192,
+    parameter  int unsigned LANE      = 0,
+    localparam int unsigned WORD_NUM  = STS_NUM / 4,
+    localparam int unsigned WORD_IW   = $clog2(WORD_NUM),
+    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM,
+    localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sdh_i,
+
+    // stream byte of this lane, stage 1
+    input logic           top_lane_init_i,
+    input logic           top_lane_valid_q1_i,
+    input fzo_word_idx_t  top_lane_word_q1_i,
+    input fzo_byte_t      top_lane_byte_q1_i,
+    input fzo_lane_mark_t top_lane_mark_q1_i,
+
+    // channel clears, registered
+    input fzo_clr_t top_lane_hpi_clr_i,
+    input fzo_clr_t top_lane_lpi_clr_i,
+
+    // configuration table
+    input  logic                   host_lane_cfg_req_i,
+    input  logic                   host_lane_cfg_write_i,
+    input  logic     [ENTRY_W-1:0] host_lane_entry_i,
+    input  lpm_cfg_t               host_lane_cfg_wdata_i,
+    output logic                   lane_host_cfg_ack_o,
+    output lpm_cfg_t               lane_host_cfg_rdata_o,
+
+    // trace memory, access in stage 4, store and swap in stage 5
+    output logic                        lane_trace_valid_o,
+    output logic      [    ENTRY_W-1:0] lane_trace_entry_o,
+    output logic      [TRACE_POS_W-1:0] lane_trace_pos_o,
+    input  fzo_byte_t                   trace_lane_exp_i,
+    input  fzo_byte_t                   trace_lane_acc_i,
+    input  fzo_byte_t                   trace_lane_cand_i,
+    output logic                        lane_trace_store_o,
+    output fzo_byte_t                   lane_trace_byte_o,
+    output logic                        lane_trace_swap_o,
+
+    // tributary record read
+    input  logic     host_lane_rec_req_i,
+    output logic     lane_host_rec_ack_o,
+    output lpm_rec_t lane_host_rec_rdata_o,
+
+    output fzo_event_t               lane_dcpm_event_o,
+    output logic       [IRQ_NUM-1:0] lane_irq_change_o,
+    output logic                     init_busy_o
+);
+
+  localparam int unsigned REC_W = $bits(lpm_rec_t);
+  localparam int unsigned CFG_W = $bits(lpm_cfg_t);
+  localparam int unsigned BT_W = $bits(lpm_byte_t);
+  localparam int unsigned GROUP_NUM = STS_NUM / 3;
+
+  function automatic logic [ENTRY_W-1:0] entry_of(logic [TRIB_K_W-1:0] k, logic [WORD_IW-1:0] word);
+    return ENTRY_W'(k) * ENTRY_W'(WORD_NUM) + ENTRY_W'(word);
+  endfunction
+
+  // ===========================================================================
+  // Initialization sweep of the byte and configuration tables
+  // ===========================================================================
+
+  logic               sweep_busy_q;
+  logic [ENTRY_W-1:0] sweep_addr_q;
+  logic               mem_init_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_busy_q <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_busy_q) begin
+      sweep_addr_q <= sweep_addr_q + ENTRY_W'(1);
+      if (sweep_addr_q == ENTRY_W'(ENTRY_NUM - 1)) begin
+        sweep_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy_o = sweep_busy_q || mem_init_busy;
+
+  // ===========================================================================
+  // Stage 1: tributary byte and byte table read
+  // ===========================================================================
+
+  fzo_lane_mark_t                mark_q1;
+  logic           [ WORD_IW-1:0] word_q1;
+  logic           [         2:0] slot_low_q1;
+  logic           [TRIB_K_W-1:0] k_q1;
+  logic                          trib_q1;
+  logic                          bt_read_q1;
+  logic           [ ENTRY_W-1:0] entry_q1;
+
+  assign mark_q1 = top_lane_mark_q1_i;
+  assign word_q1 = WORD_IW'(top_lane_word_q1_i);
+  assign slot_low_q1 = {top_lane_word_q1_i[0], LANE_W'(LANE)};
+
+  // The mark names a tributary of this byte's own slot, so only its low five
+  // bits are needed to find the column within the slot.
+  assign k_q1 = mark_q1.trib[TRIB_K_W-1:0] - TRIB_K_W'(slot_low_q1 * TRIB_K_W'(TRIB_PER_STS));
+  assign trib_q1 = top_lane_valid_q1_i && mark_q1.lo_ptr_state != PTR_INIT
+                 && k_q1 < TRIB_K_W'(TRIB_PER_STS);
+  assign bt_read_q1 = trib_q1 && mark_q1.vt_spe && !top_lane_init_i;
+  assign entry_q1 = entry_of(k_q1, word_q1);
+
+  lpm_byte_t               bt_rdata;
+  logic                    bt_write;
+  logic      [ENTRY_W-1:0] bt_waddr;
+  lpm_byte_t               bt_wdata;
+
+  fzo_ram_1r1w #(
+      .DEPTH(ENTRY_NUM),
+      .WIDTH(BT_W)
+  ) u_byte_table (
+      .clk      (clk),
+      .rd_en_i  (bt_read_q1),
+      .rd_addr_i(entry_q1),
+      .rd_data_o(bt_rdata),
+      .wr_en_i  (bt_write),
+      .wr_addr_i(bt_waddr),
+      .wr_data_i(bt_wdata)
+  );
+
+  // ===========================================================================
+  // Stage 2: VC framing, BIP-2 and event decode
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                trib;
+    logic                bt_read;
+    logic [ENTRY_W-1:0]  entry;
+    logic [TRIB_K_W-1:0] k;
+    logic [WORD_IW-1:0]  word;
+    fzo_byte_t           data;
+    fzo_lane_mark_t      mark;
+  } s2_t;
+
+  s2_t s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_q <= '0;
+    end else begin
+      s2_q.trib    <= trib_q1 && !top_lane_init_i;
+      s2_q.bt_read <= bt_read_q1;
+      if (top_lane_valid_q1_i) begin
+        s2_q.entry <= entry_q1;
+        s2_q.k     <= k_q1;
+        s2_q.word  <= word_q1;
+        s2_q.data  <= top_lane_byte_q1_i;
+        s2_q.mark  <= mark_q1;
+      end
+    end
+  end
+
+  lpm_byte_t                bt_new;
+  logic      [  VC_CNT_W:0] vc_len;
+  logic      [         1:0] size_end;
+  logic      [VC_CNT_W-1:0] step;
+  logic      [         1:0] bip_diff_q2;
+  lpm_ev_t                  ev_q2;
+  logic                     start_q2;
+
+  assign start_q2 = s2_q.mark.lo_start && !s2_q.mark.lopoh;
+  assign vc_len   = {1'b0, bt_rdata.count} + (VC_CNT_W + 1)'(1);
+  assign size_end = bt_rdata.run ? vc_size(vc_len) : SIZE_NONE;
+  assign step     = poh_step(bt_rdata.size);
+
+  always_comb begin
+    bt_new      = bt_rdata;
+    bip_diff_q2 = bt_rdata.sum ^ s2_q.data[7:6];
+    ev_q2       = '0;
+    if (s2_q.mark.lo_start) begin
+      bt_new.sum   = bip2_byte(s2_q.data);
+      bt_new.run   = 1'b1;
+      bt_new.count = '0;
+      bt_new.size  = start_q2 ? size_end : SIZE_NONE;
+      ev_q2.v5     = s2_q.bt_read && start_q2 && size_end != SIZE_NONE;
+    end else begin
+      bt_new.sum = bt_rdata.sum ^ bip2_byte(s2_q.data);
+      if (bt_rdata.count != '1) begin
+        bt_new.count = bt_rdata.count + VC_CNT_W'(1);
+      end
+      ev_q2.j2 = s2_q.bt_read && bt_rdata.size != SIZE_NONE && bt_new.count == step;
+      ev_q2.k4 = s2_q.bt_read && bt_rdata.size != SIZE_NONE
+               && bt_new.count == VC_CNT_W'(3 * int'(step));
+    end
+    ev_q2.rep = s2_q.trib && s2_q.mark.vbyte && s2_q.mark.vbyte_idx == 2'd2;
+  end
+
+  assign bt_write = sweep_busy_q || s2_q.bt_read;
+  assign bt_waddr = sweep_busy_q ? sweep_addr_q : s2_q.entry;
+  assign bt_wdata = sweep_busy_q ? '0 : bt_new;
+
+  logic ev_any_q2;
+  assign ev_any_q2 = ev_q2.v5 || ev_q2.j2 || ev_q2.k4 || ev_q2.rep;
+
+  // Server fail of every slot's parent path, for the scrub
+  logic [WORD_NUM-1:0] slot_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_fail_q <= '0;
+    end else if (s2_q.trib) begin
+      slot_fail_q[s2_q.word] <= s2_q.mark.ho_srv_fail;
+    end
+  end
+
+  // ===========================================================================
+  // Scrub
+  // ===========================================================================
+
+  // The scrub reads in cycles without an event, at most once in SCRUB_GAP
+  // cycles and never while a host record read waits. Its bank differs from
+  // the read of the previous cycle and from the bank of the word in stage 1,
+  // which may carry an event, so reads of consecutive cycles alternate.
+  localparam int unsigned HALF_NUM = WORD_NUM / 2;
+  localparam int unsigned HALF_W = $clog2(HALF_NUM);
+  localparam int unsigned SCRUB_GAP = 4;
+  localparam int unsigned GAP_W = $clog2(SCRUB_GAP);
+
+  logic [   GAP_W-1:0]               scrub_gap_q;
+  logic [         1:0][  HALF_W-1:0] scrub_half_q;
+  logic [         1:0][TRIB_K_W-1:0] scrub_k_q;
+  logic                              scrub_turn_q;
+  logic                              rd_fire_prev_q;
+  logic                              rd_bank_prev_q;
+  logic [         1:0]               scrub_allowed;
+  logic                              scrub_req;
+  logic                              scrub_bank;
+  logic [ WORD_IW-1:0]               scrub_word;
+  logic [ ENTRY_W-1:0]               scrub_entry;
+  logic                              scrub_fire;
+  logic                              ev_fire;
+  logic                              rd_ready;
+  logic                              rd_valid;
+  logic                              rd_fire;
+  logic [ ENTRY_W-1:0]               rd_entry;
+  logic [TRIB_K_W-1:0]               rd_k;
+  logic [ WORD_IW-1:0]               rd_word;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      scrub_allowed[b] = !(rd_fire_prev_q && rd_bank_prev_q == 1'(b))
+                       && !(top_lane_valid_q1_i && top_lane_word_q1_i[0] == 1'(b));
+    end
+    scrub_bank = scrub_allowed[scrub_turn_q] ? scrub_turn_q : !scrub_turn_q;
+    scrub_req  = !top_lane_init_i && !ev_any_q2 && |scrub_allowed
+               && scrub_gap_q == '0 && !host_lane_rec_req_i;
+  end
+
+  assign scrub_word  = WORD_IW'({scrub_half_q[scrub_bank], scrub_bank});
+  assign scrub_entry = entry_of(scrub_k_q[scrub_bank], scrub_word);
+  assign ev_fire     = ev_any_q2 && rd_ready && !top_lane_init_i;
+  assign scrub_fire  = scrub_req && rd_ready;
+  assign rd_valid    = (ev_any_q2 || scrub_req) && !top_lane_init_i;
+  assign rd_fire     = ev_fire || scrub_fire;
+  assign rd_entry    = ev_any_q2 ? s2_q.entry : scrub_entry;
+  assign rd_word     = ev_any_q2 ? s2_q.word : scrub_word;
+  assign rd_k        = ev_any_q2 ? s2_q.k : scrub_k_q[scrub_bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_half_q   <= '0;
+      scrub_k_q      <= '0;
+      scrub_turn_q   <= 1'b0;
+      scrub_gap_q    <= '0;
+      rd_fire_prev_q <= 1'b0;
+      rd_bank_prev_q <= 1'b0;
+    end else begin
+      rd_fire_prev_q <= rd_fire;
+      rd_bank_prev_q <= rd_entry[0];
+      if (scrub_fire) begin
+        scrub_gap_q <= GAP_W'(SCRUB_GAP - 1);
+      end else if (scrub_gap_q != '0) begin
+        scrub_gap_q <= scrub_gap_q - GAP_W'(1);
+      end
+      if (scrub_fire) begin
+        scrub_turn_q <= !scrub_bank;
+        if (scrub_half_q[scrub_bank] == HALF_W'(HALF_NUM - 1)) begin
+          scrub_half_q[scrub_bank] <= '0;
+          if (scrub_k_q[scrub_bank] == TRIB_K_W'(TRIB_PER_STS - 1)) begin
+            scrub_k_q[scrub_bank] <= '0;
+          end else begin
+            scrub_k_q[scrub_bank] <= scrub_k_q[scrub_bank] + TRIB_K_W'(1);
+          end
+        end else begin
+          scrub_half_q[scrub_bank] <= scrub_half_q[scrub_bank] + HALF_W'(1);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pending clears
+  // ===========================================================================
+
+  // A clear marks a set of words (slots of this lane) and tributary columns
+  logic      [    WORD_NUM-1:0] clr_word;
+  logic      [TRIB_PER_STS-1:0] clr_col;
+  logic      [   ENTRY_NUM-1:0] clr_entry;
+  fzo_slot_t                    member_slot;
+
+  always_comb begin
+    clr_word    = '0;
+    clr_col     = '0;
+    member_slot = '0;
+    if (top_lane_lpi_clr_i.valid && top_lane_lpi_clr_i.slot < SLOT_W'(STS_NUM)
+        && top_lane_lpi_clr_i.slot[LANE_W-1:0] == LANE_W'(LANE)) begin
+      if (top_lane_lpi_clr_i.kind == CLR_TUG3) begin
+        clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
+        clr_col                                             = '1;
+      end else if (top_lane_lpi_clr_i.kind == CLR_VTG && top_lane_lpi_clr_i.group < 3'd7) begin
+        clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
+        for (int m = 0; m < 4; m++) begin
+          clr_col[4*int'(top_lane_lpi_clr_i.group)+m] = 1'b1;
+        end
+      end
+    end
+    if (top_lane_hpi_clr_i.valid && top_lane_hpi_clr_i.kind == CLR_STS3
+        && top_lane_hpi_clr_i.slot < SLOT_W'(GROUP_NUM)) begin
+      for (int r = 0; r < 3; r++) begin
+        member_slot = top_lane_hpi_clr_i.slot + SLOT_W'(r * GROUP_NUM);
+        if (member_slot[LANE_W-1:0] == LANE_W'(LANE)) begin
+          clr_word[WORD_IW'(member_slot>>LANE_W)] = 1'b1;
+          clr_col                                 = '1;
+        end
+      end
+    end
+  end
+
+  // Only the lane that holds the slot sees a clear, and a CLR_STS3 marks
+  // whole slots, so word and column masks never mix two clears.
+  always_comb begin
+    for (int k = 0; k < TRIB_PER_STS; k++) begin
+      for (int w = 0; w < WORD_NUM; w++) begin
+        clr_entry[k*WORD_NUM+w] = clr_col[k] && clr_word[w];
+      end
+    end
+  end
+
+  // A clear waits in clear_pend_q until the next accepted read of the entry.
+  // A scrub that takes it leaves clear_fly_q set until its writeback, so a
+  // real read that cancels the scrub applies the clear as well.
+  logic [ENTRY_NUM-1:0] clear_pend_q;
+  logic [ENTRY_NUM-1:0] clear_fly_q;
+  logic                 clear_q2;
+  logic                 wb_valid_q6;
+  logic                 wb_scrub_q6;
+  logic [  ENTRY_W-1:0] wb_entry_q6;
+
+  assign clear_q2 = clear_pend_q[rd_entry] || clear_fly_q[rd_entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pend_q <= '0;
+      clear_fly_q  <= '0;
+    end else begin
+      for (int e = 0; e < ENTRY_NUM; e++) begin
+        if (clr_entry[e]) begin
+          clear_pend_q[e] <= 1'b1;
+        end else if (rd_fire && rd_entry == ENTRY_W'(e)) begin
+          clear_pend_q[e] <= 1'b0;
+        end
+        if (scrub_fire && clear_q2 && rd_entry == ENTRY_W'(e)) begin
+          clear_fly_q[e] <= 1'b1;
+        end else if (wb_valid_q6 && wb_scrub_q6 && wb_entry_q6 == ENTRY_W'(e)) begin
+          clear_fly_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Configuration table
+  // ===========================================================================
+
+  // The datapath has the read port, so a host read waits for a free cycle
+  logic                   cfg_read;
+  logic                   cfg_host_fire;
+  logic                   cfg_host_fire_q;
+  logic                   cfg_write;
+  logic     [ENTRY_W-1:0] cfg_raddr;
+  logic     [ENTRY_W-1:0] cfg_waddr;
+  lpm_cfg_t               cfg_wdata;
+  lpm_cfg_t               cfg_rdata;
+
+  assign cfg_host_fire = host_lane_cfg_req_i && !host_lane_cfg_write_i && !cfg_host_fire_q
+                       && !rd_fire && !top_lane_init_i;
+  assign cfg_read = rd_fire || cfg_host_fire;
+  assign cfg_raddr = rd_fire ? rd_entry : host_lane_entry_i;
+  assign cfg_write     = sweep_busy_q || (host_lane_cfg_req_i && host_lane_cfg_write_i
+                                          && !cfg_host_fire_q && !top_lane_init_i);
+  assign cfg_waddr = sweep_busy_q ? sweep_addr_q : host_lane_entry_i;
+  assign cfg_wdata = sweep_busy_q ? CFG_RESET : host_lane_cfg_wdata_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_host_fire_q <= 1'b0;
+    end else begin
+      cfg_host_fire_q <= cfg_host_fire || (cfg_write && !sweep_busy_q);
+    end
+  end
+
+  fzo_ram_1r1w #(
+      .DEPTH(ENTRY_NUM),
+      .WIDTH(CFG_W)
+  ) u_cfg_table (
+      .clk      (clk),
+      .rd_en_i  (cfg_read),
+      .rd_addr_i(cfg_raddr),
+      .rd_data_o(cfg_rdata),
+      .wr_en_i  (cfg_write),
+      .wr_addr_i(cfg_waddr),
+      .wr_data_i(cfg_wdata)
+  );
+
+  assign lane_host_cfg_ack_o   = cfg_host_fire_q;
+  assign lane_host_cfg_rdata_o = cfg_rdata;
+
+  // ===========================================================================
+  // Record memory
+  // ===========================================================================
+
+  lpm_rec_t               wb_rec_q6;
+  logic     [  REC_W-1:0] rec_rdata;
+  logic     [  REC_W-1:0] host_rdata;
+  logic                   rd_valid_q3;
+  logic                   wb_drop;
+  logic     [ENTRY_W-1:0] wb_drop_entry;
+
+  fzo_lane_mem #(
+      .DEPTH     (ENTRY_NUM),
+      .WIDTH     (REC_W),
+      .INFLIGHT  (8),
+      .INIT_VALUE('0)
+  ) u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_valid_i    (rd_valid),
+      .rd_rmw_i      (1'b1),
+      .rd_scrub_i    (!ev_any_q2),
+      .rd_addr_i     (rd_entry),
+      .rd_ready_o    (rd_ready),
+      .rd_valid_o    (rd_valid_q3),
+      .rd_data_o     (rec_rdata),
+      .wb_valid_i    (wb_valid_q6),
+      .wb_addr_i     (wb_entry_q6),
+      .wb_data_i     (wb_rec_q6),
+      .wb_drop_o     (wb_drop),
+      .wb_drop_addr_o(wb_drop_entry),
+      .host_req_i    (host_lane_rec_req_i),
+      .host_write_i  (1'b0),
+      .host_addr_i   (host_lane_entry_i),
+      .host_wdata_i  ('0),
+      .host_ack_o    (lane_host_rec_ack_o),
+      .host_rdata_o  (host_rdata),
+      .init_busy_o   (mem_init_busy)
+  );
+
+  assign lane_host_rec_rdata_o = lpm_rec_t'(host_rdata);
+
+  // ===========================================================================
+  // Stage 3: record read
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                valid;
+    lpm_ev_t             ev;
+    logic                clear;
+    logic [ENTRY_W-1:0]  entry;
+    logic [TRIB_K_W-1:0] k;
+    logic [WORD_IW-1:0]  word;
+    fzo_byte_t           data;
+    logic [1:0]          size;
+    logic [1:0]          bip_diff;
+    fzo_ptr_state_e      lo_state;
+    fzo_ptr_state_e      ho_state;
+    logic                srv_fail;
+    logic                slot_fail;
+    logic                lo_inc;
+    logic                lo_dec;
+  } ev_info_t;
+
+  ev_info_t ev_q3;
+  ev_info_t ev_q4;
+  ev_info_t ev_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_q3 <= '0;
+    end else begin
+      ev_q3.valid <= rd_fire;
+      if (rd_fire) begin
+        ev_q3.ev        <= ev_fire ? ev_q2 : '{scrub: 1'b1, default: 1'b0};
+        ev_q3.clear     <= clear_q2;
+        ev_q3.entry     <= rd_entry;
+        ev_q3.k         <= rd_k;
+        ev_q3.word      <= rd_word;
+        ev_q3.data      <= s2_q.data;
+        ev_q3.size      <= s2_q.mark.lo_start ? size_end : bt_rdata.size;
+        ev_q3.bip_diff  <= bip_diff_q2;
+        ev_q3.lo_state  <= s2_q.mark.lo_ptr_state;
+        ev_q3.ho_state  <= s2_q.mark.ptr_state;
+        ev_q3.srv_fail  <= s2_q.mark.lo_srv_fail;
+        ev_q3.slot_fail <= slot_fail_q[rd_word];
+        ev_q3.lo_inc    <= s2_q.mark.lo_inc;
+        ev_q3.lo_dec    <= s2_q.mark.lo_dec;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: update and trace access
+  // ===========================================================================
+
+  lpm_rec_t rec_q4;
+  lpm_cfg_t cfg_q4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_q4 <= '0;
+    end else begin
+      ev_q4.valid <= ev_q3.valid;
+      if (ev_q3.valid) begin
+        ev_q4 <= ev_q3;
+      end
+    end
+  end
+
+  // record and configuration data need no reset, ev_q4.valid qualifies them
+  always_ff @(posedge clk) begin
+    if (ev_q3.valid) begin
+      rec_q4 <= lpm_rec_t'(rec_rdata);
+      cfg_q4 <= cfg_rdata;
+    end
+  end
+
+  lpm_rec_t                   rec_upd_q4;
+  logic                       pend_q4;
+  logic     [     PEND_W-1:0] bip_q4;
+  logic     [     PEND_W-1:0] rei_q4;
+  logic                       j2_store_q4;
+  logic     [TRACE_POS_W-1:0] j2_at_q4;
+  logic                       j2_end_q4;
+  logic                       j2_crc_bad_q4;
+  lpm_ev_t                    ev_upd_q4;
+
+  assign ev_upd_q4 = ev_q4.valid ? ev_q4.ev : '0;
+
+  fzo_rx_lpm_upd u_upd (
+      .ev_i        (ev_upd_q4),
+      .rec_i       (rec_q4),
+      .clear_i     (ev_q4.clear),
+      .byte_i      (ev_q4.data),
+      .cfg_i       (cfg_q4),
+      .sdh_i       (sdh_i),
+      .size_i      (ev_q4.size),
+      .bip_diff_i  (ev_q4.bip_diff),
+      .srv_fail_i  (ev_q4.srv_fail),
+      .rec_o       (rec_upd_q4),
+      .pend_o      (pend_q4),
+      .bip_o       (bip_q4),
+      .rei_o       (rei_q4),
+      .j2_store_o  (j2_store_q4),
+      .j2_at_o     (j2_at_q4),
+      .j2_end_o    (j2_end_q4),
+      .j2_crc_bad_o(j2_crc_bad_q4)
+  );
+
+  assign lane_trace_valid_o = ev_q4.valid && j2_store_q4;
+  assign lane_trace_entry_o = ev_q4.entry;
+  assign lane_trace_pos_o   = j2_at_q4;
+
+  // ===========================================================================
+  // Stage 5: trace compare and record
+  // ===========================================================================
+
+  lpm_rec_t                    rec_q5;
+  lpm_cfg_t                    cfg_q5;
+  logic                        pend_q5;
+  logic      [     PEND_W-1:0] bip_q5;
+  logic      [     PEND_W-1:0] rei_q5;
+  logic                        j2_q5;
+  logic                        j2_store_q5;
+  logic      [TRACE_POS_W-1:0] j2_at_q5;
+  logic                        j2_end_q5;
+  logic                        j2_crc_bad_q5;
+  lpm_def_t                    def_old_q5;
+  logic      [            2:0] label_old_q5;
+  logic                        label_ok_old_q5;
+  fzo_byte_t                   ext_old_q5;
+  logic                        ext_ok_old_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_q5 <= '0;
+    end else begin
+      ev_q5.valid <= ev_q4.valid;
+      if (ev_q4.valid) begin
+        ev_q5 <= ev_q4;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_q4.valid) begin
+      rec_q5          <= rec_upd_q4;
+      cfg_q5          <= cfg_q4;
+      pend_q5         <= pend_q4;
+      bip_q5          <= bip_q4;
+      rei_q5          <= rei_q4;
+      j2_q5           <= ev_q4.ev.j2 && !ev_q4.srv_fail;
+      j2_store_q5     <= j2_store_q4;
+      j2_at_q5        <= j2_at_q4;
+      j2_end_q5       <= j2_end_q4;
+      j2_crc_bad_q5   <= j2_crc_bad_q4;
+      def_old_q5      <= rec_q4.def;
+      label_old_q5    <= rec_q4.label_acc;
+      label_ok_old_q5 <= rec_q4.label_ok;
+      ext_old_q5      <= rec_q4.ext_acc;
+      ext_ok_old_q5   <= rec_q4.ext_ok;
+    end
+  end
+
+  lpm_rec_t rec_fin_q5;
+  logic     trace_swap_q5;
+  logic     trace_change_q5;
+
+  fzo_rx_lpm_trace u_trace (
+      .j2_i     (ev_q5.valid && j2_q5),
+      .tim_en_i (cfg_q5.tim_en),
+      .rec_i    (rec_q5),
+      .store_i  (j2_store_q5),
+      .at_i     (j2_at_q5),
+      .end_i    (j2_end_q5),
+      .crc_bad_i(j2_crc_bad_q5),
+      .byte_i   (ev_q5.data),
+      .exp_i    (trace_lane_exp_i),
+      .acc_i    (trace_lane_acc_i),
+      .cand_i   (trace_lane_cand_i),
+      .rec_o    (rec_fin_q5),
+      .swap_o   (trace_swap_q5),
+      .change_o (trace_change_q5)
+  );
+
+  assign lane_trace_store_o = ev_q5.valid && j2_q5 && j2_store_q5;
+  assign lane_trace_byte_o  = ev_q5.data;
+  assign lane_trace_swap_o  = ev_q5.valid && j2_q5 && trace_swap_q5;
+
+  // ===========================================================================
+  // Stage 6: writeback and event record
+  // ===========================================================================
+
+  lpm_rec_t                     rec_wb;
+  fzo_event_t                   event_d;
+  fzo_event_t                   event_q6;
+  logic           [IRQ_NUM-1:0] change_d;
+  logic           [IRQ_NUM-1:0] change_q6;
+  fzo_defect_t                  defect_d;
+  fzo_ptr_state_e               rep_state;
+  logic                         rep_srv;
+
+  // The report keeps its pointer state for the scrub
+  always_comb begin
+    rec_wb = rec_fin_q5;
+    if (ev_q5.ev.rep) begin
+      rec_wb.ptr_state = ev_q5.lo_state;
+      rec_wb.srv_fail  = ev_q5.srv_fail;
+    end
+  end
+
+  always_comb begin
+    if (ev_q5.ev.rep) begin
+      rep_state = ev_q5.lo_state;
+      rep_srv   = ev_q5.srv_fail;
+    end else begin
+      rep_state = rec_fin_q5.ptr_state;
+      rep_srv   = rec_fin_q5.srv_fail || ev_q5.slot_fail;
+    end
+  end
+
+  always_comb begin
+    defect_d               = '0;
+    defect_d[DEF_LP_AIS]   = rep_state == PTR_AIS;
+    defect_d[DEF_LP_LOP]   = rep_state == PTR_LOP;
+    defect_d[DEF_LP_SRV]   = rep_srv;
+    defect_d[DEF_LP_INIT]  = ev_q5.ev.rep && ev_q5.ho_state == PTR_INIT;
+    defect_d[DEF_LP_UNEQ]  = rec_fin_q5.def.uneq;
+    defect_d[DEF_LP_PLM]   = rec_fin_q5.def.plm;
+    defect_d[DEF_LP_TIM]   = rec_fin_q5.def.tim;
+    defect_d[DEF_LP_VCAIS] = rec_fin_q5.def.vcais;
+    defect_d[DEF_LP_RFI]   = rec_fin_q5.def.rfi;
+    defect_d[DEF_LP_RDI]   = rec_fin_q5.def.rdi;
+    defect_d[DEF_LP_RDIS]  = rec_fin_q5.def.rdis;
+    defect_d[DEF_LP_RDIC]  = rec_fin_q5.def.rdic;
+    defect_d[DEF_LP_RDIP]  = rec_fin_q5.def.rdip;
+  end
+
+  logic      [WORD_IW+LANE_W-1:0] slot_q5;
+  fzo_trib_t                      trib_q5;
+
+  assign slot_q5 = {ev_q5.word, LANE_W'(LANE)};
+  assign trib_q5 = TRIB_W'(slot_q5) * TRIB_W'(TRIB_PER_STS) + TRIB_W'(ev_q5.k);
+
+  always_comb begin
+    event_d = '0;
+    if (ev_q5.valid && (ev_q5.ev.rep || (ev_q5.ev.scrub && rec_fin_q5.live))) begin
+      event_d.valid = 1'b1;
+      event_d.layer = LAYER_LP;
+      event_d.chan = CHAN_W'(trib_q5);
+      event_d.prov = '{
+          plm_ais: cfg_q5.plm_ais,
+          uneq_ais: cfg_q5.uneq_ais,
+          tim_ais: cfg_q5.tim_ais,
+          nim: cfg_q5.nim
+      };
+      event_d.defect = defect_d;
+      event_d.scrub = ev_q5.ev.scrub;
+      if (ev_q5.ev.rep) begin
+        event_d.pj_inc    = {1'b0, ev_q5.lo_inc};
+        event_d.pj_dec    = {1'b0, ev_q5.lo_dec};
+        event_d.bip_valid = pend_q5;
+        event_d.bip_err   = pend_q5 ? CNT_W'(bip_q5) : '0;
+        event_d.rei_valid = pend_q5;
+        event_d.rei       = pend_q5 ? CNT_W'(rei_q5) : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    change_d = '0;
+    if (ev_q5.valid) begin
+      change_d[IRQ_UNEQ] = rec_fin_q5.def.uneq != def_old_q5.uneq;
+      change_d[IRQ_PLM] = rec_fin_q5.def.plm != def_old_q5.plm;
+      change_d[IRQ_TIM] = rec_fin_q5.def.tim != def_old_q5.tim;
+      change_d[IRQ_VCAIS] = rec_fin_q5.def.vcais != def_old_q5.vcais;
+      change_d[IRQ_RFI] = rec_fin_q5.def.rfi != def_old_q5.rfi;
+      change_d[IRQ_RDI] = rec_fin_q5.def.rdi != def_old_q5.rdi;
+      change_d[IRQ_ERDI]  = {rec_fin_q5.def.rdis, rec_fin_q5.def.rdic, rec_fin_q5.def.rdip}
+                         != {def_old_q5.rdis, def_old_q5.rdic, def_old_q5.rdip};
+      change_d[IRQ_LABEL] = rec_fin_q5.label_acc != label_old_q5
+                         || rec_fin_q5.label_ok != label_ok_old_q5;
+      change_d[IRQ_EXT] = rec_fin_q5.ext_acc != ext_old_q5 || rec_fin_q5.ext_ok != ext_ok_old_q5;
+      change_d[IRQ_J2] = trace_change_q5;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q6 <= 1'b0;
+      wb_scrub_q6 <= 1'b0;
+      wb_entry_q6 <= '0;
+      event_q6    <= '0;
+      change_q6   <= '0;
+    end else begin
+      wb_valid_q6 <= ev_q5.valid;
+      event_q6    <= event_d;
+      change_q6   <= change_d;
+      if (ev_q5.valid) begin
+        wb_scrub_q6 <= ev_q5.ev.scrub;
+        wb_entry_q6 <= ev_q5.entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_q5.valid) begin
+      wb_rec_q6 <= rec_wb;
+    end
+  end
+
+  assign lane_dcpm_event_o = event_q6;
+  assign lane_irq_change_o = change_q6;
+
+  // A dropped scrub writeback needs no action, the next round visits the
+  // record again. Most marks are not needed here.
+  logic unused_lane;
+  assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, ev_q5.bip_diff,
+                         ev_q5.size, ev_q5.clear, top_lane_lpi_clr_i.group,
+                         top_lane_hpi_clr_i.group, mark_q1, cfg_q5, top_lane_word_q1_i};
+
+endmodule
