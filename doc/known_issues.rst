@@ -16,7 +16,6 @@ the idle values given in the table.
 =====================================  ======================================================
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
-Low-order path monitor                 No low-order event records, PSLVERR
 Transmit overhead generator            ``line_tx_valid`` low, ``line_tx_data`` zero, no
                                        ``add_req`` use, no ``dcc_add_req`` or ``ow_add_req``,
                                        PSLVERR
@@ -140,6 +139,26 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - A TRIB read waits while its lane reads a V2 byte in every cycle, up to
        1,344 valid words. The stated bound is measured at 81% and 100% valid
        cycles and is not proven for every valid pattern.
+   * - LO path
+     - The pointer defects of a TU-3 (LOP and AIS of its H1/H2) are not
+       reported by the low-order path monitor, which reports at V3 bytes only,
+       and the high-order path monitor reports the pointer state of the AU
+       that carries the TU-3.
+   * - LO path
+     - The size of a tributary, and with it the place of J2 and K4, is learnt
+       from the length of its last whole VC. The first multiframe after a
+       reset, a pointer jump or a structure change processes no V5, J2 or K4.
+   * - LO path
+     - The bring-up bench checks the extended label frame alignment but not
+       the acceptance of an extended label, which needs about 640 frames.
+   * - LO path
+     - A status, CRC count or trace access waits for a cycle without an event
+       in its lane. The stated bound is measured at 81% and 100% valid cycles
+       with every tributary's V5 in one column and is not proven.
+   * - Correlator
+     - Low-order records and the AIS-V lookup are not used by the correlator
+       yet, so ``dcpm_lpm_ais`` and ``dcpm_lpm_tu3_ais`` read zero and no
+       AIS-V is applied at the top level.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not

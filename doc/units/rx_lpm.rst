@@ -215,8 +215,8 @@ acceptance.
 -----------------
 
 The defects are evaluated from the accepted label (A), the expected label
-(E) and the configuration at every applied V5 and at every extended label
-acceptance, as listed in the following table.
+(E) and the configuration at every applied V5 and K4 byte, as listed in the
+following table.
 
 ========  ==================================================  ===========  ===========
 Defect    Condition                                           SDH          SONET
@@ -452,7 +452,8 @@ CLR_VTG s, n   Tributaries ``28 * s + 4 * n`` to ``+ 3``
 
 A pending record is set to its initial state by the next read of it, a real
 byte or a scrub, before that byte is applied. A clear on the input in cycle
-``c`` is applied to every byte that enters the unit from cycle ``c + 2`` on.
+``c`` is applied to every byte that enters the unit from cycle ``c`` on, and
+to no byte that entered earlier.
 A scrub that takes a clear and whose writeback is dropped hands it to the
 real byte that caused the drop, so no clear is lost. The byte table and the
 trace memory are not cleared. A new tributary finds its size again from its
@@ -469,8 +470,9 @@ bits 0 and a CRC error count of 0.
 10.3 Live records and scrub
 ---------------------------
 
-A record becomes live when a V3, V5, J2 or K4 byte updates it, and only a
-clear (which restores the initial state) makes it not live again. A
+A record becomes live when a V3, V5, J2 or K4 byte of it is processed, also
+when a server fail keeps the byte from being applied. Only a clear, which
+restores the initial state, makes it not live again. A
 tributary that leaves the structure is cleared by the pointer interpreters,
 so it is no longer reported. A record that was never in the structure stays
 at its initial state and reports nothing.
@@ -531,8 +533,8 @@ or ``fzo_ram_1r1w``.
 =====================  ============  =======  ====================================
 Storage                Entries       Bits     Contents
 =====================  ============  =======  ====================================
-Lane memory            1,344         139      Tributary record
-Configuration table    1,344         22       Tributary configuration
+Lane memory            1,344         130      Tributary record
+Configuration table    1,344         21       Tributary configuration
 Byte table             1,344         14       BIP-2 sum, run, VC count, size
 Trace memory           3 x 2,688     64       Expected trace, two message buffers
 =====================  ============  =======  ====================================
@@ -609,7 +611,7 @@ Bits     Field            Meaning
 3        ``label_ok``     A V5 label has been accepted
 11:4     ``ext``          Accepted extended signal label
 12       ``ext_ok``       An extended label has been accepted
-13       ``ext_align``    The extended label frame is aligned
+13       ``aligned``      The extended label frame is aligned
 14       ``j2_ok``        A J2 trace has been accepted
 17:15    ``rdi_code``     Accepted RDI code (bit 17 is V5 bit 8 or Z7 bit 5)
 18       ``live``         The record is live
@@ -670,6 +672,7 @@ which the bank of the record is free and no update of the record is in
 flight. Expected and accepted trace accesses wait for a cycle in which the
 lane makes no trace access for a J2 byte. Every table access waits until the
 initialization sweep has ended, and writes acknowledge with ``rdata`` 0.
+``wstrb`` is ignored, and a write always writes the whole word.
 
 12.7 Requests that meet
 -----------------------
