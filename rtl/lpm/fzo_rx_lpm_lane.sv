@@ -162,18 +162,14 @@ module fzo_rx_lpm_lane
     end
   end
 
-  lpm_byte_t                bt_new;
-  logic      [  VC_CNT_W:0] vc_len;
-  logic      [         1:0] size_end;
-  logic      [VC_CNT_W-1:0] step;
-  logic      [         1:0] bip_diff_q2;
-  lpm_ev_t                  ev_q2;
-  logic                     start_q2;
+  lpm_byte_t       bt_new;
+  logic      [1:0] size_end;
+  logic      [1:0] bip_diff_q2;
+  lpm_ev_t         ev_q2;
+  logic            start_q2;
 
   assign start_q2 = s2_q.mark.lo_start && !s2_q.mark.lopoh;
-  assign vc_len   = {1'b0, bt_rdata.count} + (VC_CNT_W + 1)'(1);
-  assign size_end = bt_rdata.run ? vc_size(vc_len) : SIZE_NONE;
-  assign step     = poh_step(bt_rdata.size);
+  assign size_end = bt_rdata.run ? vc_size(bt_rdata.count) : SIZE_NONE;
 
   always_comb begin
     bt_new      = bt_rdata;
@@ -190,9 +186,10 @@ module fzo_rx_lpm_lane
       if (bt_rdata.count != '1) begin
         bt_new.count = bt_rdata.count + VC_CNT_W'(1);
       end
-      ev_q2.j2 = s2_q.bt_read && bt_rdata.size != SIZE_NONE && bt_new.count == step;
-      ev_q2.k4 = s2_q.bt_read && bt_rdata.size != SIZE_NONE
-               && bt_new.count == VC_CNT_W'(3 * int'(step));
+      ev_q2.j2 = s2_q.bt_read && bt_rdata.size != SIZE_NONE &&
+          bt_rdata.count == before_j2(bt_rdata.size);
+      ev_q2.k4 = s2_q.bt_read && bt_rdata.size != SIZE_NONE &&
+          bt_rdata.count == before_k4(bt_rdata.size);
     end
     ev_q2.rep = s2_q.trib && s2_q.mark.vbyte && s2_q.mark.vbyte_idx == 2'd2;
   end

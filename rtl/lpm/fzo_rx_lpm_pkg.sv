@@ -230,22 +230,33 @@ package fzo_rx_lpm_pkg;
     return {data[7] ^ data[5] ^ data[3] ^ data[1], data[6] ^ data[4] ^ data[2] ^ data[0]};
   endfunction
 
-  function automatic logic [1:0] vc_size(logic [VC_CNT_W:0] length);
-    unique case (length)
-      10'd104: return SIZE_VT15;
-      10'd140: return SIZE_VT2;
-      10'd428: return SIZE_VT6;
+  // Size from the count of the last byte of a whole VC (length - 1)
+  function automatic logic [1:0] vc_size(logic [VC_CNT_W-1:0] last);
+    unique case (last)
+      9'd103:  return SIZE_VT15;
+      9'd139:  return SIZE_VT2;
+      9'd427:  return SIZE_VT6;
       default: return SIZE_NONE;
     endcase
   endfunction
 
-  // POH step N of a size, bytes per frame after the V byte
-  function automatic logic [VC_CNT_W-1:0] poh_step(logic [1:0] size);
+  // Counts of the VC bytes just before J2 (N - 1) and K4 (3N - 1). Both
+  // compare with the stored count, so no adder sits in front of the compare.
+  function automatic logic [VC_CNT_W-1:0] before_j2(logic [1:0] size);
     unique case (size)
-      SIZE_VT15: return 9'd26;
-      SIZE_VT2:  return 9'd35;
-      SIZE_VT6:  return 9'd107;
-      default:   return 9'd0;
+      SIZE_VT15: return 9'd25;
+      SIZE_VT2:  return 9'd34;
+      SIZE_VT6:  return 9'd106;
+      default:   return 9'd511;
+    endcase
+  endfunction
+
+  function automatic logic [VC_CNT_W-1:0] before_k4(logic [1:0] size);
+    unique case (size)
+      SIZE_VT15: return 9'd77;
+      SIZE_VT2:  return 9'd104;
+      SIZE_VT6:  return 9'd320;
+      default:   return 9'd511;
     endcase
   endfunction
 

@@ -13,4 +13,5 @@ rtl/lpm/fzo_rx_lpm_lane.sv
 rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv
 dv/chk/fzo_lane_mem_chk.sv
+dv/chk/fzo_rx_lpm_chk.sv
 dv/unit/lpm/smoke/tb_lpm_smoke.sv
