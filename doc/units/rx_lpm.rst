@@ -713,10 +713,56 @@ unit's window completes with ``err``.
 14 Verification
 ===============
 
-The bring-up bench (``dv/unit/lpm/smoke``) builds VT-structured slots with
-its own tributary sources and marks, drives the AIS inputs from its own
-schedule and checks the stream word, the replaced bytes and the event
-records of its tributaries against its own calculation. The unit bench with
-its own model (``dv/unit/lpm``) is written from this specification. The bound
-checker ``fzo_rx_lpm_chk`` holds the window handshake, stream, record format
-and rate assertions.
+The bring-up bench (``dv/unit/lpm/smoke``) drives the unit with every slot
+carrying seven groups of VT1.5, or of VT1.5 and VT2 at random, and builds
+each VC from its own tributary sources: the V5 BIP-2 of the bytes it sent,
+with errored values in about 30% of the VCs, REI, RFI, labels, RDI, 16-byte
+J2 messages with a CRC-7 of its own, and K4 with the extended label frame and
+ERDI codes. A model written from this specification predicts every report
+(cycle, tributary, defects other than TIM, counts and provisioning), and the
+bench checks every stream word 4 cycles after its input, every byte replaced
+by AIS, every scrub record and, at the end, the status of every tributary. It
+answers the AIS lookup as the correlator would, 2 cycles after each request.
+The bound checker ``fzo_rx_lpm_chk`` is bound in the bench and holds the
+window handshake, stream, lookup, record format, persistence and trace swap
+assertions.
+
+The bench tests are listed in the following table with their results.
+
+==========================  =========  =============================================  ======
+Test                        Build      Scenario                                       Result
+==========================  =========  =============================================  ======
+``lpm_smoke_basic``         48 slots   24 frames, 81% valid, SONET                    pass
+``lpm_smoke_sdh_full``      48 slots   24 frames, every cycle valid, SDH              pass
+``lpm_smoke_mixed``         48 slots   VT1.5 and VT2 groups, SDH                      pass
+``lpm_smoke_dense_host``    48 slots   Every V5 in one column, host reads running     pass
+``lpm_smoke_dense_full``    48 slots   The same with every cycle valid                pass
+``lpm_smoke_ais``           48 slots   AIS-V of every 13th tributary, TU-3 AIS of     pass
+                                       slot 3
+``lpm_smoke_ptr``           48 slots   LOP with server fail on every 17th tributary   pass
+                                       for 8 frames
+``lpm_smoke_clear``         48 slots   CLR_VTG and CLR_STS3 in mid-frame              pass
+``lpm_smoke_reset``         48 slots   Core reset in mid-traffic, access in the       pass
+                                       first cycle after each reset
+``lpm_smoke_trace``         48 slots   206 frames: J2 acceptance, TIM, accepted       pass
+                                       trace and CRC counts of every tributary
+``lpm_smoke_ext``           48 slots   96 frames: extended label frame alignment      pass
+``lpm_smoke_sts192``        192 slots  10 frames, dense V5, host reads                pass
+``lpm_smoke_sts192_full``   192 slots  The same with every cycle valid                pass
+==========================  =========  =============================================  ======
+
+The longest host wait measured with every V5 in one column is listed in the
+following table.
+
+==============  ===================  ==============
+Build           Valid cycles         Longest wait
+==============  ===================  ==============
+48 slots        81%                  34 cycles
+48 slots        100%                 340 cycles
+192 slots       81%                  30 cycles
+192 slots       100%                 1,345 cycles
+==============  ===================  ==============
+
+The unit bench with its own model (``dv/unit/lpm``) is written from this
+specification. No proof of the unit has been run, and the acceptance of an
+extended label is not reached by the bring-up bench.
