@@ -429,8 +429,8 @@ A scrub of a live record (section 10.3) without a pending clear sends a
 record with ``scrub`` set, 6 cycles after the scrub read. Its defect vector
 holds the stored pointer bits and defects of the record, and SRV is set when
 the stored ``lo_srv_fail`` or the last ``ho_srv_fail`` seen on a byte of the
-tributary's slot is set. Its counts are not valid, its justification fields
-are 0, and its pending counts stay for the next report.
+tributary's slot is set. INIT is 0, its counts are not valid, its
+justification fields are 0, and its pending counts stay for the next report.
 
 10 Channel clears and scrub
 ===========================
