@@ -207,7 +207,7 @@ The requirement figures and their state are given in the following table.
 =================================================  ==========================  =================================
 Target                                             State                       Measured by
 =================================================  ==========================  =================================
-Receive latency at most 96 cycles                  Met, 27 to 28 cycles        ``make test`` (``top_latency_48``,
+Receive latency at most 96 cycles                  Met, 31 cycles              ``make test`` (``top_latency_48``,
                                                                                ``top_latency_192``)
 Full line, no byte lost or duplicated              Met for STS-level payload   ``make test``
                                                    (no VT structure at the     (``top_fullline_noloss``)

@@ -339,9 +339,7 @@ module fzo_rx_lpm_lane
   // whole slots, so word and column masks never mix two clears.
   always_comb begin
     for (int k = 0; k < TRIB_PER_STS; k++) begin
-      for (int w = 0; w < WORD_NUM; w++) begin
-        clr_entry[k*WORD_NUM+w] = clr_col[k] && clr_word[w];
-      end
+      clr_entry[k*WORD_NUM+:WORD_NUM] = clr_col[k] ? clr_word : '0;
     end
   end
 
@@ -350,30 +348,27 @@ module fzo_rx_lpm_lane
   // real read that cancels the scrub applies the clear as well.
   logic [ENTRY_NUM-1:0] clear_pend_q;
   logic [ENTRY_NUM-1:0] clear_fly_q;
+  logic [ENTRY_NUM-1:0] rd_hit;
+  logic [ENTRY_NUM-1:0] fly_set;
+  logic [ENTRY_NUM-1:0] fly_done;
   logic                 clear_q2;
   logic                 wb_valid_q6;
   logic                 wb_scrub_q6;
   logic [  ENTRY_W-1:0] wb_entry_q6;
 
   assign clear_q2 = clear_pend_q[rd_entry] || clear_fly_q[rd_entry];
+  assign rd_hit   = rd_fire ? ENTRY_NUM'(1) << rd_entry : '0;
+  assign fly_set  = (scrub_fire && clear_q2) ? rd_hit : '0;
+  assign fly_done = (wb_valid_q6 && wb_scrub_q6) ? ENTRY_NUM'(1) << wb_entry_q6 : '0;
 
+  // A new clear wins over the read that would retire the old one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pend_q <= '0;
       clear_fly_q  <= '0;
     end else begin
-      for (int e = 0; e < ENTRY_NUM; e++) begin
-        if (clr_entry[e]) begin
-          clear_pend_q[e] <= 1'b1;
-        end else if (rd_fire && rd_entry == ENTRY_W'(e)) begin
-          clear_pend_q[e] <= 1'b0;
-        end
-        if (scrub_fire && clear_q2 && rd_entry == ENTRY_W'(e)) begin
-          clear_fly_q[e] <= 1'b1;
-        end else if (wb_valid_q6 && wb_scrub_q6 && wb_entry_q6 == ENTRY_W'(e)) begin
-          clear_fly_q[e] <= 1'b0;
-        end
-      end
+      clear_pend_q <= clr_entry | (clear_pend_q & ~rd_hit);
+      clear_fly_q  <= fly_set | (clear_fly_q & ~fly_done);
     end
   end
 
