@@ -549,6 +549,8 @@ module tb_lpm_smoke;
   // Test steps
   // ===========================================================================
 
+  localparam int CLEAR_TRIB = 28 * 5 + 8;
+
   bit reset_test;
   longint clear_at[TRIB_NUM];
 
@@ -667,6 +669,17 @@ module tb_lpm_smoke;
         hpi_clr = '0;
       end
       begin
+        // A V5 alone makes a cleared record live again
+        if (clear_test) begin
+          wait (clears == 1);
+          wait (m_live[CLEAR_TRIB]);
+          repeat (12) @(posedge clk);
+          host_access(0, 32'h4000 + trib_addr(CLEAR_TRIB), 0, rdata, err);
+          if (!rdata[18]) fail("cleared tributary not live after its V5");
+          if (frame >= 14) fail("cleared tributary checked after its next V3");
+        end
+      end
+      begin
         if (host_test) begin
           while (frame < nframes - 1) begin
             int t;
@@ -709,6 +722,7 @@ module tb_lpm_smoke;
     // structure and sources
     for (int p = 0; p < STS_NUM; p++)
       for (int g = 0; g < 7; g++) grp_type[p][g] = mixed ? int'(rnd() % 2) : 0;
+    grp_type[CLEAR_TRIB/28][(CLEAR_TRIB%28)/4] = 0;
     for (int t = 0; t < TRIB_NUM; t++) begin
       int st;
       st = step_of(t);
@@ -727,6 +741,7 @@ module tb_lpm_smoke;
       exp_ext[t]   = 8'h00;
       ext_label[t] = 8'(8'h09 + t % 100);
       if ((t % 11) == 6) label[t] = 3'b000;
+      if (clear_test && t / 4 == CLEAR_TRIB / 4) offset[t] = 45;
       make_trace(t, t);
     end
 
