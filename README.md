@@ -57,9 +57,8 @@ core clock.
 - Host: APB4 with wait states and PSLVERR, a request handshake that neither
   reset can tear, global registers, one-second snapshots.
 
-The low-order path monitor, the low-order layer of the correlator and the
-transmit overhead generator are not built yet, and their outputs are held
-idle. `doc/known_issues.rst` lists what is missing, the weaknesses left and
+The low-order layer of the correlator and the transmit overhead generator
+are not built yet, and their outputs are held idle. `doc/known_issues.rst` lists what is missing, the weaknesses left and
 every failing test.
 
 ## Build and test
