@@ -174,7 +174,7 @@ No top-level test fails. The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
 the design with its clears, hold, CRC-7 and single provisioning register.
 
-Of the 24 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 18 are
+Of the 27 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 21 are
 caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
