@@ -539,8 +539,9 @@ Byte table             1,344         14       BIP-2 sum, run, VC count, size
 Trace memory           3 x 2,688     64       Expected trace, two message buffers
 =====================  ============  =======  ====================================
 
-The pending clears (two bits per record) and the per-slot server fail are
-flops.
+RAM use is 737,856 bits per lane and 2,951,424 bits for the unit, of which
+the trace memory takes 70%. The pending clears (two bits per record) and the
+per-slot server fail are flops.
 
 12 Host window
 ==============
