@@ -16,7 +16,6 @@ the idle values given in the table.
 =====================================  ======================================================
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
-Low-order path monitor                 No low-order event records, PSLVERR
 Transmit low-order generator           Add words pass unchanged, no tributary back-reporting
                                        request, sub-window 5 answers with PSLVERR
 Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
@@ -173,6 +172,26 @@ the design against its specification, or by reasoning, and are not fixed yet.
        SONET server fail on a single all-ones pointer, which makes the next
        frame AIS-P, is not tested. The gating of ``add_req`` by the transmit
        sweep sits in ``fzo_top`` and is covered by no test of its own.
+   * - LO path
+     - The pointer defects of a TU-3 (LOP and AIS of its H1/H2) are not
+       reported by the low-order path monitor, which reports at V3 bytes only,
+       and the high-order path monitor reports the pointer state of the AU
+       that carries the TU-3.
+   * - LO path
+     - The size of a tributary, and with it the place of J2 and K4, is learnt
+       from the length of its last whole VC. The first multiframe after a
+       reset, a pointer jump or a structure change processes no V5, J2 or K4.
+   * - LO path
+     - The bring-up bench checks the extended label frame alignment but not
+       the acceptance of an extended label, which needs about 640 frames.
+   * - LO path
+     - A status, CRC count or trace access waits for a cycle without an event
+       in its lane. The stated bound is measured at 81% and 100% valid cycles
+       with every tributary's V5 in one column and is not proven.
+   * - Correlator
+     - Low-order records and the AIS-V lookup are not used by the correlator
+       yet, so ``dcpm_lpm_ais`` and ``dcpm_lpm_tu3_ais`` read zero and no
+       AIS-V is applied at the top level.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not
@@ -201,7 +220,7 @@ No top-level test fails. The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
 the design with its clears, hold, CRC-7 and single provisioning register.
 
-Of the 24 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 18 are
+Of the 27 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 21 are
 caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
@@ -234,7 +253,7 @@ The requirement figures and their state are given in the following table.
 =================================================  ==========================  =================================
 Target                                             State                       Measured by
 =================================================  ==========================  =================================
-Receive latency at most 96 cycles                  Met, 27 to 28 cycles        ``make test`` (``top_latency_48``,
+Receive latency at most 96 cycles                  Met, 31 cycles              ``make test`` (``top_latency_48``,
                                                                                ``top_latency_192``)
 Full line, no byte lost or duplicated              Met for STS-level payload   ``make test``
                                                    (no VT structure at the     (``top_fullline_noloss``)
