@@ -206,6 +206,13 @@ module fzo_rx_lpi
         lpi_hpm_word_o.mark[l].lo_dec       = lane_mark[l].lo_dec;
         lpi_hpm_word_o.mark[l].lo_ndf       = lane_mark[l].lo_ndf;
         lpi_hpm_word_o.mark[l].lo_srv_fail  = lane_mark[l].lo_srv_fail;
+        lpi_hpm_word_o.mark[l].lopoh        = lane_mark[l].lopoh;
+        if (lane_mark[l].lopoh) begin
+          lpi_hpm_word_o.mark[l].poh_row = lane_mark[l].poh_row;
+        end
+        if (lane_mark[l].own_path) begin
+          lpi_hpm_word_o.mark[l].path = PATH_W'({word_q[DELAY-1].word_idx, LANE_W'(l)});
+        end
       end
     end
   end

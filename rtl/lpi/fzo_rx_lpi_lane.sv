@@ -157,15 +157,18 @@ module fzo_rx_lpi_lane
   logic [VT_POS_W-1:0] frame_base;
   logic [VT_POS_W-1:0] vt_at;
   logic [      AW-1:0] addr_q3;
+  logic [      AW-1:0] addr_mem_q3;
+  logic [      AW-1:0] addr_v1_q3;
+  logic [      AW-1:0] addr_frame_q3;
+  logic [      AW-1:0] addr_next;
   logic                v1_write;
   logic                v2_event;
-  logic                h2_event;
-  logic                rd_event;
+  logic                rd_event_next;
+  logic                rd_event_q3;
+  logic                bank_repeat_q3;
   logic                rd_valid;
   logic                rd_ready;
   logic                rd_fire;
-  logic                last_fire_q;
-  logic                last_bank_q;
   logic                pend_q3;
 
   logic [         1:0] frame_num;
@@ -181,36 +184,49 @@ module fzo_rx_lpi_lane
     endcase
   end
 
-  assign vt_at    = frame_base + VT_POS_W'(c3_q.frame_byte);
+  assign vt_at = frame_base + VT_POS_W'(c3_q.frame_byte);
   assign v1_write = c3_q.valid && c3_q.vbyte && (c3_q.phase == 2'd0);
   assign v2_event = c3_q.valid && c3_q.vbyte && (c3_q.phase == 2'd1);
-  assign h2_event = c3_q.valid && c3_q.tu3_ptr && (c3_q.tu3_idx == 2'd1);
-  assign rd_event = v2_event || h2_event;
 
-  // The record address is registered so the adder stays out of the path to
-  // the lane memory's in-flight compare and the RAM tiles.
+  // Each memory gets its own copy of the registered record address, loaded
+  // only for the bytes that use it. Unloaded, one register drives the lane
+  // memory's in-flight compare, its bank muxes and every RAM tile, which
+  // misses the clock before placement. The different enables also keep
+  // synthesis from merging the copies.
+  assign addr_next = rec_addr(WORD_IW'(c2.word), c2.tslot);
+  assign rd_event_next = c2.valid && ((c2.vbyte && c2.phase == 2'd1)
+                                      || (c2.tu3_ptr && c2.tu3_idx == 2'd1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_q3 <= '0;
+      addr_q3       <= '0;
+      addr_mem_q3   <= '0;
+      addr_v1_q3    <= '0;
+      addr_frame_q3 <= '0;
     end else begin
-      addr_q3 <= rec_addr(WORD_IW'(c2.word), c2.tslot);
+      addr_q3 <= addr_next;
+      if (rd_event_next) addr_mem_q3 <= addr_next;
+      if (c2.vbyte) addr_v1_q3 <= addr_next;
+      if (c2.vt_trib) addr_frame_q3 <= addr_next;
     end
   end
 
   // Reads alternate banks on a well-formed stream. A word index that jumps
   // (framer realignment) could repeat a bank, so such a pointer is skipped.
-  assign rd_valid = rd_event && !(last_fire_q && (last_bank_q == addr_q3[0]));
-  assign rd_fire  = rd_valid && rd_ready;
-
+  // The bank of a record is bit 0 of its word, so the repeat is known a
+  // stage early and the read request carries no address logic.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_fire_q <= 1'b0;
-      last_bank_q <= 1'b0;
+      rd_event_q3    <= 1'b0;
+      bank_repeat_q3 <= 1'b0;
     end else begin
-      last_fire_q <= rd_fire;
-      last_bank_q <= addr_q3[0];
+      rd_event_q3    <= rd_event_next;
+      bank_repeat_q3 <= rd_fire && (addr_q3[0] == addr_next[0]);
     end
   end
+
+  assign rd_valid = rd_event_q3 && !bank_repeat_q3;
+  assign rd_fire  = rd_valid && rd_ready;
 
   // Pending clears, one bit per tributary
   logic       [TRIB_PER_STS-1:0] pend_q           [WORD_NUM];
@@ -277,7 +293,7 @@ module fzo_rx_lpi_lane
       .rd_valid_i    (rd_valid),
       .rd_rmw_i      (1'b1),
       .rd_scrub_i    (1'b0),
-      .rd_addr_i     (addr_q3),
+      .rd_addr_i     (addr_mem_q3),
       .rd_ready_o    (rd_ready),
       .rd_valid_o    (rd_data_valid),
       .rd_data_o     (rec_q4),
@@ -308,10 +324,10 @@ module fzo_rx_lpi_lane
   ) u_v1 (
       .clk      (clk),
       .rd_en_i  (v2_event),
-      .rd_addr_i(addr_q3),
+      .rd_addr_i(addr_v1_q3),
       .rd_data_o(v1_q4),
       .wr_en_i  (v1_write),
-      .wr_addr_i(addr_q3),
+      .wr_addr_i(addr_v1_q3),
       .wr_data_i({c3_q.im, c3_q.data})
   );
 
@@ -327,7 +343,7 @@ module fzo_rx_lpi_lane
   ) u_frame (
       .clk      (clk),
       .rd_en_i  (c3_q.valid && c3_q.vt_trib),
-      .rd_addr_i(addr_q3),
+      .rd_addr_i(addr_frame_q3),
       .rd_data_o(vt_frame_q4),
       .wr_en_i  (vt_write),
       .wr_addr_i(vt_write_addr),
@@ -427,6 +443,7 @@ module fzo_rx_lpi_lane
     mark4.mf_valid = !c4.lom;
     if (c4.vt_trib || c4.tu3_ptr || c4.tu3_pos) begin
       mark4.trib = TRIB_W'({c4.word, LANE_W'(LANE)}) * TRIB_W'(TRIB_PER_STS) + TRIB_W'(c4.tslot);
+      mark4.own_path = c4.mode == MODE_TU3;
       if (s4_q.pend) begin
         mark4.lo_ptr_state = PTR_LOP;
         mark4.lo_srv_fail  = 1'b1;
@@ -458,11 +475,13 @@ module fzo_rx_lpi_lane
         mark4.lo_start = mark4.vt_spe && (vt_at4 == frame.off);
       end
     end else if (c4.tu3_ptr && c4.tu3_idx == 2'd2) begin
-      mark4.vt_spe   = frame.dec;
-      mark4.lo_start = frame.dec && (frame.off == OFF_W'(TU3_OFF_MAX));
-      mark4.lo_inc   = frame.inc;
-      mark4.lo_dec   = frame.dec;
-      mark4.lo_ndf   = frame.ndf;
+      mark4.vbyte     = 1'b1;
+      mark4.vbyte_idx = 2'd2;
+      mark4.vt_spe    = frame.dec;
+      mark4.lo_start  = frame.dec && (frame.off == OFF_W'(TU3_OFF_MAX));
+      mark4.lo_inc    = frame.inc;
+      mark4.lo_dec    = frame.dec;
+      mark4.lo_ndf    = frame.ndf;
     end else if (c4.tu3_pos) begin
       mark4.vt_spe   = !(frame.inc && c4.tu3_at == '0);
       mark4.lo_start = mark4.vt_spe && (c4.tu3_at == frame.off);
@@ -489,6 +508,9 @@ module fzo_rx_lpi_lane
     lpi_off_t      off_inc;
     lpi_off_t      off_dec;
     lpi_mark_t     mark;
+    logic          tu3_data;
+    lpi_off_t      tu3_at;
+    lpi_off_t      tu3_off;
   } q5_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -514,7 +536,10 @@ module fzo_rx_lpi_lane
           rx_off: rx_off,
           off_inc: off_inc,
           off_dec: off_dec,
-          mark: mark4
+          mark: mark4,
+          tu3_data: (c4.tu3_ptr || c4.tu3_pos) && mark4.vt_spe,
+          tu3_at: c4.tu3_ptr ? OFF_W'(TU3_OFF_MAX) : c4.tu3_at,
+          tu3_off: frame.off
       };
     end
   end
@@ -599,13 +624,34 @@ module fzo_rx_lpi_lane
   // Stage 6
   // ===========================================================================
 
+  // VC-3 POH of a TU-3
+  lpi_off_t  poh_dist;
+  lpi_mark_t mark5;
+
+  // The data byte in H3 of a decrement frame sits one position ahead of
+  // position 0, so it is taken as position 764.
+  always_comb begin
+    poh_dist = s5_q.tu3_at - s5_q.tu3_off;
+    if (s5_q.tu3_at < s5_q.tu3_off) poh_dist = poh_dist + OFF_W'(TU3_OFF_MAX + 1);
+  end
+
+  always_comb begin
+    mark5 = s5_q.mark;
+    for (int r = 0; r < SPE_ROW_NUM; r++) begin
+      if (s5_q.tu3_data && poh_dist == POH_DIST[r]) begin
+        mark5.lopoh   = 1'b1;
+        mark5.poh_row = SPE_ROW_W'(r);
+      end
+    end
+  end
+
   lpi_mark_t mark_q6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_q6 <= '0;
     end else begin
-      mark_q6 <= s5_q.mark;
+      mark_q6 <= mark5;
     end
   end
 

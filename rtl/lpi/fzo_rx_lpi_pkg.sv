@@ -295,6 +295,17 @@ package fzo_rx_lpi_pkg;
 
   localparam lpi_tu3_row_t TU3_ROW_BASE = tu3_row_base();
 
+  // Distance from the VC-3 J1 of each POH row, in TU-3 positions
+  typedef logic [SPE_ROW_NUM-1:0][OFF_W-1:0] lpi_poh_dist_t;
+  function automatic lpi_poh_dist_t poh_dist_table();
+    lpi_poh_dist_t map;
+    for (int r = 0; r < SPE_ROW_NUM; r++) begin
+      map[r] = OFF_W'(TU3_COL_NUM * r);
+    end
+    return map;
+  endfunction
+  localparam lpi_poh_dist_t POH_DIST = poh_dist_table();
+
   // ===========================================================================
   // Byte of one lane between the position stage and the lane pipeline
   // ===========================================================================
@@ -328,6 +339,9 @@ package fzo_rx_lpi_pkg;
     logic           lo_dec;
     logic           lo_ndf;
     logic           lo_srv_fail;
+    logic           lopoh;
+    lpi_row_t       poh_row;
+    logic           own_path;
   } lpi_mark_t;
 
   function automatic logic is_loss(fzo_ptr_state_e state);

@@ -96,6 +96,7 @@ module tb_lpi_smoke;
   int starts;
   int justs;
   int ais_bytes;
+  int pohs;
 
   function automatic int au4_rank(int p);
     if (p % GROUP_NUM == SLOT_AU4) return p / GROUP_NUM;
@@ -243,6 +244,9 @@ module tb_lpi_smoke;
     logic           lo_dec;
     logic           lo_ndf;
     logic           lo_srv_fail;
+    logic           lopoh;
+    logic [3:0]     poh_row;
+    logic           own_path;
   } exp_t;
 
   // Payload bytes of a VT tributary at SPE n, row r and own column v
@@ -333,17 +337,21 @@ module tb_lpi_smoke;
     end
     exp.trib         = TRIB_W'(p * 28);
     exp.lo_ptr_state = PTR_NORM;
+    exp.own_path     = 1;
     exp.care         = n >= CHECK_FROM;
     if (c == 1) begin
       unique case (r)
         0: data = ptr_word(tu3_off[n], tu3_just[n], 2'b10) [15:8];
         1: data = ptr_word(tu3_off[n], tu3_just[n], 2'b10) [7:0];
         default: begin
-          data         = (tu3_just[n] == 2) ? data : 8'h00;
-          exp.vt_spe   = tu3_just[n] == 2;
-          exp.lo_start = tu3_just[n] == 2 && tu3_off[n+1] == 764;
-          exp.lo_inc   = tu3_just[n] == 1;
-          exp.lo_dec   = tu3_just[n] == 2;
+          data          = (tu3_just[n] == 2) ? data : 8'h00;
+          exp.vt_spe    = tu3_just[n] == 2;
+          exp.lo_start  = tu3_just[n] == 2 && tu3_off[n+1] == 764;
+          exp.lo_inc    = tu3_just[n] == 1;
+          exp.lo_dec    = tu3_just[n] == 2;
+          exp.vbyte     = 1;
+          exp.vbyte_idx = 2;
+          if (tu3_just[n] == 2) tu3_poh(764, tu3_off[n+1], exp);
         end
       endcase
       return;
@@ -352,7 +360,18 @@ module tb_lpi_smoke;
     at           = 85 * ((r + 7) % 9) + c - 2;
     exp.vt_spe   = !(tu3_just[f] == 1 && at == 0);
     exp.lo_start = exp.vt_spe && at == tu3_off[f+1];
+    if (exp.vt_spe) tu3_poh(at, tu3_off[f+1], exp);
     if (!exp.vt_spe) data = 8'h00;
+  endtask
+
+  // VC-3 POH rows lie in the J1 column, one TU-3 row of 85 positions apart
+  task automatic tu3_poh(input int at, input int j1, inout exp_t exp);
+    int rel;
+    rel = (at - j1 + 765) % 765;
+    if (rel % 85 == 0) begin
+      exp.lopoh   = 1;
+      exp.poh_row = 4'(rel / 85);
+    end
   endtask
 
   // Column k of a VT-structured SPE row, -1 for POH and fixed stuff
@@ -486,7 +505,11 @@ module tb_lpi_smoke;
       want.mark[b].lo_dec       = sent.exp[b].lo_dec;
       want.mark[b].lo_ndf       = sent.exp[b].lo_ndf;
       want.mark[b].lo_srv_fail  = sent.exp[b].lo_srv_fail;
+      want.mark[b].lopoh        = sent.exp[b].lopoh;
+      if (sent.exp[b].lopoh) want.mark[b].poh_row = sent.exp[b].poh_row;
+      if (sent.exp[b].own_path) want.mark[b].path = PATH_W'(p);
       checked++;
+      pohs += int'(sent.exp[b].lopoh);
       starts += int'(sent.exp[b].lo_start);
       justs += int'(sent.exp[b].lo_inc || sent.exp[b].lo_dec);
       ais_bytes += int'(sent.exp[b].lo_ptr_state == PTR_AIS);
@@ -763,13 +786,14 @@ module tb_lpi_smoke;
       $display("%0d VT group clears posted for the structure change", clr_vtg);
     end
 
-    $display("checked %0d bytes (%0d starts, %0d justifications, %0d under AIS), %0d errors",
-             checked, starts, justs, ais_bytes, errors);
+    $display(
+        "checked %0d bytes (%0d starts, %0d VC-3 POH, %0d justifications, %0d under AIS), %0d errors",
+        checked, starts, pohs, justs, ais_bytes, errors);
     if ((lom_test != 0 || ais_test != 0) && ais_bytes == 0) begin
       errors++;
       $display("no byte was checked under multiframe loss");
     end
-    if (errors == 0 && checked > 0 && starts > 0 && justs > 0) $display("TEST PASSED");
+    if (errors == 0 && checked > 0 && starts > 0 && justs > 0 && pohs > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
