@@ -6,8 +6,9 @@ High-order path monitor (fzo_rx_hpm)
 ==========
 
 The high-order path monitor watches the path overhead of every high-order
-path on the line: STS-1 and AU-3 VC-3s, AU-4s and every contiguous
-concatenation up to STS-192c/AU-4-64c (STS-48c/AU-4-16c in the 48-slot build).
+path on the line: STS-1 and AU-3 VC-3s, AU-4s, the VC-3s carried in TU-3s of
+an AU-4, and every contiguous concatenation up to STS-192c/AU-4-64c
+(STS-48c/AU-4-16c in the 48-slot build).
 It checks B3, accepts the C2 signal label and the J1 path trace with its CRC-7,
 filters G1 REI, RDI and ERDI, and reports the result of every path to the
 defect correlator as event records. It also reports every path at payload
@@ -17,7 +18,7 @@ of the pointer.
 
 The monitor only observes. The stream word leaves the unit unchanged, two
 cycles after it entered, and no byte is ever held or dropped. The unit follows
-the marks of the high-order pointer interpreter and never locates the path
+the marks of the two pointer interpreters and never locates the path
 overhead itself.
 
 Path state is kept in one record per path in the lane memories, and the J1
@@ -93,7 +94,18 @@ Mark                   Use
 ``ptr_dec``            Detected decrement, read on the head's H3 byte
 ``ho_srv_fail``        Server-layer failure of the path, read on the reporting byte
 ``mf_valid``           H4 multiframe in frame, read on the reporting byte (section 9.2)
+``lopoh``              The byte is POH of the VC-3 in a TU-3, of the row in ``poh_row`` (section 4.1)
+``vt_spe``             On a TU-3 byte, the byte belongs to the VC-3 and is added to its B3 sum
+``vbyte``              With ``vbyte_idx`` 2 on a TU-3 byte, the TU-3 H3
+``lo_ptr_state``       TU-3 pointer state, read on the TU-3 reporting byte
+``lo_srv_fail``        Server-layer failure of the TU-3, read on the TU-3 reporting byte
+``lo_inc``, ``lo_dec``  TU-3 justifications, read on the TU-3 H3
 =====================  ===========================================================================
+
+A TU-3 byte is a byte whose ``conc`` is ``CONC_3C`` and whose ``path`` is
+below ``STS_NUM``. The low-order pointer interpreter names the slot's own
+record on every TU-3 byte, and an AU-4 byte otherwise carries record
+``STS_NUM + g``.
 
 The pointer interpreter sets ``spe`` on the H3 byte when it carries data
 (decrement) and clears it on the stuff byte that follows H3 during an
@@ -120,14 +132,31 @@ to ``STS_NUM / 4`` lies in the lane of its head. Only the largest group
 (``conc`` equal to ``CONC_192C``, or ``CONC_48C`` in the 48-slot build) spans
 all four lanes, and its head is slot 0.
 
-The POH bytes of a path are processed in the record named by the ``path`` mark
-of the byte. Payload position 0 (row 3, column 3 of the frame) of a slot is
+The POH bytes of a path (``hopoh`` or ``lopoh``) are processed in the
+record named by the ``path`` mark of the byte. Payload position 0 (row 3, column 3 of the frame) of a slot is
 processed in the record of its own slot when ``conc`` is ``CONC_1``, and in
 record ``STS_NUM + slot`` for the head of a group (``conc_member`` clear and
 slot below ``STS_NUM / 3``). Position 0 of a member slot is not processed.
 The unit keeps the ``ptr_inc`` and ``ptr_dec`` marks of every head's H3 byte
 for the position 0 of the same slot. A POH byte whose record lies in another
 lane, or whose ``path`` is ``STS_NUM * 4 / 3`` or more, is ignored.
+
+4.1 VC-3 of a TU-3
+------------------
+
+The VC-3 carried in the TU-3 of TUG-3 ``k`` of an AU-4 is monitored in record
+``p`` of member slot ``k`` (slot ``p = g + k*STS_NUM/3`` of the AU-4 of head
+``g``). That record is free, because the AU-4 itself is monitored in its
+concatenated record ``STS_NUM + g`` at the same time. Record ``p`` is monitored
+exactly as the VC-3 of an AU-3: B3 over the previous VC-3, C2 with UNEQ, PLM,
+VC-AIS and PDI, J1 with TIM, G1 REI, RDI and ERDI, and its own PT or NIM
+provisioning. Its pointer bits come from the TU-3 marks (section 9.2), and it
+is reported once per frame at the TU-3 H3 (section 9.1).
+
+A TUG-3 provisioned as seven TUG-2s, or not structured, carries no TU-3 byte.
+Its record ``p`` then receives no byte and sends nothing. The channel clear
+posted when the TUG-3 changes mode sets the record to its initial state, and
+the scrub keeps it there.
 
 5 B3
 ====
@@ -137,6 +166,12 @@ set is added to the sum of its record. The J1 byte saves the sum as the
 result of the previous VC and starts a new sum with itself. For the all-lane
 group, the J1 in lane 0 restarts the sums of the bytes of the same word in
 lanes 1 to 3, and the B3 check combines the four saved sums.
+
+The VC-3 of a TU-3 is summed in the entry of its record ``p`` at the same
+time as the AU-4 in the entry of ``STS_NUM + g``, so the B3 of the AU-4
+covers the TU-3 bytes too. Every TU-3 byte with ``spe`` is added to the AU-4
+sum, and every TU-3 byte with ``vt_spe`` to the VC-3 sum, which its
+``lopoh`` J1 restarts. The two entries of one byte always differ.
 
 The B3 byte is compared with the saved sum of the previous VC. A result is
 valid only when that VC was summed from its J1 on, so the first B3 of a record
@@ -347,9 +382,29 @@ never sends one.
 Byte           ``defect``   ``bip``    ``rei``    ``pj_inc``, ``pj_dec``
 =============  ===========  =========  =========  =================================
 Position 0     Full vector  not valid  not valid  ``ptr_inc``, ``ptr_dec`` of H3
+TU-3 H3        Full vector  not valid  not valid  ``lo_inc``, ``lo_dec`` of TU-3 H3
 G1             Full vector  valid      valid      0
 G1 at pos. 0   Full vector  valid      valid      ``ptr_inc``, ``ptr_dec`` of H3
 =============  ===========  =========  =========  =================================
+
+The VC-3 of a TU-3 has its pointer report at the TU-3 H3, the byte after the
+TU-3 pointer decision, with ``pj_inc`` and ``pj_dec`` from its ``lo_inc`` and
+``lo_dec``. It leaves in every frame whatever the TU-3 pointer state, because
+the interpreter marks the H3 in AIS and LOP too, and TU-3 AIS or LOP is
+therefore reported in the frame in which it is declared. TUG-3 0 shares the
+head slot, so its H3 or one of its POH bytes can fall on the head's position
+0 at some pair of offsets. Such a byte keeps one event and the other moves to
+the next byte of the slot, as listed in the following table. The moved event
+is reported ``STS_NUM / 4`` words later, in the same frame.
+
+=======================================  ===================================================
+Head's position 0 carries                Outcome
+=======================================  ===================================================
+A VC-3 POH byte of the TU-3              POH byte (and TU-3 report at H3) processed there,
+                                         AU-4 report at the next byte of the slot, which is
+                                         an AU-4 POH byte or carries no event
+The TU-3 H3 without a POH byte           AU-4 report there, TU-3 report at TU-3 position 0
+=======================================  ===================================================
 
 Position 0 of a head slot is the pointer report of the path. It leaves in
 every frame, also in AIS, LOP and PTR_INIT, and also when the byte is an
@@ -395,6 +450,10 @@ DEF_HP_LOM      11    ``lom_en`` of the path is set and ``mf_valid`` is low
 DEF_HP_SRV      12    ``ho_srv_fail``
 DEF_HP_INIT     13    ``ptr_state`` is PTR_INIT
 ==============  ====  =======================================================
+
+For record ``p`` of a TU-3, ``lo_ptr_state`` takes the place of ``ptr_state``
+and ``lo_srv_fail`` the place of ``ho_srv_fail`` in every record. The TU-3
+server fail includes the AU-4 pointer state and ``ho_srv_fail``.
 
 The unit cannot tell a VT-structured path from the marks, because the
 low-order pointer interpreter leaves ``mf_valid`` low on every other path.
@@ -452,8 +511,8 @@ Each lane reads one record as a scrub in an idle cycle, in which the word at
 the unit's stage 1 is not valid, and writes it back through the same
 pipeline. The scrub applies a pending clear and changes nothing else, and it
 never sends a record. Every in-structure path reports its pointer state and
-``ho_srv_fail`` at position 0 in every frame, so the scrub has no server-fail
-state to apply.
+server fail at position 0 (the TU-3 H3 for the VC-3 of a TU-3) in every
+frame, so the scrub has no server-fail state to apply.
 
 The scrub keeps the bank rule of the lane memory: its bank differs from the
 bank of a read in the previous cycle and from the bank of the next word at

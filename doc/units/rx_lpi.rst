@@ -13,8 +13,9 @@ VT2 or TU-12, in the default build). From the accepted pointers it marks, byte
 by byte, the multiframe phase, the V bytes, the tributary SPE, the low-order
 start (V5, or the J1 of a VC-3 carried in a TU-3), the tributary index, the
 tributary pointer state, the justification events and a low-order server
-fail. The data bytes and every mark owned by another unit pass through
-unchanged.
+fail. On a TU-3 it also marks the path overhead of the VC-3 and names the
+slot's own path record, so that the high-order path monitor can monitor that
+VC-3. The data bytes and every other mark pass through unchanged.
 
 Each STS-1 (AU-3 VC-3) is provisioned as not structured or as seven VT groups
 (TUG-2s). Each AU-4 carries three TUG-3s, and TUG-3 ``k`` travels in member
@@ -304,8 +305,9 @@ null pointer indication, unused groups) every mark other than ``mf_phase`` and
 ==================  ===============================================================
 Mark                Set on
 ==================  ===============================================================
-``vbyte``           V bytes of every tributary
-``vbyte_idx``       Phase of the V byte (0 V1, 1 V2, 2 V3, 3 V4), else 0
+``vbyte``           V bytes of every VT tributary, and the H3 of a TU-3
+``vbyte_idx``       Phase of the V byte (0 V1, 1 V2, 2 V3, 3 V4), 2 on a TU-3 H3,
+                    else 0
 ``vt_spe``          Tributary SPE bytes: every position byte except the stuff byte of
                     an increment frame, and V3 (TU-3 H3) in a decrement frame
 ``lo_start``        The ``vt_spe`` byte at the offset position: V5, or the VC-3 J1
@@ -318,6 +320,10 @@ Mark                Set on
 ``lo_ndf``          V3 (TU-3 H3) of a frame whose pointer was accepted as
                     ``NDF_enable``
 ``lo_srv_fail``     Section 7, on every byte of the tributary
+``lopoh``           The nine POH bytes of the VC-3 in a TU-3 (section 6.4)
+``poh_row``         POH row of a ``lopoh`` byte, 0 (J1) to 8 (section 6.4)
+``path``            Record of the slot's own VC-3 (``p``) on every byte of a TU-3
+                    (H1 to H3, stuff and SPE bytes)
 ==================  ===============================================================
 
 The position marks use the offset held by the machine in every state, so they
@@ -328,6 +334,25 @@ can lie outside the range of the new one. The high-order ``hoj1`` mark is never 
 a decision, ``lo_ptr_state``, ``lo_srv_fail`` and the position marks take
 their new values from the first byte of the tributary after the V2 (from H3 for
 a TU-3), and the V2 (H2) byte itself still carries the old values.
+
+6.4 VC-3 of a TU-3
+------------------
+
+The VC-3 of a TU-3 is monitored by the high-order path monitor in record
+``p`` of its slot, so the unit marks its path overhead. The bytes of the VC-3
+are its ``vt_spe`` bytes. A ``vt_spe`` byte at TU-3 position ``P`` is the POH
+byte of row ``k`` when ``(P - o) mod 765 = 85*k``, with ``o`` the offset of
+its pointer frame (section 6.2). The H3 of a decrement frame counts as
+position 764. Such a byte carries ``lopoh`` and ``poh_row = k``, and its J1
+(row 0) is the ``lo_start`` byte. The POH marks follow the held offset in
+AIS and LOP like every position mark.
+
+The unit sets ``path`` to ``p`` on every byte of a TU-3. The high-order marks
+``hoj1``, ``hopoh`` and ``poh_row`` of the AU-4 are never changed, because
+they lie in column 0 of the head slot, which carries no TU-3 byte. The
+``path`` of the other bytes of the AU-4 (fixed stuff, TUG-3s of TUG-2s) is
+left as received. A consumer finds the AU-4 record of a TU-3 byte from its
+slot, as ``STS_NUM + (p mod STS_NUM/3)``.
 
 7 Defects and server fail
 =========================
@@ -393,7 +418,10 @@ lane can see a V2 in every valid word for up to ``7*STS_NUM`` valid words
 no stall. Reads in consecutive cycles come from consecutive slots of the lane
 and so alternate between the two banks of the lane memory. A word whose index
 does not follow the previous one (a framer realignment) could repeat a bank,
-and a pointer on it is then skipped.
+and a pointer on it is then skipped. The bank of a record is bit 0 of its
+word index, so that check is registered one stage ahead of the read. The lane
+memory, the V1 table and the pointer frame table each take their own copy of
+the registered record address, loaded only on the bytes that use it.
 
 The storage of one lane is listed in the following table, with the sizes of the
 default build. The lane memory and the two tables are RAMs behind

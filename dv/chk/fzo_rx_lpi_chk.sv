@@ -20,7 +20,15 @@ module fzo_rx_lpi_chk
     input logic                          pend_q5,
     input logic                          interpret_q5,
     input lpi_rec_t                      rec_q5,
-    input lpi_rec_t                      rec_new_q5
+    input lpi_rec_t                      rec_new_q5,
+    input logic      [$clog2(DEPTH)-1:0] addr_q3,
+    input logic                          mem_rd_q3,
+    input logic      [$clog2(DEPTH)-1:0] addr_mem_q3,
+    input logic                          v1_use_q3,
+    input logic      [$clog2(DEPTH)-1:0] addr_v1_q3,
+    input logic                          frame_use_q3,
+    input logic      [$clog2(DEPTH)-1:0] addr_frame_q3,
+    input lpi_mark_t                     mark_q6
 );
 
   localparam int unsigned AW = $clog2(DEPTH);
@@ -134,6 +142,18 @@ module fzo_rx_lpi_chk
       (fired_q5 && interpret_q5) |-> (new_off <= max_q5))
   else $error("accepted offset %0d out of range", new_off);
 
+  a_addr_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!mem_rd_q3 || addr_mem_q3 == addr_q3) && (!v1_use_q3 || addr_v1_q3 == addr_q3)
+      && (!frame_use_q3 || addr_frame_q3 == addr_q3))
+  else $error("a memory used a stale copy of the record address");
+
+  a_poh_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_q6.lopoh |-> mark_q6.vt_spe && mark_q6.own_path && mark_q6.poh_row <= 4'd8
+      && (mark_q6.lo_start == (mark_q6.poh_row == 4'd0)))
+  else $error("VC-3 POH mark on a byte outside the VC-3 of a TU-3");
+
   a_clear_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fired_q5 && pend_q5) |-> (rec_new_q5 == REC_RESET))
@@ -144,17 +164,25 @@ endmodule
 bind fzo_rx_lpi_lane fzo_rx_lpi_chk #(
     .DEPTH(DEPTH)
 ) u_fzo_rx_lpi_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .vote_i      (vote_i),
-    .fired_q4    (s4_q.fired),
-    .addr_q4     (s4_q.addr),
-    .ptr1_q4     ((c4.mode == MODE_TU3) ? s4_q.h1 : v1_q4[BYTE_W-1:0]),
-    .ptr2_q4     (c4.data),
-    .off_max_q4  (off_max),
-    .fired_q5    (s5_q.fired),
-    .pend_q5     (s5_q.pend),
-    .interpret_q5(s5_q.interpret),
-    .rec_q5      (s5_q.rec),
-    .rec_new_q5  (rec_new)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .vote_i       (vote_i),
+    .fired_q4     (s4_q.fired),
+    .addr_q4      (s4_q.addr),
+    .ptr1_q4      ((c4.mode == MODE_TU3) ? s4_q.h1 : v1_q4[BYTE_W-1:0]),
+    .ptr2_q4      (c4.data),
+    .off_max_q4   (off_max),
+    .fired_q5     (s5_q.fired),
+    .pend_q5      (s5_q.pend),
+    .interpret_q5 (s5_q.interpret),
+    .rec_q5       (s5_q.rec),
+    .rec_new_q5   (rec_new),
+    .addr_q3      (addr_q3),
+    .mem_rd_q3    (rd_valid),
+    .addr_mem_q3  (addr_mem_q3),
+    .v1_use_q3    (v2_event || v1_write),
+    .addr_v1_q3   (addr_v1_q3),
+    .frame_use_q3 (c3_q.valid && c3_q.vt_trib),
+    .addr_frame_q3(addr_frame_q3),
+    .mark_q6      (mark_q6)
 );

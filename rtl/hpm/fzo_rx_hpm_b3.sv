@@ -21,6 +21,8 @@ module fzo_rx_hpm_b3
 
   localparam fzo_conc_e CONC_ALL = (STS_NUM == 192) ? CONC_192C : CONC_48C;
   localparam int unsigned ALL_ENTRY = STS_NUM / 4;
+  localparam int unsigned HEAD_NUM = STS_NUM / 12;
+  localparam int unsigned HEAD_IW = $clog2(HEAD_NUM);
 
   fzo_lane_mark_t [LANE_NUM-1:0] mark;
   fzo_byte_t      [LANE_NUM-1:0] data;
@@ -29,7 +31,7 @@ module fzo_rx_hpm_b3
 
   logic unused_pos;
   assign unused_pos = ^{top_b3_word_q1_i.fs, top_b3_word_q1_i.row, top_b3_word_q1_i.col,
-                        top_b3_word_q1_i.word_idx};
+                        top_b3_word_q1_i.word_idx[WORD_W-1:HEAD_IW]};
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_data
     assign data[l] = top_b3_word_q1_i.data[DATA_W-1-BYTE_W*l-:BYTE_W];
@@ -45,13 +47,22 @@ module fzo_rx_hpm_b3
   logic      [LANE_NUM-1:0][ENTRY_NUM-1:0] prev_ok_q;
 
   logic      [LANE_NUM-1:0][  ENTRY_W-1:0] entry;
+  logic      [LANE_NUM-1:0][  ENTRY_W-1:0] ho_entry;
+  logic      [LANE_NUM-1:0]                tu3;
   logic      [LANE_NUM-1:0]                add;
   logic      [LANE_NUM-1:0]                restart;
+  logic      [LANE_NUM-1:0]                lo_add;
+  logic      [LANE_NUM-1:0]                lo_restart;
   logic      [LANE_NUM-1:0]                check;
   logic      [LANE_NUM-1:0]                all_group;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+    // A byte of a TU-3 carries its own slot's record in path, and its AU-4
+    // record follows from the slot.
+    assign tu3[l] = mark[l].conc == CONC_3C && {1'b0, mark[l].path} < (PATH_W + 1)'(STS_NUM);
     assign entry[l] = ENTRY_W'(mark[l].path >> LANE_W);
+    assign ho_entry[l] = tu3[l]
+        ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(top_b3_word_q1_i.word_idx[HEAD_IW-1:0]) : entry[l];
     assign add[l] = top_b3_word_q1_i.valid && mark[l].spe
                   && {1'b0, mark[l].path} < (PATH_W + 1)'(STS_NUM * 4 / 3);
     assign all_group[l] = mark[l].conc == CONC_ALL && mark[l].path == PATH_W'(STS_NUM);
@@ -64,14 +75,27 @@ module fzo_rx_hpm_b3
                         || (all_group[l] && mark[0].hoj1 && mark[0].spe && all_group[0]));
     end
 
-    assign check[l] = top_b3_word_q1_i.valid && mark[l].hopoh && mark[l].poh_row == POH_B3
+    // VC-3 of a TU-3, summed in its own record beside the AU-4
+    assign lo_add[l] = top_b3_word_q1_i.valid && tu3[l] && mark[l].vt_spe;
+    assign lo_restart[l] = lo_add[l] && mark[l].lopoh && mark[l].poh_row == POH_J1;
+
+    assign check[l] = top_b3_word_q1_i.valid && mark[l].poh_row == POH_B3
+                    && (mark[l].hopoh || (mark[l].lopoh && tu3[l]))
                     && {1'b0, mark[l].path} < (PATH_W + 1)'(STS_NUM * 4 / 3);
 
+    // The two entries of one byte always differ, because an AU-4 record
+    // lies above STS_NUM / 4 and a TU-3 record below.
     always_ff @(posedge clk) begin
       if (restart[l]) begin
+        sum_q[l][ho_entry[l]]  <= data[l];
+        prev_q[l][ho_entry[l]] <= sum_q[l][ho_entry[l]];
+      end else if (add[l]) begin
+        sum_q[l][ho_entry[l]] <= sum_q[l][ho_entry[l]] ^ data[l];
+      end
+      if (lo_restart[l]) begin
         sum_q[l][entry[l]]  <= data[l];
         prev_q[l][entry[l]] <= sum_q[l][entry[l]];
-      end else if (add[l]) begin
+      end else if (lo_add[l]) begin
         sum_q[l][entry[l]] <= sum_q[l][entry[l]] ^ data[l];
       end
     end
@@ -80,9 +104,15 @@ module fzo_rx_hpm_b3
       if (!rst_n) begin
         started_q[l] <= '0;
         prev_ok_q[l] <= '0;
-      end else if (restart[l]) begin
-        started_q[l][entry[l]] <= 1'b1;
-        prev_ok_q[l][entry[l]] <= started_q[l][entry[l]];
+      end else begin
+        if (restart[l]) begin
+          started_q[l][ho_entry[l]] <= 1'b1;
+          prev_ok_q[l][ho_entry[l]] <= started_q[l][ho_entry[l]];
+        end
+        if (lo_restart[l]) begin
+          started_q[l][entry[l]] <= 1'b1;
+          prev_ok_q[l][entry[l]] <= started_q[l][entry[l]];
+        end
       end
     end
   end

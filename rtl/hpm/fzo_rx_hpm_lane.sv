@@ -99,11 +99,6 @@ module fzo_rx_hpm_lane
                  && (mark_q1.conc == CONC_1 || slot_q1 < SLOT_W'(STS_NUM / 3));
   assign h3_path_q1 = (mark_q1.conc == CONC_1) ? PATH_W'(slot_q1) : PATH_W'(STS_NUM + slot_q1);
   assign h3_q1 = top_lane_valid_q1_i && mark_q1.hptr && mark_q1.hptr_idx == 2'd2 && head_q1;
-  assign rep_q1 = top_lane_valid_q1_i && top_lane_pos0_q1_i && head_q1;
-
-  assign poh_hit_q1 = top_lane_valid_q1_i && mark_q1.hopoh && mark_q1.poh_row <= POH_G1
-                    && mark_q1.path[LANE_W-1:0] == LANE_W'(LANE)
-                    && {1'b0, mark_q1.path} < (PATH_W + 1)'(STS_NUM * 4 / 3);
 
   // Justifications wait from H3 for the pointer report at position 0
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,6 +108,60 @@ module fzo_rx_hpm_lane
     end else if (h3_q1) begin
       pj_inc_q[word_q1] <= mark_q1.ptr_inc;
       pj_dec_q[word_q1] <= mark_q1.ptr_dec;
+    end
+  end
+
+  // VC-3 of a TU-3, reported at the TU-3 H3
+  logic                tu3_q1;
+  logic                lo_poh_q1;
+  logic                ho_poh_q1;
+  logic                lo_rep_q1;
+  logic                ho_rep_q1;
+  logic                lo_ev_q1;
+  logic                lo_inc_q1;
+  logic                lo_dec_q1;
+  logic                tu3_h3_q1;
+  logic [WORD_NUM-1:0] lo_defer_q;
+  logic [WORD_NUM-1:0] ho_defer_q;
+  logic [WORD_NUM-1:0] lo_inc_q;
+  logic [WORD_NUM-1:0] lo_dec_q;
+
+  assign tu3_q1 = mark_q1.conc == CONC_3C && {1'b0, mark_q1.path} < (PATH_W + 1)'(STS_NUM);
+  assign tu3_h3_q1 = top_lane_valid_q1_i && tu3_q1 && mark_q1.vbyte && mark_q1.vbyte_idx == 2'd2;
+
+  assign poh_hit_q1 = top_lane_valid_q1_i && mark_q1.poh_row <= POH_G1
+                    && (mark_q1.hopoh || (mark_q1.lopoh && tu3_q1))
+                    && mark_q1.path[LANE_W-1:0] == LANE_W'(LANE)
+                    && {1'b0, mark_q1.path} < (PATH_W + 1)'(STS_NUM * 4 / 3);
+  assign lo_poh_q1 = poh_hit_q1 && mark_q1.lopoh;
+  assign ho_poh_q1 = poh_hit_q1 && !mark_q1.lopoh;
+
+  assign ho_rep_q1 = top_lane_valid_q1_i && head_q1 && (top_lane_pos0_q1_i || ho_defer_q[word_q1]);
+  assign lo_rep_q1 = top_lane_valid_q1_i && tu3_q1 && (tu3_h3_q1 || lo_defer_q[word_q1]);
+
+  // TUG-3 0 shares the AU-4 head slot, so its H3 or a POH byte can fall on
+  // the head's position 0. The TU-3 keeps a POH byte there and the AU-4
+  // report moves to the next byte of the slot, which is an AU-4 POH byte or
+  // no event. Otherwise the TU-3 report moves to TU-3 position 0.
+  assign lo_ev_q1 = lo_poh_q1 || (lo_rep_q1 && !ho_poh_q1 && !ho_rep_q1);
+  assign rep_q1 = lo_ev_q1 ? lo_rep_q1 : ho_rep_q1;
+
+  assign lo_inc_q1 = tu3_h3_q1 ? mark_q1.lo_inc : lo_inc_q[word_q1];
+  assign lo_dec_q1 = tu3_h3_q1 ? mark_q1.lo_dec : lo_dec_q[word_q1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_defer_q <= '0;
+      ho_defer_q <= '0;
+      lo_inc_q   <= '0;
+      lo_dec_q   <= '0;
+    end else if (top_lane_valid_q1_i) begin
+      lo_defer_q[word_q1] <= lo_rep_q1 && !lo_ev_q1;
+      ho_defer_q[word_q1] <= ho_rep_q1 && lo_ev_q1;
+      if (tu3_h3_q1) begin
+        lo_inc_q[word_q1] <= mark_q1.lo_inc;
+        lo_dec_q[word_q1] <= mark_q1.lo_dec;
+      end
     end
   end
 
@@ -128,7 +177,7 @@ module fzo_rx_hpm_lane
       endcase
     end else if (rep_q1) begin
       ev_q1      = EV_PTR;
-      ev_path_q1 = h3_path_q1;
+      ev_path_q1 = lo_ev_q1 ? mark_q1.path : h3_path_q1;
     end
   end
 
@@ -339,11 +388,11 @@ module fzo_rx_hpm_lane
         ev_q2.data      <= top_lane_byte_q1_i;
         ev_q2.cfg       <= cfg_q1;
         ev_q2.conc      <= mark_q1.conc;
-        ev_q2.ptr_state <= mark_q1.ptr_state;
-        ev_q2.srv_fail  <= mark_q1.ho_srv_fail;
+        ev_q2.ptr_state <= lo_ev_q1 ? mark_q1.lo_ptr_state : mark_q1.ptr_state;
+        ev_q2.srv_fail  <= lo_ev_q1 ? mark_q1.lo_srv_fail : mark_q1.ho_srv_fail;
         ev_q2.mf_valid  <= mark_q1.mf_valid;
-        ev_q2.ptr_inc   <= pj_inc_q[word_q1];
-        ev_q2.ptr_dec   <= pj_dec_q[word_q1];
+        ev_q2.ptr_inc   <= lo_ev_q1 ? lo_inc_q1 : pj_inc_q[word_q1];
+        ev_q2.ptr_dec   <= lo_ev_q1 ? lo_dec_q1 : pj_dec_q[word_q1];
       end
     end
   end
