@@ -86,9 +86,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the unit testbench only, and a stream with no idle cycles gets no
        scrub.
    * - HO path
-     - The VC-3 carried in a TU-3 is not monitored yet. Its record ``s`` is
-       cleared by CLR_TUG3, but the unit does not follow the ``lo_start`` mark
-       of the low-order pointer interpreter to its path overhead.
+     - The VC-3 of a TU-3 is tested by one bring-up bench (``hpm_tu3_*``)
+       with a fixed TU-3 offset. No test justifies the TU-3 pointer while its
+       VC-3 is monitored, and no top-level test provisions a TU-3, because
+       the top-level model and line source build no low-order structure.
    * - HO path
      - The message buffers are not swept after reset. An accepted trace read
        before the first acceptance, and words 4 to 15 of a 16-byte trace, are
@@ -117,6 +118,12 @@ the design against its specification, or by reasoning, and are not fixed yet.
        its own model (``dv/unit/lpi``). No top-level test provisions a
        VT-structured slot yet, because the top-level model and line source do
        not build low-order structures.
+   * - LO pointer
+     - The model of the unit testbench (``dv/unit/lpi``) predates the marks
+       of the VC-3 in a TU-3 (``lopoh``, ``poh_row``, ``path`` on every
+       TU-3 byte, ``vbyte`` with index 2 on the TU-3 H3). Every test that
+       provisions a TU-3 stops at its first TU-3 byte on those marks, so it
+       checks nothing else of the unit until the model adds them.
    * - LO pointer
      - ``mf_valid`` passes unchanged (0) on slots that are not VT-structured
        and with ``LO_EN = 0``, so the path monitor cannot read LOM from it
@@ -150,6 +157,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
 
 3. Failing tests and open mutants
 =================================
+
+The 27 tests of the low-order pointer unit testbench that provision a TU-3
+fail, as listed in ``dv/known_failing.txt``, because their model does not
+produce the VC-3 POH marks of a TU-3 (section 2). Every mismatch they report
+is on those marks.
 
 No top-level test fails. The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against

@@ -752,6 +752,32 @@ Test group                 Content
 ``hpm_sts192_*``           Default build
 =========================  ============================================================
 
+A second bench (``tb_hpm_tu3``) runs the low-order pointer interpreter and
+this unit in series on an AU-4 that carries a TU-3 in one TUG-3, TUG-2s in
+another and nothing in the third. Its source builds the VC-4 and the VC-3
+byte by byte, computes both B3 bytes, sends C2 0x02 in the VC-3 against an
+expected 0x04, corrupts the VC-3 B3 with one or three bit errors in two of
+every three frames from frame 8 to 26, and sends the TU-3 pointer as all
+ones in frames 14 to 18 and with NDF in frame 19. From frame 6 on it checks
+every record of the TU-3's record ``p`` 11 cycles after its byte (the TU-3
+H3 or the G1): the B3 count of each VC-3 (bits in SONET, blocks in SDH), PLM
+from frame 10, no UNEQ or RDI, AIS in frames 16 to 18, server fail from frame
+14 in SONET mode and from frame 16 in SDH mode, and no LOP. The AU-4 record
+must report no B3 error and no defect, and the records of the other two
+TUG-3s must never be sent. The status of record ``p`` is read at the end. The
+tests are listed in the following table, and all pass.
+
+======================  ==============================================================
+Test                    Content
+======================  ==============================================================
+``hpm_tu3_sonet``       TU-3 in TUG-3 1, SONET, AU-4 offset 0, TU-3 offset 300
+``hpm_tu3_sdh``         The same in SDH mode
+``hpm_tu3_g1_pos0``     TU-3 in TUG-3 0, AU-4 offset 338, TU-3 offset 8, so the VC-3 G1
+                        falls on the head's position 0 and the AU-4 report moves
+``hpm_tu3_h3_pos0``     TU-3 in TUG-3 0, AU-4 offset 608, SDH, so the TU-3 H3 falls on
+                        the head's position 0 and the TU-3 report moves to position 0
+======================  ==============================================================
+
 Every record carries the provisioning drawn at random per path, and the
 model checks the ``prov`` field of each. SymbiYosys proves the C2 acceptance
 and the RDI/ERDI filter of one record (``dv/formal/hpm``) with unbounded PDR

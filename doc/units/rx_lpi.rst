@@ -562,9 +562,11 @@ STS-1 of mixed VT groups and one AU-4 with a TU-3 and two TUG-3s of TUG-2s
 through the unit, with every other slot not structured. Its frame builder
 computes the expected marks of every byte from its own tributary sources,
 which justify from the sixth superframe on, and it checks every output word
-6 cycles after its input word. The low-order marks are compared from frame 21
-on, once every machine has accepted its pointer, and every other mark and the
-data are compared on every byte.
+6 cycles after its input word. The low-order marks, including the VC-3 POH
+marks and ``path`` of the TU-3, are compared from frame 21 on, once every
+machine has accepted its pointer, and every other mark and the data are
+compared on every byte. The TU-3 justifies every other frame from frame 24
+on, so the POH marks are checked across increments and decrements.
 
 The bench tests are listed in the following table with their results.
 
@@ -598,8 +600,10 @@ in both standards and every tributary size in mixed structures, both vote
 modes with set bit-error patterns, LOM while VT pointers move, a full lane of
 V2 bytes with TRIB reads and a structure change running, every tributary of
 the 48-slot build justifying at the highest rate with and without STS
-justifications, a core reset in mid-traffic and three random seeds. Every
-test passes.
+justifications, a core reset in mid-traffic and three random seeds. The five
+tests without a TU-3 pass. The 27 tests that provision a TU-3 fail at their
+first TU-3 byte, because the model does not yet produce the marks of section
+6.4, and are listed as known failing until it does.
 
 The pointer rule is proved for one tributary with SymbiYosys
 (``dv/formal/lpi``, ``abc pdr``, unbounded, all four sizes and both vote

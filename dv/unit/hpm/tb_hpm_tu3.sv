@@ -11,18 +11,15 @@ module tb_hpm_tu3;
   localparam int WORD_NUM = STS_NUM / 4;
   localparam int GROUP_NUM = STS_NUM / 3;
 
-  // One AU-4 in STS-3 group 2: TUG-3 0 of TUG-2s, TUG-3 1 a TU-3, TUG-3 2
-  // unstructured. Every other slot is an STS-1 with no payload content.
+  // One AU-4 in STS-3 group 2 with a TU-3 in one TUG-3, TUG-2s in another
+  // and the third unstructured. Every other slot is an STS-1 with no payload
+  // content.
   localparam int SLOT_AU4 = 2;
-  localparam int SLOT_TUG2 = SLOT_AU4;
-  localparam int SLOT_TU3 = SLOT_AU4 + GROUP_NUM;
-  localparam int SLOT_NONE = SLOT_AU4 + 2 * GROUP_NUM;
   localparam int PATH_AU4 = STS_NUM + SLOT_AU4;
 
   // Low-order interpreter and path monitor in series
   localparam int LATENCY = 6 + 5;
 
-  localparam int TU3_OFF = 300;
   localparam int TU3_SIZE = 765;
   localparam int AIS_FROM = 14;
   localparam int AIS_TO = 18;
@@ -110,9 +107,15 @@ module tb_hpm_tu3;
   // Source
   // ===========================================================================
 
-  fzo_byte_t vc4_sum  [2];
-  fzo_byte_t vc3_sum  [2];
+  fzo_byte_t vc4_sum   [2];
+  fzo_byte_t vc3_sum   [2];
   int        vc3_last;
+  int        slot_tu3;
+  int        slot_tug2;
+  int        slot_none;
+  int        tu3_off;
+  int        au4_off;
+  bit        h3_moved;
 
   // B3 error bits inserted in VC-3 number v, counted from the first frame
   function automatic fzo_byte_t b3_mask(int v);
@@ -132,8 +135,8 @@ module tb_hpm_tu3;
 
   function automatic bit [15:0] tu3_pointer(int n);
     if (n >= AIS_FROM && n <= AIS_TO) return 16'hFFFF;
-    if (n == AIS_TO + 1) return {4'b1001, 2'b10, 10'(TU3_OFF)};
-    return {4'b0110, 2'b10, 10'(TU3_OFF)};
+    if (n == AIS_TO + 1) return {4'b1001, 2'b10, 10'(tu3_off)};
+    return {4'b0110, 2'b10, 10'(tu3_off)};
   endfunction
 
   // Expected content of every record, filled as the source sends
@@ -167,8 +170,9 @@ module tb_hpm_tu3;
     return data;
   endfunction
 
-  // One TU-3 byte of SPE n, row r and column c (c >= 1)
-  function automatic fzo_byte_t tu3_byte(int n, int r, int c);
+  // One TU-3 byte of SPE n, row r and column c (c >= 1). A TU-3 H3 on the
+  // head's position 0 is reported at TU-3 position 0 instead.
+  function automatic fzo_byte_t tu3_byte(int n, int r, int c, bit pos0);
     bit        [15:0] ptr;
     int               frame;
     int               at;
@@ -180,12 +184,17 @@ module tb_hpm_tu3;
     if (c == 1) begin
       if (r == 0) return ptr[15:8];
       if (r == 1) return ptr[7:0];
-      if (r == 2) ptr_q.push_back('{cycle: cycle, frame: n, bip: 0});
+      if (r == 2 && pos0) h3_moved = 1;
+      else if (r == 2) ptr_q.push_back('{cycle: cycle, frame: n, bip: 0});
       return 8'h00;
+    end
+    if (r == 2 && c == 2 && h3_moved) begin
+      ptr_q.push_back('{cycle: cycle, frame: n, bip: 0});
+      h3_moved = 0;
     end
     frame = (r >= 2) ? n : n - 1;
     at    = 85 * ((r + 7) % 9) + c - 2;
-    count = frame * TU3_SIZE + at - TU3_OFF;
+    count = frame * TU3_SIZE + at - tu3_off;
     if (count < 0) return 8'(rnd());
     v = count / TU3_SIZE;
     i = count % TU3_SIZE;
@@ -205,6 +214,7 @@ module tb_hpm_tu3;
     int n;
     int r;
     int c;
+    int at;
     mark             = '0;
     data             = 8'(rnd());
     rank             = (p % GROUP_NUM == SLOT_AU4) ? p / GROUP_NUM : -1;
@@ -219,9 +229,13 @@ module tb_hpm_tu3;
       end
       return;
     end
-    n        = (row >= 3) ? f : f - 1;
-    r        = (row + 6) % 9;
-    c        = col - 3;
+    // Every slot carries its SPE at the AU-4 offset
+    at = (row >= 3) ? f * 783 + 87 * (row - 3) : (f - 1) * 783 + 87 * (row + 6);
+    at = at + col - 3 - au4_off;
+    if (at < 0) return;
+    n        = at / 783;
+    r        = (at % 783) / 87;
+    c        = at % 87;
     mark.spe = 1;
     if (c == 0 && rank <= 0) begin
       mark.hopoh   = 1;
@@ -240,8 +254,8 @@ module tb_hpm_tu3;
         5:       data = 8'((n + 1) % 4);
         default: ;
       endcase
-    end else if (p == SLOT_TU3 && c >= 1) begin
-      data = tu3_byte(n, r, c);
+    end else if (p == slot_tu3 && c >= 1) begin
+      data = tu3_byte(n, r, c, p == SLOT_AU4 && row == 3 && col == 3);
     end
     if (r == 0 && c == 0 && rank == 0) vc4_sum[n%2] = 8'h00;
     vc4_sum[n%2] ^= data;
@@ -296,10 +310,10 @@ module tb_hpm_tu3;
       fzo_event_t ev;
       ev = events[l];
       if (!ev.valid || !rst_n) continue;
-      if (ev.chan == CHAN_W'(SLOT_TUG2) || ev.chan == CHAN_W'(SLOT_NONE)) begin
+      if (ev.chan == CHAN_W'(slot_tug2) || ev.chan == CHAN_W'(slot_none)) begin
         fail($sformatf("record %0d sent, its TUG-3 carries no TU-3", ev.chan));
       end
-      if (ev.chan == CHAN_W'(SLOT_TU3)) begin
+      if (ev.chan == CHAN_W'(slot_tu3)) begin
         expect_t want;
         bit      ais;
         bit      srv;
@@ -378,12 +392,20 @@ module tb_hpm_tu3;
   initial begin
     int        frames;
     int        valid_pct;
+    int        tug3;
     int        rdata;
     bit        err;
     fzo_byte_t data;
 
     if (!$value$plusargs("frames=%d", frames)) frames = 32;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 81;
+    if (!$value$plusargs("tug3=%d", tug3)) tug3 = 1;
+    if (!$value$plusargs("tu3_off=%d", tu3_off)) tu3_off = 300;
+    if (!$value$plusargs("au4_off=%d", au4_off)) au4_off = 0;
+    slot_tu3     = SLOT_AU4 + tug3 * GROUP_NUM;
+    slot_tug2    = SLOT_AU4 + ((tug3 == 0) ? 1 : 0) * GROUP_NUM;
+    slot_none    = SLOT_AU4 + ((tug3 == 2) ? 1 : 2) * GROUP_NUM;
+    h3_moved     = 0;
     rnd_state    = 7;
     errors       = 0;
     ptr_reports  = 0;
@@ -407,9 +429,9 @@ module tb_hpm_tu3;
     rst_n = 1'b1;
 
     // Structure and path provisioning
-    win_access(0, 1, 'h100 + SLOT_TUG2, 3, rdata, err);
-    win_access(0, 1, 'h100 + SLOT_TU3, 2, rdata, err);
-    win_access(1, 1, 'h1000 + SLOT_TU3, int'(C2_VC3_EXP) << 8, rdata, err);
+    win_access(0, 1, 'h100 + slot_tug2, 3, rdata, err);
+    win_access(0, 1, 'h100 + slot_tu3, 2, rdata, err);
+    win_access(1, 1, 'h1000 + slot_tu3, int'(C2_VC3_EXP) << 8, rdata, err);
     if (err) fail("path configuration write");
     win_access(1, 1, 'h1000 + PATH_AU4, int'(C2_AU4) << 8, rdata, err);
     wait (!lpi_busy && !hpm_busy);
@@ -447,15 +469,15 @@ module tb_hpm_tu3;
     repeat (4 * LATENCY) @(negedge clk);
 
     // Path status of the TU-3 record
-    win_access(1, 0, 'h1400 + SLOT_TU3, 0, rdata, err);
-    $display("record %0d status %h", SLOT_TU3, rdata);
+    win_access(1, 0, 'h1400 + slot_tu3, 0, rdata, err);
+    $display("record %0d status %h", slot_tu3, rdata);
     if (err || rdata[7:0] != C2_VC3 || !rdata[8] || !rdata[17] || rdata[16])
-      fail($sformatf("record %0d status %h", SLOT_TU3, rdata));
-    win_access(1, 0, 'h1400 + SLOT_TUG2, 0, rdata, err);
-    if (err || rdata != 0) fail($sformatf("record %0d status %h", SLOT_TUG2, rdata));
+      fail($sformatf("record %0d status %h", slot_tu3, rdata));
+    win_access(1, 0, 'h1400 + slot_tug2, 0, rdata, err);
+    if (err || rdata != 0) fail($sformatf("record %0d status %h", slot_tug2, rdata));
 
     $display("record %0d: %0d pointer reports (%0d in AIS), %0d G1 records, B3 %0d of %0d",
-             SLOT_TU3, ptr_reports, ais_reports, g1_reports, bip_sum, bip_expected);
+             slot_tu3, ptr_reports, ais_reports, g1_reports, bip_sum, bip_expected);
     $display("record %0d: %0d records", PATH_AU4, au4_reports);
     if (ptr_reports < frames - 2 || g1_reports < frames - WARM - 1 || ptr_q.size() > 1
         || g1_q.size() > 1)

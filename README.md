@@ -43,11 +43,13 @@ core clock.
   path, one V1/V2 machine per tributary for up to 5,376 VT1.5/TU-11 or 4,032
   VT2/TU-12 in lane memories on SRAM, VT1.5, VT2 and VT6 groups mixed within
   one STS-1 or TUG-3, TU-3 pointers, the high-order rule set with majority or
-  8-of-10 voting and the Telcordia rules, tributary marks in the stream.
+  8-of-10 voting and the Telcordia rules, tributary marks in the stream, and
+  the path overhead of the VC-3 in a TU-3.
 - High-order path monitor: B3, C2 with UNEQ, PLM, VC-AIS and PDI, J1 in 16-
   (with CRC-7) and 64-byte formats with TIM in a shared trace memory, G1 REI,
   RDI and ERDI, PT or NIM and the AIS choices per path in one register, a
-  scrub that applies channel clears in idle cycles.
+  scrub that applies channel clears in idle cycles. The VC-3 in a TU-3 is
+  monitored in its member slot's own record beside the AU-4.
 - Elastic store: one FIFO per slot with one fill per concatenation group,
   pointer generation with NDF and AIS-P, free-running system timing, drop
   telecom bus, generated justification counts, re-centring on channel clears.
