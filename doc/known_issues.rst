@@ -185,15 +185,17 @@ minutes. The two waivers are the most the table allows.
 Two attempts at 384 MHz have been made. The first synthesis of the whole
 design missed by 941 ps, all on the macro enables of the high-order path
 monitor's record memory, which then held both 64-byte traces of every path.
-The traces now sit in their own trace memory, and that unit alone meets the
-clock with 978 ps to spare. In the second attempt the low-order pointer
-interpreter alone misses by 484 ps at the slow corner before placement
-(``make synth UNIT=fzo_rx_lpi``). Its failing paths start at the registered
-tributary record address of a lane (``addr_q3``), which drives the 16-entry
-in-flight compare of the lane memory, the stage-4 registers and the RAM
-address pins with no buffering before placement. Registering the address
-moved the figure from -510 ps to -484 ps. The remaining fix is to give the
-in-flight compare its own copy of the address a cycle earlier.
+The traces now sit in their own trace memory. In the second attempt the
+low-order pointer interpreter alone missed by 484 ps at the slow corner
+before placement, on the registered tributary record address of a lane,
+which drove the lane memory's in-flight compare and bank logic, the stage-4
+registers and the pins of three RAMs with no buffering before placement.
+Each of the three memories now takes its own copy of that address, loaded
+only on the bytes that use it, and the bank check of a read is registered a
+stage early. The unit then meets the clock with 848 ps to spare
+(``make synth UNIT=fzo_rx_lpi STS_NUM=192``), and the path monitor, with the
+VC-3 of a TU-3 added, with 836 ps (``make synth UNIT=fzo_rx_hpm
+STS_NUM=192``). The whole design has not been synthesized since.
 
 The requirement figures and their state are given in the following table.
 
@@ -207,9 +209,10 @@ Full line, no byte lost or duplicated              Met for STS-level payload   `
                                                    top level yet)
 Every defect declared and cleared in the same      Met for the RS, MS and HO   ``make test`` (``top_*``)
 frame as the reference model                       path layers built
-384 MHz on ASAP7                                   Not met, -484 ps in the     ``make synth UNIT=fzo_rx_lpi``
-                                                   low-order pointer unit at
-                                                   the slow corner before
-                                                   placement
+384 MHz on ASAP7                                   Met by every unit           ``make synth UNIT=<unit>``
+                                                   synthesized alone, at the
+                                                   slow corner before
+                                                   placement. Whole design
+                                                   and layout not run
 CI suite near ten minutes                          Not met, 43 minutes         ``.ci/run``
 =================================================  ==========================  =================================

@@ -785,17 +785,19 @@ for both persistence settings. Yosys elaborates the unit in both builds with
 no latch, loop or undriven net. The trace memory and the scrub have no proof
 of their own.
 
-The unit alone was synthesized for ASAP7 in the default build through the
-synthesis step of the OpenROAD flow scripts and timed with OpenSTA at the
-slow corner, with an ideal clock of 2.60 ns and 520 ps of input and output
-delay. The result is given in the following table. Hold timing and layout
-were not run.
+The unit alone was synthesized for ASAP7 in the default build with
+``make synth UNIT=fzo_rx_hpm STS_NUM=192`` (the synthesis step of the OpenROAD
+flow scripts) and timed with OpenSTA at the slow corner for setup and the
+fast corner for hold, with an ideal clock of 2.60 ns and 520 ps of input and
+output delay. The result is given in the following table. Layout was not
+run.
 
 =============================  ==================================================
 Figure                         Value
 =============================  ==================================================
-Cells                          224,016, of them about 41,500 flops
+Cells                          241,271, of them 42,247 flops
 Macros                         48 ``fakeregfile_128x64`` (trace memory)
-Area                           45,156 um2
-Worst setup slack              +958 ps, input word to a lane memory record flop
+Area                           47,112 um2
+Worst setup slack              +836 ps, input word to a lane memory record flop
+Worst hold slack               +18 ps at the fast corner
 =============================  ==================================================
