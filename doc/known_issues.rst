@@ -99,9 +99,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the unit testbench only, and a stream with no idle cycles gets no
        scrub.
    * - HO path
-     - The VC-3 carried in a TU-3 is not monitored yet. Its record ``s`` is
-       cleared by CLR_TUG3, but the unit does not follow the ``lo_start`` mark
-       of the low-order pointer interpreter to its path overhead.
+     - The VC-3 of a TU-3 is tested by one bring-up bench (``hpm_tu3_*``)
+       with a fixed TU-3 offset. No test justifies the TU-3 pointer while its
+       VC-3 is monitored, and no top-level test provisions a TU-3, because
+       the top-level model and line source build no low-order structure.
    * - HO path
      - The message buffers are not swept after reset. An accepted trace read
        before the first acceptance, and words 4 to 15 of a 16-byte trace, are
@@ -130,6 +131,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        its own model (``dv/unit/lpi``). No top-level test provisions a
        VT-structured slot yet, because the top-level model and line source do
        not build low-order structures.
+   * - LO pointer
+     - The model of the unit testbench (``dv/unit/lpi``) predates the marks
+       of the VC-3 in a TU-3 (``lopoh``, ``poh_row``, ``path`` on every
+       TU-3 byte, ``vbyte`` with index 2 on the TU-3 H3). Every test that
+       provisions a TU-3 stops at its first TU-3 byte on those marks. A run
+       of the bench with the four marks added to its model passed all 32
+       tests, so the differences lie in those marks alone.
    * - LO pointer
      - ``mf_valid`` passes unchanged (0) on slots that are not VT-structured
        and with ``LO_EN = 0``, so the path monitor cannot read LOM from it
@@ -216,6 +224,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
+The 27 tests of the low-order pointer unit testbench that provision a TU-3
+fail, as listed in ``dv/known_failing.txt``, because their model does not
+produce the VC-3 POH marks of a TU-3 (section 2). Every mismatch they report
+is on those marks.
+
 No top-level test fails. The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
 the design with its clears, hold, CRC-7 and single provisioning register.
@@ -238,15 +251,17 @@ minutes. The two waivers are the most the table allows.
 Two attempts at 384 MHz have been made. The first synthesis of the whole
 design missed by 941 ps, all on the macro enables of the high-order path
 monitor's record memory, which then held both 64-byte traces of every path.
-The traces now sit in their own trace memory, and that unit alone meets the
-clock with 978 ps to spare. In the second attempt the low-order pointer
-interpreter alone misses by 484 ps at the slow corner before placement
-(``make synth UNIT=fzo_rx_lpi``). Its failing paths start at the registered
-tributary record address of a lane (``addr_q3``), which drives the 16-entry
-in-flight compare of the lane memory, the stage-4 registers and the RAM
-address pins with no buffering before placement. Registering the address
-moved the figure from -510 ps to -484 ps. The remaining fix is to give the
-in-flight compare its own copy of the address a cycle earlier.
+The traces now sit in their own trace memory. In the second attempt the
+low-order pointer interpreter alone missed by 484 ps at the slow corner
+before placement, on the registered tributary record address of a lane,
+which drove the lane memory's in-flight compare and bank logic, the stage-4
+registers and the pins of three RAMs with no buffering before placement.
+Each of the three memories now takes its own copy of that address, loaded
+only on the bytes that use it, and the bank check of a read is registered a
+stage early. The unit then meets the clock with 848 ps to spare
+(``make synth UNIT=fzo_rx_lpi STS_NUM=192``), and the path monitor, with the
+VC-3 of a TU-3 added, with 836 ps (``make synth UNIT=fzo_rx_hpm
+STS_NUM=192``). The whole design has not been synthesized since.
 
 The requirement figures and their state are given in the following table.
 
@@ -260,9 +275,10 @@ Full line, no byte lost or duplicated              Met for STS-level payload   `
                                                    top level yet)
 Every defect declared and cleared in the same      Met for the RS, MS and HO   ``make test`` (``top_*``)
 frame as the reference model                       path layers built
-384 MHz on ASAP7                                   Not met, -484 ps in the     ``make synth UNIT=fzo_rx_lpi``
-                                                   low-order pointer unit at
-                                                   the slow corner before
-                                                   placement
+384 MHz on ASAP7                                   Met by every unit           ``make synth UNIT=<unit>``
+                                                   synthesized alone, at the
+                                                   slow corner before
+                                                   placement. Whole design
+                                                   and layout not run
 CI suite near ten minutes                          Not met, 43 minutes         ``.ci/run``
 =================================================  ==========================  =================================

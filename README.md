@@ -43,11 +43,13 @@ core clock.
   path, one V1/V2 machine per tributary for up to 5,376 VT1.5/TU-11 or 4,032
   VT2/TU-12 in lane memories on SRAM, VT1.5, VT2 and VT6 groups mixed within
   one STS-1 or TUG-3, TU-3 pointers, the high-order rule set with majority or
-  8-of-10 voting and the Telcordia rules, tributary marks in the stream.
+  8-of-10 voting and the Telcordia rules, tributary marks in the stream, and
+  the path overhead of the VC-3 in a TU-3.
 - High-order path monitor: B3, C2 with UNEQ, PLM, VC-AIS and PDI, J1 in 16-
   (with CRC-7) and 64-byte formats with TIM in a shared trace memory, G1 REI,
   RDI and ERDI, PT or NIM and the AIS choices per path in one register, a
-  scrub that applies channel clears in idle cycles.
+  scrub that applies channel clears in idle cycles. The VC-3 in a TU-3 is
+  monitored in its member slot's own record beside the AU-4.
 - Elastic store: one FIFO per slot with one fill per concatenation group,
   pointer generation with NDF and AIS-P, free-running system timing, drop
   telecom bus, generated justification counts, re-centring on channel clears.
@@ -130,8 +132,8 @@ before their count tables moved to RAM.
 | `fzo_rx_frm` | 4,085 | 695 | 0 | 0 | +1,559 ps | +28 ps |
 | `fzo_rx_soh` | 52,075 | 9,493 | 0 | 0 | +1,343 ps | +31 ps |
 | `fzo_rx_hpi` | 101,582 | 20,646 | 0 | 0 | +1,504 ps | +31 ps |
-| `fzo_rx_lpi` | 212,195 | 32,301 | 136 | 1,114,112 | -484 ps | +26 ps |
-| `fzo_rx_hpm` | 223,968 | 41,471 | 48 | 393,216 | +978 ps | +18 ps |
+| `fzo_rx_lpi` | 213,637 | 32,577 | 136 | 1,114,112 | +848 ps | +19 ps |
+| `fzo_rx_hpm` | 241,271 | 42,247 | 48 | 393,216 | +836 ps | +18 ps |
 | `fzo_es` | 215,231 | 31,178 | 24 | 196,608 | +512 ps | +29 ps |
 | `fzo_dcpm` | 497,940 | 63,201 | 0 | 0 | +1,511 ps | +31 ps |
 | `fzo_host` | 2,316 | 350 | 0 | 0 | +1,539 ps | +31 ps |
