@@ -442,3 +442,173 @@ Test              Frames  Content
 
 All seven tests pass. The mutants of the transmit direction are not drawn
 yet, and the SONET rules are not run by this bench.
+
+9. Low-order pointers and path overhead
+=======================================
+
+9.1 Tributary modes
+-------------------
+
+``fzo_tx_lpg`` sits between the low-order interpreter instance and
+``fzo_tx_hptr`` and is present only with ``LO_EN = 1``. It works on the marks
+that the instance sets on the add stream (``vbyte``, ``vbyte_idx``,
+``vt_spe``, ``lo_start``, ``lopoh``, ``trib``, ``lo_ptr_state``,
+``lo_srv_fail``), so the tributary structure is the instance's ``SLOT``
+provisioning in sub-window 2. A byte belongs to a tributary when its
+``lo_ptr_state`` is not ``PTR_INIT``. The latency is 4 cycles for every word,
+valid or not.
+
+At the V1 byte of every VT tributary the stage decides the mode of the
+tributary from that V1 to the byte before its next V1, so one decision covers
+V1, V2 and the whole pointer frame that starts at V2. The modes are tried in
+the order of the following table. ``src_ok`` is ``lo_srv_fail`` of the V1 byte
+inverted, and ``restruct`` is a clear posted for the tributary since its last
+V1 (section 9.4).
+
+====  ========  ====================================  ==============================
+Ord   Mode      Condition                             V1 and V2 sent
+====  ========  ====================================  ==============================
+1     ``AIS``   ``restruct``                          All ones
+2     ``AIS``   ``FORCE_AIS``                         All ones
+3     ``UNEQ``  ``FORCE_UNEQ`` and ``src_ok``         Source V1 and V2 unchanged
+4     ``AIS``   ``FORCE_UNEQ``                        All ones
+5     ``AIS``   not ``src_ok``                        All ones
+6     ``PASS``  otherwise                             Source V1 and V2 unchanged
+====  ========  ====================================  ==============================
+
+A TU-3 has no V1 mark. Its bytes take the mode ``AIS`` on ``FORCE_AIS`` or a
+set ``lo_srv_fail`` and ``PASS`` otherwise, decided byte by byte.
+
+9.2 Bytes sent
+--------------
+
+The bytes of a tributary in each mode are given in the following table. Bytes
+that belong to no tributary pass unchanged.
+
+==========  =======================================================================
+Mode        Bytes
+==========  =======================================================================
+``PASS``    Data unchanged, except that a byte with ``lo_srv_fail`` set becomes
+            ``0xFF``, so AIS-V starts at position 0 of the pointer frame in which
+            the source pointer fails. The V5 of a terminated tributary is
+            generated (section 9.3).
+``AIS``     Every byte of the tributary (V bytes, stuff and SPE bytes) is ``0xFF``.
+``UNEQ``    V bytes and the stuff byte of an increment frame unchanged. Every
+            ``vt_spe`` byte is 0, except that V5 carries the BIP-2 in bits 1 and 2.
+==========  =======================================================================
+
+Because ``PASS`` and ``UNEQ`` send the source V1 and V2, a valid source
+pointer and its justifications leave in the same superframe. In a decrement
+frame the data byte in V3 leaves as it came, and in an increment frame the
+stuff byte after V3 leaves as it came. The stage never sends NDF of its own
+and never re-codes a source pointer. A return from ``AIS`` sends the source
+pointer unchanged, and the far end accepts it as three equal new pointers.
+
+9.3 V5 of a terminated tributary
+--------------------------------
+
+A tributary is terminated when its ``TERM`` bit is set. In mode ``PASS`` the
+stage builds its V5 byte (the ``lo_start`` byte without ``lopoh``) from the
+fields of the following table, bit 1 first.
+
+=====  ==========  ===============================================================
+Bits   Field       Value
+=====  ==========  ===============================================================
+1-2    BIP-2       Even parity over the odd and the even bits of every ``vt_spe``
+                   byte of the previous VC as sent, its V5 included
+3      REI-V       1 when the answered pending count is not 0
+4      RFI         ``rfi`` of the answer
+5-7    Label       ``LABEL`` field of the tributary
+8      RDI-V       ``rdi`` of the answer, or a running hold (below)
+=====  ==========  ===============================================================
+
+The V5 byte raises a request on ``tx_dcpm_trib_req_o`` of its lane with
+``take`` set, one cycle after the byte enters the stage, and the answer is
+used when it arrives ``BACK_LAT`` (2) cycles later. No other byte makes a
+request, so a pending REI is cleared only by a V5 that carries it. Each
+tributary has a hold count of V5 bytes. An answer with ``rdi`` set loads it
+with 0 in SDH mode and 19 in SONET mode, and any other V5 of a terminated
+tributary lowers it by 1 down to 0. RDI-V is sent when ``rdi`` is set or the
+count was not 0, so RDI-V is sent in at least 1 V5 byte in SDH mode and 20 in
+SONET mode. In mode ``UNEQ`` the V5 byte carries the BIP-2 with every other
+bit 0, and a V5 in mode ``AIS`` or of a tributary that is not terminated
+makes no request. The BIP-2 accumulation runs in every mode, so the first V5
+after a return to ``PASS`` carries the parity of the bytes actually sent.
+
+9.4 Structure changes
+---------------------
+
+A clear on ``lpi_clr_i`` (``CLR_VTG`` or ``CLR_TUG3``) or on ``hpi_clr_i``
+(``CLR_STS3`` for the three slots of the STS-3 group, ``CLR_TUG3``) sets a
+pending bit for every tributary it covers. The next V1 of the tributary takes
+mode ``AIS``, clears the bit, and sets the hold count to 0. The instance marks
+the tributaries of a new structure as LOP until their pointers are accepted,
+so AIS-V is sent until then.
+
+9.5 V1 mark check
+-----------------
+
+In every tributary byte of a ``PASS`` or ``UNEQ`` span with ``lo_srv_fail``
+clear, ``add_v1`` is compared with the interpreted V1 position (``vbyte`` with
+``vbyte_idx`` 0). Each byte that differs increments ``MARK_COUNT`` and sets
+``IRQ_CHG.MARK``.
+
+9.6 Registers of sub-window 5
+-----------------------------
+
+The registers are listed in the following table at word offsets of
+sub-window 5. ``s`` is the slot and ``k`` the tributary within the slot (``t =
+28*s + k``), and offsets with ``k`` above 27 or ``s`` at ``STS_NUM`` or above
+answer with ``err``.
+
+==================  ==============  ======  =====  =================================================
+Offset              Name            Access  Reset  Fields
+==================  ==============  ======  =====  =================================================
+0x000               ``STATUS``      RO      0      [0] ``INIT`` memory sweep in progress
+0x001               ``IRQ_CHG``     W1C     0      [0] ``MARK``
+0x002               ``IRQ_MASK``    RW      0      [0] mask bit for ``IRQ_CHG.MARK``, 1 enables
+0x003               ``MARK_COUNT``  WC      0      [15:0] tributary bytes with a V1 mark mismatch
+0x4000 + 32s + k    ``TRIB``        RW      0      [0] ``TERM``, [1] ``FORCE_AIS``,
+                                                   [2] ``FORCE_UNEQ``, [5:3] ``LABEL``
+==================  ==============  ======  =====  =================================================
+
+A register access is answered with ``ack`` 2 cycles after ``req`` is first
+seen. A ``TRIB`` write is answered the same way. A ``TRIB`` read waits for a
+cycle in which the datapath does not read the lane's configuration memory
+(any cycle without a V1 or V5 byte on that lane), so it is answered within
+``7*STS_NUM + 4`` cycles at full line rate. Every access during the sweep is
+answered with ``err``. ``MARK_COUNT`` saturates at 65,535 and any write clears
+it. A write to ``TRIB`` acts from the next V1 or V5 of the tributary.
+
+9.7 Storage and reset
+---------------------
+
+Per lane the stage keeps the memories of the following table, for the
+default build.
+
+==================================  ===============================  ============
+Memory                              Size per lane                    Kind
+==================================  ===============================  ============
+``TRIB`` configuration              1,536 x 6 bits                   ``fzo_ram_1r1w``
+RDI hold counts                     1,536 x 5 bits                   ``fzo_ram_1r1w``
+Mode, pending clear, BIP-2          48 x 28 x 5 bits                 flops
+==================================  ===============================  ============
+
+The memories are addressed by ``32*(s div 4) + k``, so 4 of every 32 words
+are unused. After a core reset the two RAMs are swept to 0 in ``8*STS_NUM``
+cycles, and ``init_busy_o`` is high meanwhile. The flop files are reset to
+``AIS`` with the pending bit clear.
+
+9.8 Not built
+-------------
+
+The following parts of the low-order generator are not built in this
+release. Their bytes pass from the add bus unchanged.
+
+* J2 traces with CRC-7, the K4 extended signal label and multiframe, and the
+  Z7 ERDI of SONET mode. V5 carries the RDI-V bit only.
+* An own pointer for forced unequipped with a failed source. The tributary
+  is sent as AIS-V instead (mode order 4).
+* The VC-3 path overhead of a TU-3 (J1, B3, C2, G1). A TU-3 gets pointer AIS
+  only.
+* PPJC-Gen, NPJC-Gen, PJCS-Gen and PJCDiff per tributary.
