@@ -68,6 +68,8 @@ rtl/tx/fzo_tx_hptr.sv
 rtl/tx/fzo_tx_regs.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_toh.sv
+rtl/tx/fzo_tx_lpg_lane.sv
+rtl/tx/fzo_tx_lpg.sv
 rtl/tx/fzo_tx.sv
 rtl/host/fzo_host_apb.sv
 rtl/host/fzo_host_link.sv

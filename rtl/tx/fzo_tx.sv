@@ -99,8 +99,6 @@ module fzo_tx
       .sub_rsp_i(sub_rsp)
   );
 
-  assign sub_rsp[SUB_LOG] = '{ack: sub_req[SUB_LOG].req, err: 1'b1, rdata: '0};
-
   // ===========================================================================
   // Add front
   // ===========================================================================
@@ -191,6 +189,8 @@ module fzo_tx
   fzo_tx_word_t lpi_hptr_word;
   logic         lpi_init_busy;
   logic         lpi_irq;
+  logic         lpg_init_busy;
+  logic         lpg_irq;
   logic         lo_mode_write;
 
   // Copy of the SLOT modes written to the low-order instance
@@ -256,16 +256,36 @@ module fzo_tx
       end
     end
 
-    // Tributary clears wait for the low-order generator
-    logic unused_lpi_clr;
-    assign unused_lpi_clr = ^lpi_clr;
-
-    assign lpi_hptr_word  = tx_view(lpi_rx_word, lpi_tx_q[LPI_LAT-1]);
+    fzo_tx_lpg #(
+        .STS_NUM(STS_NUM)
+    ) u_lpg (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_glob_i        (cfg_glob_i),
+        .tick_i            (tick_i),
+        .lpi_clr_i         (lpi_clr),
+        .hpi_clr_i         (hpi_clr),
+        .lpi_lpg_word_i    (tx_view(lpi_rx_word, lpi_tx_q[LPI_LAT-1])),
+        .lpg_hptr_word_o   (lpi_hptr_word),
+        .tx_dcpm_trib_req_o(tx_dcpm_trib_req_o),
+        .dcpm_tx_trib_rsp_i(dcpm_tx_trib_rsp_i),
+        .win_req_i         (sub_req[SUB_LOG]),
+        .win_rsp_o         (sub_rsp[SUB_LOG]),
+        .init_busy_o       (lpg_init_busy),
+        .irq_o             (lpg_irq)
+    );
   end else begin : g_no_lpi
-    assign lpi_hptr_word    = h4_lpi_word;
-    assign lpi_init_busy    = 1'b0;
-    assign lpi_irq          = 1'b0;
-    assign sub_rsp[SUB_LPI] = '{ack: sub_req[SUB_LPI].req, err: 1'b1, rdata: '0};
+    assign lpi_hptr_word      = h4_lpi_word;
+    assign lpi_init_busy      = 1'b0;
+    assign lpi_irq            = 1'b0;
+    assign lpg_init_busy      = 1'b0;
+    assign lpg_irq            = 1'b0;
+    assign sub_rsp[SUB_LPI]   = '{ack: sub_req[SUB_LPI].req, err: 1'b1, rdata: '0};
+    assign sub_rsp[SUB_LOG]   = '{ack: sub_req[SUB_LOG].req, err: 1'b1, rdata: '0};
+    assign tx_dcpm_trib_req_o = '0;
+
+    logic unused_trib_rsp;
+    assign unused_trib_rsp = ^dcpm_tx_trib_rsp_i;
   end
 
   // ===========================================================================
@@ -374,19 +394,13 @@ module fzo_tx
       .irq_o                 (toh_irq)
   );
 
-  // Tributary back-reporting waits for the low-order generator
-  assign tx_dcpm_trib_req_o = '0;
-
-  logic unused_trib_rsp;
-  assign unused_trib_rsp = ^dcpm_tx_trib_rsp_i;
-
   // ===========================================================================
   // Summary
   // ===========================================================================
 
-  assign init_busy_o = hpi_init_busy || lpi_init_busy || hptr_init_busy || hpoh_init_busy ||
-      toh_init_busy;
-  assign irq_o = hpi_irq || lpi_irq || hptr_irq || hpoh_irq || toh_irq;
+  assign init_busy_o = hpi_init_busy || lpi_init_busy || lpg_init_busy || hptr_init_busy ||
+      hpoh_init_busy || toh_init_busy;
+  assign irq_o = hpi_irq || lpi_irq || lpg_irq || hptr_irq || hpoh_irq || toh_irq;
   assign tx_es_busy_o = init_busy_o;
 
 endmodule

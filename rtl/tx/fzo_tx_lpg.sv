@@ -1,0 +1,303 @@
+// =============================================================================
+// fzo_tx_lpg.sv : low-order pointer and path overhead generator
+// =============================================================================
+
+module fzo_tx_lpg
+  import fzo_pkg::*;
+#(
+    parameter int unsigned STS_NUM = 192
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input fzo_cfg_glob_t cfg_glob_i,
+    input fzo_tick_t     tick_i,
+
+    input fzo_clr_t lpi_clr_i,
+    input fzo_clr_t hpi_clr_i,
+
+    input  fzo_tx_word_t lpi_lpg_word_i,
+    output fzo_tx_word_t lpg_hptr_word_o,
+
+    output fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_trib_req_o,
+    input  fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp_i,
+
+    input  fzo_win_req_t win_req_i,
+    output fzo_win_rsp_t win_rsp_o,
+    output logic         init_busy_o,
+    output logic         irq_o
+);
+
+  localparam int unsigned LAT = 5;
+  localparam int unsigned WORDS = STS_NUM / LANE_NUM;
+  localparam int unsigned MEM_DEPTH = WORDS * 32;
+  localparam int unsigned MEM_AW = $clog2(MEM_DEPTH);
+  localparam int unsigned CFG_W = 6;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned K_NUM = TRIB_PER_STS;
+
+  // Register offsets
+  localparam logic [14:0] REG_STATUS = 15'h0000;
+  localparam logic [14:0] REG_IRQ_CHG = 15'h0001;
+  localparam logic [14:0] REG_IRQ_MASK = 15'h0002;
+  localparam logic [14:0] REG_MARK_COUNT = 15'h0003;
+
+  // ===========================================================================
+  // Initialization sweep
+  // ===========================================================================
+
+  logic              sweep_q;
+  logic [MEM_AW-1:0] sweep_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (32'(sweep_addr_q) == MEM_DEPTH - 1) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy_o = sweep_q;
+
+  // ===========================================================================
+  // Word delay beside the lanes
+  // ===========================================================================
+
+  fzo_tx_word_t                word_q        [LAT];
+  fzo_byte_t    [LANE_NUM-1:0] lane_data;
+  logic         [LANE_NUM-1:0] lane_mark_err;
+  logic         [LANE_NUM-1:0] lane_cfg_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LAT; i++) begin
+        word_q[i] <= '0;
+      end
+    end else begin
+      word_q[0] <= lpi_lpg_word_i;
+      for (int i = 1; i < LAT; i++) begin
+        word_q[i] <= word_q[i-1];
+      end
+    end
+  end
+
+  always_comb begin
+    lpg_hptr_word_o = word_q[LAT-1];
+    for (int l = 0; l < LANE_NUM; l++) begin
+      lpg_hptr_word_o.data[DATA_W-1-8*l-:8] = lane_data[l];
+    end
+  end
+
+  // ===========================================================================
+  // Host access state
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    HOST_IDLE = 2'd0,
+    HOST_EXEC = 2'd1,
+    HOST_READ = 2'd2,
+    HOST_DONE = 2'd3
+  } host_state_e;
+
+  host_state_e                host_state_q;
+  logic                       host_write_q;
+  logic        [        14:0] host_addr_q;
+  fzo_data_t                  host_wdata_q;
+  logic                       ack_q;
+  logic                       err_q;
+  fzo_data_t                  rdata_q;
+  logic                       trib_sel;
+  logic        [         7:0] trib_slot;
+  logic        [         4:0] trib_k;
+  logic        [  LANE_W-1:0] trib_lane;
+  logic        [  MEM_AW-1:0] trib_addr;
+  logic                       trib_ok;
+  logic                       reg_ok;
+  logic        [LANE_NUM-1:0] host_rd;
+  logic        [LANE_NUM-1:0] cfg_wr;
+  logic        [   CFG_W-1:0] host_rdata   [LANE_NUM];
+
+  assign trib_sel  = host_addr_q[14:13] == 2'b10;
+  assign trib_slot = host_addr_q[12:5];
+  assign trib_k    = host_addr_q[4:0];
+  assign trib_lane = trib_slot[LANE_W-1:0];
+  assign trib_addr = MEM_AW'({trib_slot[7:LANE_W], trib_k});
+  assign trib_ok   = trib_sel && (32'(trib_slot) < STS_NUM) && (32'(trib_k) < K_NUM);
+  assign reg_ok    = host_addr_q <= REG_MARK_COUNT;
+
+  always_comb begin
+    host_rd = '0;
+    cfg_wr  = '0;
+    if ((host_state_q == HOST_EXEC) && trib_ok && !sweep_q) begin
+      if (host_write_q) begin
+        cfg_wr[trib_lane] = 1'b1;
+      end else if (!lane_cfg_busy[trib_lane]) begin
+        host_rd[trib_lane] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+    fzo_tx_lpg_lane #(
+        .STS_NUM(STS_NUM),
+        .LANE   (l)
+    ) u_lane (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .sdh_i        (cfg_glob_i.sdh),
+        .lpi_clr_i    (lpi_clr_i),
+        .hpi_clr_i    (hpi_clr_i),
+        .valid_i      (lpi_lpg_word_i.valid),
+        .word_idx_i   (lpi_lpg_word_i.word_idx),
+        .row_i        (lpi_lpg_word_i.row),
+        .data_i       (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
+        .mark_i       (lpi_lpg_word_i.mark[l]),
+        .add_v1_i     (lpi_lpg_word_i.tx[l].add_v1),
+        .data_o       (lane_data[l]),
+        .req_o        (tx_dcpm_trib_req_o[l]),
+        .rsp_i        (dcpm_tx_trib_rsp_i[l]),
+        .cfg_busy_o   (lane_cfg_busy[l]),
+        .host_rd_i    (host_rd[l]),
+        .host_addr_i  (trib_addr),
+        .host_rdata_o (host_rdata[l]),
+        .cfg_wr_i     (cfg_wr[l]),
+        .cfg_wr_addr_i(trib_addr),
+        .cfg_wr_data_i(host_wdata_q[CFG_W-1:0]),
+        .sweep_i      (sweep_q),
+        .sweep_addr_i (sweep_addr_q),
+        .mark_err_o   (lane_mark_err[l])
+    );
+  end
+
+  // ===========================================================================
+  // Mark check count and interrupt
+  // ===========================================================================
+
+  logic [LANE_NUM-1:0] mark_err_q;
+  logic [         2:0] mark_sum;
+  logic [ COUNT_W-1:0] mark_count_q;
+  logic                irq_chg_q;
+  logic                irq_mask_q;
+  logic                reg_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_err_q <= '0;
+    end else begin
+      mark_err_q <= lane_mark_err;
+    end
+  end
+
+  always_comb begin
+    mark_sum = '0;
+    for (int l = 0; l < LANE_NUM; l++) begin
+      mark_sum = mark_sum + 3'(mark_err_q[l]);
+    end
+  end
+
+  assign reg_write = (host_state_q == HOST_EXEC) && host_write_q && !trib_sel && reg_ok && !sweep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_count_q <= '0;
+      irq_chg_q    <= 1'b0;
+      irq_mask_q   <= 1'b0;
+    end else begin
+      if (reg_write && (host_addr_q == REG_MARK_COUNT)) begin
+        mark_count_q <= COUNT_W'(mark_sum);
+      end else if (32'(mark_count_q) + 32'(mark_sum) > 32'((1 << COUNT_W) - 1)) begin
+        mark_count_q <= '1;
+      end else begin
+        mark_count_q <= mark_count_q + COUNT_W'(mark_sum);
+      end
+
+      if (mark_err_q != '0) begin
+        irq_chg_q <= 1'b1;
+      end else if (reg_write && (host_addr_q == REG_IRQ_CHG) && host_wdata_q[0]) begin
+        irq_chg_q <= 1'b0;
+      end
+
+      if (reg_write && (host_addr_q == REG_IRQ_MASK)) begin
+        irq_mask_q <= host_wdata_q[0];
+      end
+    end
+  end
+
+  assign irq_o = irq_chg_q && irq_mask_q;
+
+  // ===========================================================================
+  // Host access sequence
+  // ===========================================================================
+
+  fzo_data_t reg_rdata;
+
+  always_comb begin
+    unique case (host_addr_q)
+      REG_STATUS:     reg_rdata = DATA_W'(sweep_q);
+      REG_IRQ_CHG:    reg_rdata = DATA_W'(irq_chg_q);
+      REG_IRQ_MASK:   reg_rdata = DATA_W'(irq_mask_q);
+      REG_MARK_COUNT: reg_rdata = DATA_W'(mark_count_q);
+      default:        reg_rdata = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state_q <= HOST_IDLE;
+      host_write_q <= 1'b0;
+      host_addr_q  <= '0;
+      host_wdata_q <= '0;
+      ack_q        <= 1'b0;
+      err_q        <= 1'b0;
+      rdata_q      <= '0;
+    end else begin
+      ack_q <= 1'b0;
+      unique case (host_state_q)
+        HOST_IDLE: begin
+          if (win_req_i.req && !ack_q) begin
+            host_state_q <= HOST_EXEC;
+            host_write_q <= win_req_i.write;
+            host_addr_q  <= win_req_i.addr[14:0];
+            host_wdata_q <= win_req_i.wdata;
+          end
+        end
+        HOST_EXEC: begin
+          if (sweep_q || !(trib_ok || (!trib_sel && reg_ok))) begin
+            err_q        <= 1'b1;
+            rdata_q      <= '0;
+            host_state_q <= HOST_DONE;
+          end else if (!trib_sel || host_write_q) begin
+            err_q        <= 1'b0;
+            rdata_q      <= host_write_q ? '0 : reg_rdata;
+            host_state_q <= HOST_DONE;
+          end else if (host_rd[trib_lane]) begin
+            host_state_q <= HOST_READ;
+          end
+        end
+        HOST_READ: begin
+          err_q        <= 1'b0;
+          rdata_q      <= DATA_W'(host_rdata[trib_lane]);
+          host_state_q <= HOST_DONE;
+        end
+        default: begin
+          ack_q        <= 1'b1;
+          host_state_q <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign win_rsp_o = '{ack: ack_q, err: err_q, rdata: rdata_q};
+
+  logic unused_in;
+  assign unused_in = ^{tick_i, cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en,
+      win_req_i.wstrb, win_req_i.addr[WIN_AW-1:15], host_wdata_q[DATA_W-1:CFG_W]};
+
+endmodule
