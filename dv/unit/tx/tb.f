@@ -30,9 +30,12 @@ rtl/tx/fzo_tx_hptr.sv
 rtl/tx/fzo_tx_regs.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_toh.sv
+rtl/tx/fzo_tx_lpg_lane.sv
+rtl/tx/fzo_tx_lpg.sv
 rtl/tx/fzo_tx.sv
 dv/chk/fzo_cnt_table_chk.sv
 dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_tx_chk.sv
+dv/chk/fzo_tx_lpg_chk.sv
 +incdir+dv/unit/tx
 dv/unit/tx/tb_tx.sv

@@ -180,6 +180,7 @@ module tb_tx;
     logic [3:0]  ho_uneq;
     logic [3:0]  spe;
     logic [3:0]  hoj1;
+    logic [3:0]  lo_byte;
     logic        check;
     int          frame;
     int          word;
@@ -402,6 +403,10 @@ module tb_tx;
           j = exp_j;
         end
 
+        // Tributary bytes are replaced by the low-order generator, whose
+        // own bench checks them
+        if (vt_slot[p] && exp_s && (idx % 87) != 0) e.lo_byte[3-l] = 1'b1;
+
         // H4 of VT-structured paths
         if (vt_slot[p] && exp_s && is_head) begin
           if (idx == 0) begin
@@ -596,7 +601,7 @@ module tb_tx;
         for (int l = 0; l < 4; l++) begin
           automatic
           bit
-          ok = (out_word.data[31-8*l-:8] == e.data[31-8*l-:8]) &&
+          ok = (e.lo_byte[3-l] || out_word.data[31-8*l-:8] == e.data[31-8*l-:8]) &&
               (out_word.tx[l].ho_ais == e.ho_ais[3-l]) &&
               (out_word.tx[l].ho_uneq == e.ho_uneq[3-l]) &&
               (out_word.mark[l].spe == e.spe[3-l]) && (out_word.mark[l].hoj1 == e.hoj1[3-l]);

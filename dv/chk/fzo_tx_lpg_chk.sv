@@ -1,0 +1,80 @@
+// =============================================================================
+// fzo_tx_lpg_chk.sv : low-order generator assertions
+// =============================================================================
+
+module fzo_tx_lpg_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                           init_busy,
+    input fzo_pkg::fzo_tx_word_t                          in_word,
+    input fzo_pkg::fzo_tx_word_t                          out_word,
+    input fzo_pkg::fzo_back_req_t [fzo_pkg::LANE_NUM-1:0] trib_req,
+    input fzo_pkg::fzo_win_req_t                          win_req,
+    input fzo_pkg::fzo_win_rsp_t                          win_rsp
+);
+
+  import fzo_pkg::*;
+
+  localparam int unsigned LAT = 5;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Stream
+  // ===========================================================================
+
+  a_valid_delay :
+  assert property (##LAT out_word.valid == $past(in_word.valid, LAT));
+
+  a_fs_delay :
+  assert property (##LAT out_word.fs == $past(in_word.fs, LAT));
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+    // Bytes outside every tributary leave unchanged
+    a_other_bytes :
+    assert property (##LAT($past(
+        in_word.mark[l].lo_ptr_state, LAT
+    ) == PTR_INIT) |-> (out_word.data[DATA_W-1-8*l-:8] == $past(
+        in_word.data[DATA_W-1-8*l-:8], LAT
+    )));
+
+    a_take_only :
+    assert property (trib_req[l].valid == trib_req[l].take);
+
+    a_req_lane :
+    assert property (trib_req[l].valid |->
+        ((32'(trib_req[l].chan) / TRIB_PER_STS) % LANE_NUM == l));
+
+    a_no_req_in_sweep :
+    assert property (init_busy |-> !trib_req[l].valid);
+  end
+
+  // ===========================================================================
+  // Host window
+  // ===========================================================================
+
+  a_ack_with_req :
+  assert property (win_rsp.ack |-> win_req.req);
+
+  a_ack_single :
+  assert property (win_rsp.ack |=> !win_rsp.ack);
+
+  a_sweep_err :
+  assert property (win_rsp.ack && init_busy |-> win_rsp.err);
+
+endmodule
+
+bind fzo_tx_lpg fzo_tx_lpg_chk u_fzo_tx_lpg_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_busy(init_busy_o),
+    .in_word  (lpi_lpg_word_i),
+    .out_word (lpg_hptr_word_o),
+    .trib_req (tx_dcpm_trib_req_o),
+    .win_req  (win_req_i),
+    .win_rsp  (win_rsp_o)
+);

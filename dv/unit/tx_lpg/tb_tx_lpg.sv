@@ -1,0 +1,715 @@
+// =============================================================================
+// tb_tx_lpg.sv : unit testbench of the transmit low-order generator
+// =============================================================================
+
+module tb_tx_lpg;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  import fzo_pkg::*;
+
+  parameter int unsigned STS_NUM = 48;
+
+  localparam int WORDS = STS_NUM / 4;
+  localparam int K_NUM = 28;
+  localparam int TRIBS = STS_NUM * K_NUM;
+  localparam int N_VT = 26;
+  localparam int LAT = 5;
+  localparam int TU3_SLOT = 1;
+  localparam int TU3_COLS = 87;
+  localparam int PF_MAX = 128;
+  localparam int TRIB_BASE = 'h4000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  fzo_cfg_glob_t                cfg_glob;
+  fzo_tick_t                    tick;
+  fzo_clr_t                     lpi_clr;
+  fzo_clr_t                     hpi_clr;
+  fzo_tx_word_t                 in_word;
+  fzo_tx_word_t                 out_word;
+  fzo_back_req_t [LANE_NUM-1:0] trib_req;
+  fzo_back_rsp_t [LANE_NUM-1:0] trib_rsp;
+  fzo_win_req_t                 win_req;
+  fzo_win_rsp_t                 win_rsp;
+  logic                         init_busy;
+  logic                         irq;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  fzo_tx_lpg #(
+      .STS_NUM(STS_NUM)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_glob_i        (cfg_glob),
+      .tick_i            (tick),
+      .lpi_clr_i         (lpi_clr),
+      .hpi_clr_i         (hpi_clr),
+      .lpi_lpg_word_i    (in_word),
+      .lpg_hptr_word_o   (out_word),
+      .tx_dcpm_trib_req_o(trib_req),
+      .dcpm_tx_trib_rsp_i(trib_rsp),
+      .win_req_i         (win_req),
+      .win_rsp_o         (win_rsp),
+      .init_busy_o       (init_busy),
+      .irq_o             (irq)
+  );
+
+  // ===========================================================================
+  // Source plan, one entry per tributary and pointer frame
+  // ===========================================================================
+
+  // Pointer frame P of a VT runs from the byte after the V2 of frame 4P+1 to
+  // that V2 of frame 4P+5. A TU-3 pointer frame P runs from the H3 of frame
+  // P to the H2 of frame P+1.
+  typedef struct {
+    fzo_ptr_state_e st;
+    int             off;
+    int             just;
+  } src_t;
+
+  src_t src[TRIBS][PF_MAX];
+
+  // Host provisioning as the bench wrote it
+  logic                   term[TRIBS];
+  logic                   fais[TRIBS];
+  logic                   funeq[TRIBS];
+  logic [2:0]             label[TRIBS];
+
+  // Model state
+  int                     mode[TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
+  logic                   pend[TRIBS];
+  int                     hold[TRIBS];
+  int                     rei_pend[TRIBS];
+  logic                   rdi_lvl[TRIBS];
+  int                     rei_sent[TRIBS];
+  int                     rdi_sent[TRIBS];
+  int                     rei_blocks[TRIBS];
+  int                     mark_count;
+  logic                   bad_v1_trib[TRIBS];
+
+  // Far-end BIP-2 over the output bytes
+  logic [1:0]             far_bip[TRIBS];
+  logic                   far_ok[TRIBS];
+  int                     bip_checked;
+  int                     v5_gen;
+  int                     ais_bytes;
+  int                     uneq_bytes;
+
+  localparam int M_AIS = 0;
+  localparam int M_PASS = 1;
+  localparam int M_UNEQ = 2;
+
+  function automatic logic [1:0] bip_of(fzo_byte_t b);
+    return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
+  endfunction
+
+  function automatic fzo_slot_t slot_of(int t);
+    return fzo_slot_t'(t / K_NUM);
+  endfunction
+
+  // ===========================================================================
+  // Expected output, one entry per input cycle
+  // ===========================================================================
+
+  typedef struct {
+    logic      valid;
+    fzo_byte_t data    [4];
+    logic      v5_term [4];
+    logic      v5_uneq [4];
+    logic      v5_any  [4];
+    logic      vt_spe  [4];
+    int        trib    [4];
+  } exp_t;
+
+  exp_t exp_q[$];
+
+  // Back-reporting answers in the order the correlator model gave them
+  typedef struct {
+    int         chan;
+    logic [3:0] rei;
+    logic       rdi;
+    logic       rfi;
+  } ans_t;
+
+  ans_t          ans_q   [LANE_NUM][$];
+  fzo_back_rsp_t rsp_pipe[LANE_NUM][2];
+
+  // ===========================================================================
+  // Correlator model
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LANE_NUM; l++) begin
+      fzo_back_rsp_t a;
+      a = '0;
+      if (rst_n && trib_req[l].valid) begin
+        int t;
+        ans_t e;
+        t = int'(trib_req[l].chan);
+        if ((t % K_NUM == 0 && slot_of(t) == TU3_SLOT) || (int'(slot_of(t)) % 4 != l))
+          $fatal(1, "TEST FAILED: request for tributary %0d on lane %0d", t, l);
+        a.rei = 4'(rei_pend[t]);
+        a.rdi = rdi_lvl[t];
+        a.rfi = 1'b0;
+        if (trib_req[l].take) rei_pend[t] = 0;
+        e = '{chan: t, rei: a.rei, rdi: a.rdi, rfi: a.rfi};
+        ans_q[l].push_back(e);
+      end
+      rsp_pipe[l][1] <= rsp_pipe[l][0];
+      rsp_pipe[l][0] <= a;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANE_NUM; l++) trib_rsp[l] = rsp_pipe[l][1];
+  end
+
+  // ===========================================================================
+  // Output comparison and far end
+  // ===========================================================================
+
+  int cycle;
+  int out_frame;
+
+  always @(posedge clk) begin
+    if (rst_n) cycle <= cycle + 1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && exp_q.size() > LAT) begin
+      exp_t e;
+      e = exp_q.pop_front();
+      if (e.valid != out_word.valid) $fatal(1, "TEST FAILED: valid out of step");
+      for (int l = 0; l < LANE_NUM; l++) begin
+        fzo_byte_t got;
+        fzo_byte_t want;
+        int t;
+        got  = out_word.data[31-8*l-:8];
+        want = e.data[l];
+        t    = e.trib[l];
+        if (e.v5_term[l]) begin
+          ans_t a;
+          int run;
+          if (ans_q[l].size() == 0) $fatal(1, "TEST FAILED: V5 of %0d without a request", t);
+          a = ans_q[l].pop_front();
+          if (a.chan != t) $fatal(1, "TEST FAILED: request for %0d, V5 of %0d", a.chan, t);
+          run = hold[t];
+          if (a.rdi) hold[t] = cfg_glob.sdh ? 0 : 19;
+          else if (hold[t] > 0) hold[t]--;
+          want = {got[7:6], a.rei != 0, a.rfi, label[t], a.rdi || run > 0};
+          if (a.rei != 0) rei_sent[t]++;
+          if (want[0]) rdi_sent[t]++;
+          v5_gen++;
+        end else if (e.v5_uneq[l]) begin
+          want = {got[7:6], 6'd0};
+          v5_gen++;
+        end
+        if (got !== want)
+          $fatal(1, "TEST FAILED: cycle %0d lane %0d trib %0d byte %h, expected %h", cycle, l, t,
+                 got, want);
+        if (e.v5_any[l]) begin
+          if ((e.v5_term[l] || e.v5_uneq[l]) && far_ok[t]) begin
+            if (got[7:6] != far_bip[t])
+              $fatal(1, "TEST FAILED: tributary %0d BIP-2 %b, recomputed %b", t, got[7:6],
+                     far_bip[t]);
+            bip_checked++;
+          end
+          far_bip[t] = bip_of(got);
+          far_ok[t]  = 1'b1;
+        end else if (e.vt_spe[l]) begin
+          far_bip[t] ^= bip_of(got);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stream source
+  // ===========================================================================
+
+  int idle_pct;
+
+  task automatic idle(int n);
+    for (int i = 0; i < n; i++) begin
+      exp_t e;
+      e = '{valid: 1'b0, default: '0};
+      in_word = '0;
+      for (int l = 0; l < 4; l++) begin
+        e.data[l] = 8'h00;
+        e.trib[l] = 0;
+      end
+      exp_q.push_back(e);
+      @(posedge clk);
+      #0.1;
+    end
+  endtask
+
+  // Byte of a VT1.5 tributary in frame f, row r, own column v
+  task automatic vt_byte(int f, int r, int v, int t, output fzo_byte_t d,
+                         output fzo_lane_mark_t m, output logic add_v1);
+    int   ph;
+    int   p;
+    int   q;
+    int   n;
+    int   pos;
+    int   o;
+    src_t s;
+    src_t nx;
+    logic v2;
+    ph     = f % 4;
+    v2     = (ph == 1) && (r == 0) && (v == 0);
+    p      = (ph == 0 || v2) ? f / 4 - 1 : f / 4;
+    m      = '0;
+    d      = 8'($urandom);
+    add_v1 = 1'b0;
+    if (p < 0) begin
+      s = '{st: PTR_LOP, off: 0, just: 0};
+    end else begin
+      s = src[t][p];
+    end
+    m.trib         = fzo_trib_t'(t);
+    m.lo_ptr_state = s.st;
+    m.lo_srv_fail  = (s.st != PTR_NORM);
+    m.mf_phase     = 2'(ph);
+    m.mf_valid     = 1'b1;
+    if (r == 0 && v == 0) begin
+      m.vbyte     = 1'b1;
+      m.vbyte_idx = 2'(ph);
+      add_v1      = (ph == 0) && !bad_v1_trib[t];
+      nx          = src[t][p+1];
+      if (ph == 0 || ph == 1) begin
+        logic [9:0] code;
+        code = 10'(nx.off);
+        if (nx.just > 0) code ^= 10'b1010101010;
+        if (nx.just < 0) code ^= 10'b0101010101;
+        d = (ph == 0) ? {4'b0110, 2'b11, code[9:8]} : code[7:0];
+        if (nx.st != PTR_NORM) d = 8'hFF;
+      end
+      if (ph == 2 && s.just < 0) begin
+        m.vt_spe = 1'b1;
+        m.lo_dec = 1'b1;
+      end
+      if (ph == 2 && s.just > 0) m.lo_inc = 1'b1;
+    end else begin
+      n   = 3 * r + v - 1;
+      q   = (ph + 3) % 4;
+      pos = N_VT * q + n;
+      o   = s.off;
+      if (q == 0) o = (s.off - s.just + 4 * N_VT) % (4 * N_VT);
+      m.vt_spe = !(s.just > 0 && q == 1 && n == 0);
+      if (m.vt_spe && pos == o) m.lo_start = 1'b1;
+    end
+    if (s.st == PTR_AIS) d = 8'hFF;
+  endtask
+
+  // Byte of the TU-3 of TU3_SLOT in frame f, row r, column c (1 to 86)
+  task automatic tu3_byte(int f, int r, int c, int t, output fzo_byte_t d,
+                          output fzo_lane_mark_t m);
+    int   p;
+    src_t s;
+    m = '0;
+    d = 8'($urandom);
+    p = (r < 2) ? f - 1 : f;
+    s = (p < 0) ? '{st: PTR_LOP, off: 0, just: 0} : src[t][p];
+    m.trib         = fzo_trib_t'(t);
+    m.lo_ptr_state = s.st;
+    m.lo_srv_fail  = (s.st != PTR_NORM);
+    if (c == 1) begin
+      if (r == 2) begin
+        m.vbyte     = 1'b1;
+        m.vbyte_idx = 2'd2;
+      end
+    end else begin
+      m.vt_spe = 1'b1;
+      if (r == 3 && c == 2) begin
+        m.lo_start = 1'b1;
+        m.lopoh    = 1'b1;
+      end
+    end
+    if (s.st == PTR_AIS) d = 8'hFF;
+  endtask
+
+  // Model of one tributary byte at the stage input
+  task automatic model_byte(int t, logic tu3, fzo_byte_t d, fzo_lane_mark_t m, logic add_v1,
+                            int row, inout exp_t e, input int l);
+    logic decide;
+    logic v1;
+    logic ok;
+    v1     = m.vbyte && m.vbyte_idx == 0 && row == 0;
+    decide = v1 || (m.vbyte && row == 2);
+    ok     = !m.lo_srv_fail;
+    if (decide) begin
+      if (pend[t] || fais[t]) mode[t] = M_AIS;
+      else if (funeq[t] && !tu3) mode[t] = ok ? M_UNEQ : M_AIS;
+      else mode[t] = ok ? M_PASS : M_AIS;
+      pend[t] = 1'b0;
+    end
+    e.trib[l]   = t;
+    e.vt_spe[l] = m.vt_spe;
+    e.v5_any[l] = m.lo_start && !m.lopoh;
+    case (mode[t])
+      M_PASS: e.data[l] = m.lo_srv_fail ? 8'hFF : d;
+      M_UNEQ: e.data[l] = m.vt_spe ? 8'h00 : d;
+      default: e.data[l] = 8'hFF;
+    endcase
+    if (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail)) ais_bytes++;
+    if (mode[t] == M_UNEQ && m.vt_spe) uneq_bytes++;
+    e.v5_term[l] = e.v5_any[l] && mode[t] == M_PASS && ok && term[t];
+    e.v5_uneq[l] = e.v5_any[l] && mode[t] == M_UNEQ;
+    if (mode[t] != M_AIS && ok && (add_v1 != v1)) mark_count++;
+  endtask
+
+  // One frame of the stream: slot TU3_SLOT carries a TU-3, every other slot
+  // 28 VT1.5 in the column order of the standard
+  task automatic send_frame(int f);
+    for (int r = 0; r < 9; r++) begin
+      for (int c = 0; c < 87; c++) begin
+        for (int w = 0; w < WORDS; w++) begin
+          exp_t e;
+          e = '{valid: 1'b1, default: '0};
+          if ($urandom_range(99) < idle_pct) idle(1);
+          in_word          = '0;
+          in_word.valid    = 1'b1;
+          in_word.fs       = (r == 0 && c == 0 && w == 0);
+          in_word.row      = fzo_row_t'(r);
+          in_word.col      = fzo_col_t'(c);
+          in_word.word_idx = fzo_word_idx_t'(w);
+          for (int l = 0; l < 4; l++) begin
+            int s;
+            fzo_byte_t d;
+            fzo_lane_mark_t m;
+            logic av1;
+            s   = 4 * w + l;
+            d   = 8'($urandom);
+            m   = '0;
+            av1 = 1'b0;
+            e.data[l] = d;
+            if (s == TU3_SLOT && c >= 1 && !(c == 1 && r >= 3)) begin
+              tu3_byte(f, r, c, s * K_NUM, d, m);
+              model_byte(s * K_NUM, 1'b1, d, m, 1'b0, r, e, l);
+            end else if (s != TU3_SLOT && c != 0 && c != 29 && c != 58) begin
+              int k;
+              int g;
+              int j;
+              int t;
+              k = (c < 29) ? c - 1 : (c < 58) ? c - 2 : c - 3;
+              g = k % 7;
+              j = k / 7;
+              t = s * K_NUM + 4 * g + j % 4;
+              vt_byte(f, r, j / 4, t, d, m, av1);
+              model_byte(t, 1'b0, d, m, av1, r, e, l);
+            end
+            in_word.data[31-8*l-:8] = d;
+            in_word.mark[l]         = m;
+            in_word.tx[l].add_v1    = av1;
+          end
+          exp_q.push_back(e);
+          @(posedge clk);
+          #0.1;
+        end
+      end
+    end
+    in_word = '0;
+  endtask
+
+  // ===========================================================================
+  // Host access
+  // ===========================================================================
+
+  task automatic win_access(logic write, int addr, fzo_data_t wdata, output fzo_data_t rdata,
+                            output logic err);
+    int waited;
+    win_req = '{req: 1'b1, write: write, addr: WIN_AW'(addr), wdata: wdata, wstrb: 4'hF};
+    waited  = 0;
+    do begin
+      idle(1);
+      waited++;
+      if (waited > 200) $fatal(1, "TEST FAILED: no ack for %h", addr);
+    end while (!win_rsp.ack);
+    rdata = win_rsp.rdata;
+    err   = win_rsp.err;
+    idle(1);
+    win_req = '0;
+  endtask
+
+  task automatic trib_write(int t);
+    fzo_data_t r;
+    logic err;
+    int a;
+    a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
+    win_access(1'b1, a, {26'd0, label[t], funeq[t], fais[t], term[t]}, r, err);
+    if (err) $fatal(1, "TEST FAILED: TRIB write of %0d answered with err", t);
+  endtask
+
+  task automatic trib_check(int t);
+    fzo_data_t r;
+    logic err;
+    int a;
+    a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
+    win_access(1'b0, a, '0, r, err);
+    if (err || r != {26'd0, label[t], funeq[t], fais[t], term[t]})
+      $fatal(1, "TEST FAILED: TRIB %0d reads %h err %b", t, r, err);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  string test_name;
+  int    frames;
+
+  // Source plan of every tributary: offsets, justifications, failures
+  task automatic plan_sources();
+    for (int t = 0; t < TRIBS; t++) begin
+      int s;
+      int k;
+      int off;
+      s   = t / K_NUM;
+      k   = t % K_NUM;
+      off = (s % 8 < 4) ? 0 : 30 + k;
+      for (int p = 0; p < PF_MAX; p++) begin
+        src[t][p] = '{st: PTR_NORM, off: off, just: 0};
+      end
+      // every fourth tributary justifies, alternating increment and decrement
+      if (off != 0 && k % 4 == 1) begin
+        for (int p = 1; p < PF_MAX; p++) begin
+          int j;
+          j         = (p % 2 == 1) ? 1 : -1;
+          off       = off + j;
+          src[t][p] = '{st: PTR_NORM, off: off, just: j};
+        end
+      end
+    end
+    // TU-3 on its own slot, justifying every fourth frame
+    begin
+      int t;
+      int off;
+      t   = TU3_SLOT * K_NUM;
+      off = 100;
+      for (int p = 0; p < PF_MAX; p++) begin
+        int j;
+        j         = (p % 4 == 3) ? 1 : 0;
+        off       = off + j;
+        src[t][p] = '{st: PTR_NORM, off: off, just: j};
+      end
+    end
+  endtask
+
+  task automatic set_state(int t, int p0, int p1, fzo_ptr_state_e st);
+    for (int p = p0; p <= p1 && p < PF_MAX; p++) src[t][p].st = st;
+  endtask
+
+  // Release superframe of a VT with a source increment in it
+  task automatic justify_at(int t, int p, int j);
+    src[t][p].just = j;
+    for (int q = p; q < PF_MAX; q++) src[t][q].off = src[t][p-1].off + j;
+  endtask
+
+  task automatic between_frames(int f);
+    // host actions before frame f, applied from its V1 bytes
+    int t;
+    case (test_name)
+      "ais": begin
+        if (f == 4) begin
+          for (int s = 0; s < STS_NUM; s += 5) begin
+            t       = s * K_NUM + 2;
+            fais[t] = 1'b1;
+            trib_write(t);
+          end
+          fais[TU3_SLOT*K_NUM] = 1'b1;
+          trib_write(TU3_SLOT * K_NUM);
+        end
+        if (f == 12) begin
+          for (int s = 0; s < STS_NUM; s += 5) begin
+            t       = s * K_NUM + 2;
+            fais[t] = 1'b0;
+            trib_write(t);
+          end
+          fais[TU3_SLOT*K_NUM] = 1'b0;
+          trib_write(TU3_SLOT * K_NUM);
+        end
+        if (f == 8) begin
+          lpi_clr = '{valid: 1'b1, kind: CLR_VTG, slot: fzo_slot_t'(6), group: 3'd2};
+          for (int m = 0; m < 4; m++) pend[6*K_NUM+8+m] = 1'b1;
+          idle(1);
+          lpi_clr = '{valid: 1'b1, kind: CLR_TUG3, slot: fzo_slot_t'(7), group: 3'd0};
+          hpi_clr = '{valid: 1'b1, kind: CLR_STS3, slot: fzo_slot_t'(3), group: 3'd0};
+          for (int k = 0; k < K_NUM; k++) pend[7*K_NUM+k] = 1'b1;
+          for (int r = 0; r < 3; r++)
+            for (int k = 0; k < K_NUM; k++) pend[(3+r*STS_NUM/3)*K_NUM+k] = 1'b1;
+          idle(1);
+          lpi_clr = '0;
+          hpi_clr = '0;
+        end
+      end
+      "uneq": begin
+        if (f == 4 || f == 12) begin
+          for (int s = 0; s < STS_NUM; s += 3) begin
+            for (int k = 0; k < K_NUM; k += 7) begin
+              t        = s * K_NUM + k;
+              funeq[t] = (f == 4);
+              trib_write(t);
+            end
+          end
+          funeq[TU3_SLOT*K_NUM] = (f == 4);
+          trib_write(TU3_SLOT * K_NUM);
+        end
+      end
+      "rdi": begin
+        // one answer with RDI for every tributary, in frame 9 or 10
+        if (f == 9) for (int s = 0; s < STS_NUM; s += 7) rdi_lvl[s*K_NUM+4] = 1'b1;
+        if (f == 11) for (int s = 0; s < STS_NUM; s += 7) rdi_lvl[s*K_NUM+4] = 1'b0;
+      end
+      "rei": begin
+        // V5 of these tributaries in frames 4P+2, so the blocks before
+        // frames 25 and 26 meet in one field
+        if (f == 10 || f == 18 || f == 25 || f == 26) begin
+          for (int s = 4; s < STS_NUM; s += 8) begin
+            t = s * K_NUM + 6;
+            rei_pend[t] = 1;
+            if (f != 26) rei_blocks[t]++;
+          end
+        end
+      end
+      default: ;
+    endcase
+    idle(30);
+  endtask
+
+  task automatic prepare();
+    plan_sources();
+    for (int t = 0; t < TRIBS; t++) begin
+      term[t]  = (t % 2 == 0);
+      fais[t]  = 1'b0;
+      funeq[t] = 1'b0;
+      label[t] = 3'(t % 7 + 1);
+      mode[t]  = M_AIS;
+      pend[t]  = 1'b0;
+      hold[t]  = 0;
+      rei_pend[t] = 0;
+      rdi_lvl[t] = 1'b0;
+      rei_sent[t] = 0;
+      rdi_sent[t] = 0;
+      rei_blocks[t] = 0;
+      far_ok[t] = 1'b0;
+      far_bip[t] = '0;
+      bad_v1_trib[t] = 1'b0;
+    end
+    case (test_name)
+      "ais": begin
+        for (int s = 0; s < STS_NUM; s += 4) begin
+          set_state(s * K_NUM + 3, 2, 3, PTR_AIS);
+          set_state(s * K_NUM + 5, 2, 4, PTR_LOP);
+        end
+        for (int s = 0; s < STS_NUM; s += 5) begin
+          // source increments in the superframe that releases forced AIS
+          if (src[s*K_NUM+2][3].off >= 30) justify_at(s * K_NUM + 2, 3, 1);
+        end
+        set_state(TU3_SLOT * K_NUM, 20, 22, PTR_AIS);
+      end
+      "uneq": begin
+        for (int s = 0; s < STS_NUM; s += 3) begin
+          set_state(s * K_NUM + 7, 1, 3, PTR_LOP);
+          if (src[s*K_NUM][3].off >= 30) justify_at(s * K_NUM, 3, -1);
+        end
+      end
+      "rdi": cfg_glob.sdh = 1'b0;
+      "marks": begin
+        bad_v1_trib[9*K_NUM+1] = 1'b1;
+        bad_v1_trib[10*K_NUM+13] = 1'b1;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic finish_checks();
+    fzo_data_t r;
+    logic err;
+    int checked;
+    checked = 0;
+    for (int t = 0; t < TRIBS; t += 37) begin
+      trib_check(t);
+      checked++;
+    end
+    win_access(1'b0, 3, '0, r, err);
+    if (err || r != 32'(mark_count))
+      $fatal(1, "TEST FAILED: MARK_COUNT %0d, expected %0d", r, mark_count);
+    win_access(1'b0, 1, '0, r, err);
+    if (r[0] != (mark_count != 0)) $fatal(1, "TEST FAILED: IRQ_CHG %b", r);
+    win_access(1'b0, 'h4000 + 32 * 2 + 28, '0, r, err);
+    if (!err) $fatal(1, "TEST FAILED: tributary 28 of a slot answered without err");
+    for (int l = 0; l < LANE_NUM; l++) begin
+      if (ans_q[l].size() != 0)
+        $fatal(1, "TEST FAILED: %0d requests on lane %0d without a terminated V5", ans_q[l].size(),
+               l);
+    end
+    case (test_name)
+      "rei": begin
+        for (int s = 0; s < STS_NUM; s += 2) begin
+          int t;
+          t = s * K_NUM + 6;
+          if (s % 8 != 4) continue;
+          if (rei_sent[t] != rei_blocks[t] || rei_blocks[t] != 3)
+            $fatal(1, "TEST FAILED: tributary %0d sent REI %0d times for %0d blocks", t,
+                   rei_sent[t], rei_blocks[t]);
+        end
+      end
+      "rdi": begin
+        for (int s = 0; s < STS_NUM; s += 7) begin
+          int t;
+          t = s * K_NUM + 4;
+          if (s == TU3_SLOT) continue;
+          if (term[t] && rdi_sent[t] != 20)
+            $fatal(1, "TEST FAILED: tributary %0d sent RDI-V in %0d V5 bytes", t, rdi_sent[t]);
+        end
+      end
+      "ais": if (ais_bytes == 0) $fatal(1, "TEST FAILED: no AIS-V byte");
+      "uneq": if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
+      "marks": if (mark_count == 0) $fatal(1, "TEST FAILED: no mark mismatch");
+      default: ;
+    endcase
+    if (bip_checked == 0) $fatal(1, "TEST FAILED: no BIP-2 checked");
+    $display("%0d V5 bytes generated, %0d BIP-2 checked, %0d AIS-V bytes, %0d unequipped bytes",
+             v5_gen, bip_checked, ais_bytes, uneq_bytes);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pass";
+    if (!$value$plusargs("frames=%d", frames)) frames = 16;
+    cfg_glob    = '0;
+    cfg_glob.sdh = 1'b1;
+    tick        = '0;
+    lpi_clr     = '0;
+    hpi_clr     = '0;
+    in_word     = '0;
+    win_req     = '0;
+    idle_pct    = 19;
+    cycle       = 0;
+    rsp_pipe    = '{default: '{default: '0}};
+    rst_n       = 1'b0;
+    prepare();
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    while (init_busy) idle(1);
+    for (int t = 0; t < TRIBS; t++) if (term[t] || label[t] != 0) trib_write(t);
+    idle(20);
+    for (int f = 0; f < frames; f++) begin
+      between_frames(f);
+      send_frame(f);
+    end
+    idle(40);
+    finish_checks();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
