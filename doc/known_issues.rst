@@ -17,8 +17,14 @@ the idle values given in the table.
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
 Low-order path monitor                 No low-order event records, PSLVERR
-Transmit low-order generator           Add words pass unchanged, no tributary back-reporting
-                                       request, sub-window 5 answers with PSLVERR
+Transmit low-order J2, K4 and Z7       J2, K4 and Z7 pass from the add bus unchanged, no
+                                       ERDI-V is sent
+Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass from the add
+                                       bus unchanged
+Transmit low-order own pointer         A forced unequipped tributary whose source pointer
+                                       fails is sent as AIS-V
+Transmit tributary justification       No PPJC-Gen, NPJC-Gen, PJCS-Gen or PJCDiff per
+counts                                 tributary
 Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
                                        transmit specification
 =====================================  ======================================================
@@ -171,6 +177,20 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
+   * - TX low-order
+     - The RDI hold counts sit in a 1,536 x 5 ``fzo_ram_1r1w`` per lane, which
+       the wrapper tiles into twelve 128 x 64 register-file macros, so most of
+       their width is unused. Packing the counts with other per-tributary
+       state needs a second writer on the configuration memory.
+   * - TX low-order
+     - RFI-V is copied from the correlator answer for every tributary type,
+       and the correlator sends 0 in this release.
+   * - TX low-order
+     - The unit bench builds its own add stream marks instead of running the
+       low-order interpreter instance, and checks the far end by byte
+       equality with the source in ``PASS`` spans rather than by a far-end
+       pointer interpreter. No top-level test drives VT tributaries through
+       the transmit chain yet.
 
 3. Failing tests and open mutants
 =================================

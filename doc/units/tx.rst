@@ -455,8 +455,8 @@ that the instance sets on the add stream (``vbyte``, ``vbyte_idx``,
 ``vt_spe``, ``lo_start``, ``lopoh``, ``trib``, ``lo_ptr_state``,
 ``lo_srv_fail``), so the tributary structure is the instance's ``SLOT``
 provisioning in sub-window 2. A byte belongs to a tributary when its
-``lo_ptr_state`` is not ``PTR_INIT``. The latency is 4 cycles for every word,
-valid or not.
+``lo_ptr_state`` is not ``PTR_INIT``. The latency is 5 cycles for every word,
+valid or not, so the stage adds 5 cycles to the chain of section 3.1.
 
 At the V1 byte of every VT tributary the stage decides the mode of the
 tributary from that V1 to the byte before its next V1, so one decision covers
@@ -476,8 +476,9 @@ Ord   Mode      Condition                             V1 and V2 sent
 6     ``PASS``  otherwise                             Source V1 and V2 unchanged
 ====  ========  ====================================  ==============================
 
-A TU-3 has no V1 mark. Its bytes take the mode ``AIS`` on ``FORCE_AIS`` or a
-set ``lo_srv_fail`` and ``PASS`` otherwise, decided byte by byte.
+A TU-3 is decided in the same way at its H3 (the ``vbyte`` in row 2), and the
+mode holds from that H3 to the H2 of the next frame. ``FORCE_UNEQ`` has no
+effect on a TU-3, so a TU-3 is only ever in mode ``AIS`` or ``PASS``.
 
 9.2 Bytes sent
 --------------
@@ -523,8 +524,8 @@ Bits   Field       Value
 =====  ==========  ===============================================================
 
 The V5 byte raises a request on ``tx_dcpm_trib_req_o`` of its lane with
-``take`` set, one cycle after the byte enters the stage, and the answer is
-used when it arrives ``BACK_LAT`` (2) cycles later. No other byte makes a
+``take`` set, 2 cycles after the byte is on ``lpi_lpg_word_i``, and the
+answer is used when it arrives ``BACK_LAT`` (2) cycles later. No other byte makes a
 request, so a pending REI is cleared only by a V5 that carries it. Each
 tributary has a hold count of V5 bytes. An answer with ``rdi`` set loads it
 with 0 in SDH mode and 19 in SONET mode, and any other V5 of a terminated
@@ -540,8 +541,8 @@ after a return to ``PASS`` carries the parity of the bytes actually sent.
 
 A clear on ``lpi_clr_i`` (``CLR_VTG`` or ``CLR_TUG3``) or on ``hpi_clr_i``
 (``CLR_STS3`` for the three slots of the STS-3 group, ``CLR_TUG3``) sets a
-pending bit for every tributary it covers. The next V1 of the tributary takes
-mode ``AIS``, clears the bit, and sets the hold count to 0. The instance marks
+pending bit for every tributary it covers. The next V1 (TU-3 H3) of the
+tributary takes mode ``AIS`` and clears the bit. The instance marks
 the tributaries of a new structure as LOP until their pointers are accepted,
 so AIS-V is sent until then.
 
@@ -572,12 +573,13 @@ Offset              Name            Access  Reset  Fields
                                                    [2] ``FORCE_UNEQ``, [5:3] ``LABEL``
 ==================  ==============  ======  =====  =================================================
 
-A register access is answered with ``ack`` 2 cycles after ``req`` is first
-seen. A ``TRIB`` write is answered the same way. A ``TRIB`` read waits for a
-cycle in which the datapath does not read the lane's configuration memory
-(any cycle without a V1 or V5 byte on that lane), so it is answered within
-``7*STS_NUM + 4`` cycles at full line rate. Every access during the sweep is
-answered with ``err``. ``MARK_COUNT`` saturates at 65,535 and any write clears
+A register access is answered with ``ack`` 3 cycles after ``req`` is first
+seen, and the request must be low in the cycle after ``ack``. A ``TRIB``
+access waits for a cycle in which the lane reads no configuration (no V1,
+TU-3 H3 or V5 byte on that lane), at the latest the next idle cycle of the
+stream. A write is answered 2 cycles after that cycle and a read 3 cycles
+after it.
+Every access during the sweep is answered with ``err``. ``MARK_COUNT`` saturates at 65,535 and any write clears
 it. A write to ``TRIB`` acts from the next V1 or V5 of the tributary.
 
 9.7 Storage and reset
@@ -589,7 +591,7 @@ default build.
 ==================================  ===============================  ============
 Memory                              Size per lane                    Kind
 ==================================  ===============================  ============
-``TRIB`` configuration              1,536 x 6 bits                   ``fzo_ram_1r1w``
+``TRIB`` configuration              1,536 x 6 bits                   ``fzo_ram_sp``
 RDI hold counts                     1,536 x 5 bits                   ``fzo_ram_1r1w``
 Mode, pending clear, BIP-2          48 x 28 x 5 bits                 flops
 ==================================  ===============================  ============
@@ -597,7 +599,8 @@ Mode, pending clear, BIP-2          48 x 28 x 5 bits                 flops
 The memories are addressed by ``32*(s div 4) + k``, so 4 of every 32 words
 are unused. After a core reset the two RAMs are swept to 0 in ``8*STS_NUM``
 cycles, and ``init_busy_o`` is high meanwhile. The flop files are reset to
-``AIS`` with the pending bit clear.
+mode ``AIS`` with the pending bit and the BIP-2 clear, so every tributary
+sends AIS-V until its first V1 (TU-3 H3).
 
 9.8 Not built
 -------------

@@ -30,6 +30,10 @@ module fzo_tx_lpg_chk (
   a_valid_delay :
   assert property (##LAT out_word.valid == $past(in_word.valid, LAT));
 
+  // The sweep owns the configuration memory, so no word may arrive
+  a_no_word_in_sweep :
+  assert property (init_busy |-> !in_word.valid);
+
   a_fs_delay :
   assert property (##LAT out_word.fs == $past(in_word.fs, LAT));
 

@@ -132,10 +132,9 @@ module fzo_tx_lpg
     host_rd = '0;
     cfg_wr  = '0;
     if ((host_state_q == HOST_EXEC) && trib_ok && !sweep_q) begin
-      if (host_write_q) begin
-        cfg_wr[trib_lane] = 1'b1;
-      end else if (!lane_cfg_busy[trib_lane]) begin
-        host_rd[trib_lane] = 1'b1;
+      if (!lane_cfg_busy[trib_lane]) begin
+        cfg_wr[trib_lane]  = host_write_q;
+        host_rd[trib_lane] = !host_write_q;
       end
     end
   end
@@ -273,7 +272,7 @@ module fzo_tx_lpg
             err_q        <= 1'b1;
             rdata_q      <= '0;
             host_state_q <= HOST_DONE;
-          end else if (!trib_sel || host_write_q) begin
+          end else if (!trib_sel || cfg_wr[trib_lane]) begin
             err_q        <= 1'b0;
             rdata_q      <= host_write_q ? '0 : reg_rdata;
             host_state_q <= HOST_DONE;

@@ -149,17 +149,17 @@ module fzo_tx_lpg_lane
   logic                  hold_rd;
   logic     [MEM_AW-1:0] hold_rd_addr;
 
-  fzo_ram_1r1w #(
+  // Host and sweep accesses take only cycles without a datapath read
+  fzo_ram_sp #(
       .DEPTH(MEM_DEPTH),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
-      .clk      (clk),
-      .rd_en_i  (dp_rd || host_rd_i),
-      .rd_addr_i(dp_rd ? dp_addr : host_addr_i),
-      .rd_data_o(cfg_q1),
-      .wr_en_i  (sweep_i || cfg_wr_i),
-      .wr_addr_i(sweep_i ? sweep_addr_i : cfg_wr_addr_i),
-      .wr_data_i(sweep_i ? '0 : cfg_wr_data_i)
+      .clk    (clk),
+      .en_i   (dp_rd || host_rd_i || cfg_wr_i || sweep_i),
+      .write_i(!dp_rd && (cfg_wr_i || sweep_i)),
+      .addr_i (dp_rd ? dp_addr : sweep_i ? sweep_addr_i : cfg_wr_i ? cfg_wr_addr_i : host_addr_i),
+      .wdata_i(sweep_i ? '0 : cfg_wr_data_i),
+      .rdata_o(cfg_q1)
   );
 
   assign host_rdata_o = cfg_q1;

@@ -74,33 +74,33 @@ module tb_tx_lpg;
     int             just;
   } src_t;
 
-  src_t src[TRIBS][PF_MAX];
+  src_t       src         [TRIBS]                           [PF_MAX];
 
   // Host provisioning as the bench wrote it
-  logic                   term[TRIBS];
-  logic                   fais[TRIBS];
-  logic                   funeq[TRIBS];
-  logic [2:0]             label[TRIBS];
+  logic       term        [TRIBS];
+  logic       fais        [TRIBS];
+  logic       funeq       [TRIBS];
+  logic [2:0] label       [TRIBS];
 
   // Model state
-  int                     mode[TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
-  logic                   pend[TRIBS];
-  int                     hold[TRIBS];
-  int                     rei_pend[TRIBS];
-  logic                   rdi_lvl[TRIBS];
-  int                     rei_sent[TRIBS];
-  int                     rdi_sent[TRIBS];
-  int                     rei_blocks[TRIBS];
-  int                     mark_count;
-  logic                   bad_v1_trib[TRIBS];
+  int         mode        [TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
+  logic       pend        [TRIBS];
+  int         hold        [TRIBS];
+  int         rei_pend    [TRIBS];
+  logic       rdi_lvl     [TRIBS];
+  int         rei_sent    [TRIBS];
+  int         rdi_sent    [TRIBS];
+  int         rei_blocks  [TRIBS];
+  int         mark_count;
+  logic       bad_v1_trib [TRIBS];
 
   // Far-end BIP-2 over the output bytes
-  logic [1:0]             far_bip[TRIBS];
-  logic                   far_ok[TRIBS];
-  int                     bip_checked;
-  int                     v5_gen;
-  int                     ais_bytes;
-  int                     uneq_bytes;
+  logic [1:0] far_bip     [TRIBS];
+  logic       far_ok      [TRIBS];
+  int         bip_checked;
+  int         v5_gen;
+  int         ais_bytes;
+  int         uneq_bytes;
 
   localparam int M_AIS = 0;
   localparam int M_PASS = 1;
@@ -120,12 +120,12 @@ module tb_tx_lpg;
 
   typedef struct {
     logic      valid;
-    fzo_byte_t data    [4];
-    logic      v5_term [4];
-    logic      v5_uneq [4];
-    logic      v5_any  [4];
-    logic      vt_spe  [4];
-    int        trib    [4];
+    fzo_byte_t data[4];
+    logic      v5_term[4];
+    logic      v5_uneq[4];
+    logic      v5_any[4];
+    logic      vt_spe[4];
+    int        trib[4];
   } exp_t;
 
   exp_t exp_q[$];
@@ -150,7 +150,7 @@ module tb_tx_lpg;
       fzo_back_rsp_t a;
       a = '0;
       if (rst_n && trib_req[l].valid) begin
-        int t;
+        int   t;
         ans_t e;
         t = int'(trib_req[l].chan);
         if ((t % K_NUM == 0 && slot_of(t) == TU3_SLOT) || (int'(slot_of(t)) % 4 != l))
@@ -190,13 +190,13 @@ module tb_tx_lpg;
       for (int l = 0; l < LANE_NUM; l++) begin
         fzo_byte_t got;
         fzo_byte_t want;
-        int t;
+        int        t;
         got  = out_word.data[31-8*l-:8];
         want = e.data[l];
         t    = e.trib[l];
         if (e.v5_term[l]) begin
           ans_t a;
-          int run;
+          int   run;
           if (ans_q[l].size() == 0) $fatal(1, "TEST FAILED: V5 of %0d without a request", t);
           a = ans_q[l].pop_front();
           if (a.chan != t) $fatal(1, "TEST FAILED: request for %0d, V5 of %0d", a.chan, t);
@@ -212,13 +212,21 @@ module tb_tx_lpg;
           v5_gen++;
         end
         if (got !== want)
-          $fatal(1, "TEST FAILED: cycle %0d lane %0d trib %0d byte %h, expected %h", cycle, l, t,
-                 got, want);
+          $fatal(
+              1,
+              "TEST FAILED: cycle %0d lane %0d trib %0d byte %h, expected %h",
+              cycle,
+              l,
+              t,
+              got,
+              want
+          );
         if (e.v5_any[l]) begin
           if ((e.v5_term[l] || e.v5_uneq[l]) && far_ok[t]) begin
             if (got[7:6] != far_bip[t])
-              $fatal(1, "TEST FAILED: tributary %0d BIP-2 %b, recomputed %b", t, got[7:6],
-                     far_bip[t]);
+              $fatal(
+                  1, "TEST FAILED: tributary %0d BIP-2 %b, recomputed %b", t, got[7:6], far_bip[t]
+              );
             bip_checked++;
           end
           far_bip[t] = bip_of(got);
@@ -239,7 +247,7 @@ module tb_tx_lpg;
   task automatic idle(int n);
     for (int i = 0; i < n; i++) begin
       exp_t e;
-      e = '{valid: 1'b0, default: '0};
+      e       = '{valid: 1'b0, default: '0};
       in_word = '0;
       for (int l = 0; l < 4; l++) begin
         e.data[l] = 8'h00;
@@ -252,8 +260,8 @@ module tb_tx_lpg;
   endtask
 
   // Byte of a VT1.5 tributary in frame f, row r, own column v
-  task automatic vt_byte(int f, int r, int v, int t, output fzo_byte_t d,
-                         output fzo_lane_mark_t m, output logic add_v1);
+  task automatic vt_byte(int f, int r, int v, int t, output fzo_byte_t d, output fzo_lane_mark_t m,
+                         output logic add_v1);
     int   ph;
     int   p;
     int   q;
@@ -314,10 +322,10 @@ module tb_tx_lpg;
                           output fzo_lane_mark_t m);
     int   p;
     src_t s;
-    m = '0;
-    d = 8'($urandom);
-    p = (r < 2) ? f - 1 : f;
-    s = (p < 0) ? '{st: PTR_LOP, off: 0, just: 0} : src[t][p];
+    m              = '0;
+    d              = 8'($urandom);
+    p              = (r < 2) ? f - 1 : f;
+    s              = (p < 0) ? '{st: PTR_LOP, off: 0, just: 0} : src[t][p];
     m.trib         = fzo_trib_t'(t);
     m.lo_ptr_state = s.st;
     m.lo_srv_fail  = (s.st != PTR_NORM);
@@ -355,8 +363,8 @@ module tb_tx_lpg;
     e.vt_spe[l] = m.vt_spe;
     e.v5_any[l] = m.lo_start && !m.lopoh;
     case (mode[t])
-      M_PASS: e.data[l] = m.lo_srv_fail ? 8'hFF : d;
-      M_UNEQ: e.data[l] = m.vt_spe ? 8'h00 : d;
+      M_PASS:  e.data[l] = m.lo_srv_fail ? 8'hFF : d;
+      M_UNEQ:  e.data[l] = m.vt_spe ? 8'h00 : d;
       default: e.data[l] = 8'hFF;
     endcase
     if (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail)) ais_bytes++;
@@ -382,14 +390,14 @@ module tb_tx_lpg;
           in_word.col      = fzo_col_t'(c);
           in_word.word_idx = fzo_word_idx_t'(w);
           for (int l = 0; l < 4; l++) begin
-            int s;
-            fzo_byte_t d;
+            int             s;
+            fzo_byte_t      d;
             fzo_lane_mark_t m;
-            logic av1;
-            s   = 4 * w + l;
-            d   = 8'($urandom);
-            m   = '0;
-            av1 = 1'b0;
+            logic           av1;
+            s         = 4 * w + l;
+            d         = 8'($urandom);
+            m         = '0;
+            av1       = 1'b0;
             e.data[l] = d;
             if (s == TU3_SLOT && c >= 1 && !(c == 1 && r >= 3)) begin
               tu3_byte(f, r, c, s * K_NUM, d, m);
@@ -441,8 +449,8 @@ module tb_tx_lpg;
 
   task automatic trib_write(int t);
     fzo_data_t r;
-    logic err;
-    int a;
+    logic      err;
+    int        a;
     a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
     win_access(1'b1, a, {26'd0, label[t], funeq[t], fais[t], term[t]}, r, err);
     if (err) $fatal(1, "TEST FAILED: TRIB write of %0d answered with err", t);
@@ -450,8 +458,8 @@ module tb_tx_lpg;
 
   task automatic trib_check(int t);
     fzo_data_t r;
-    logic err;
-    int a;
+    logic      err;
+    int        a;
     a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
     win_access(1'b0, a, '0, r, err);
     if (err || r != {26'd0, label[t], funeq[t], fais[t], term[t]})
@@ -543,7 +551,7 @@ module tb_tx_lpg;
           hpi_clr = '{valid: 1'b1, kind: CLR_STS3, slot: fzo_slot_t'(3), group: 3'd0};
           for (int k = 0; k < K_NUM; k++) pend[7*K_NUM+k] = 1'b1;
           for (int r = 0; r < 3; r++)
-            for (int k = 0; k < K_NUM; k++) pend[(3+r*STS_NUM/3)*K_NUM+k] = 1'b1;
+          for (int k = 0; k < K_NUM; k++) pend[(3+r*STS_NUM/3)*K_NUM+k] = 1'b1;
           idle(1);
           lpi_clr = '0;
           hpi_clr = '0;
@@ -572,7 +580,7 @@ module tb_tx_lpg;
         // frames 25 and 26 meet in one field
         if (f == 10 || f == 18 || f == 25 || f == 26) begin
           for (int s = 4; s < STS_NUM; s += 8) begin
-            t = s * K_NUM + 6;
+            t           = s * K_NUM + 6;
             rei_pend[t] = 1;
             if (f != 26) rei_blocks[t]++;
           end
@@ -586,20 +594,20 @@ module tb_tx_lpg;
   task automatic prepare();
     plan_sources();
     for (int t = 0; t < TRIBS; t++) begin
-      term[t]  = (t % 2 == 0);
-      fais[t]  = 1'b0;
-      funeq[t] = 1'b0;
-      label[t] = 3'(t % 7 + 1);
-      mode[t]  = M_AIS;
-      pend[t]  = 1'b0;
-      hold[t]  = 0;
-      rei_pend[t] = 0;
-      rdi_lvl[t] = 1'b0;
-      rei_sent[t] = 0;
-      rdi_sent[t] = 0;
-      rei_blocks[t] = 0;
-      far_ok[t] = 1'b0;
-      far_bip[t] = '0;
+      term[t]        = (t % 2 == 0);
+      fais[t]        = 1'b0;
+      funeq[t]       = 1'b0;
+      label[t]       = 3'(t % 7 + 1);
+      mode[t]        = M_AIS;
+      pend[t]        = 1'b0;
+      hold[t]        = 0;
+      rei_pend[t]    = 0;
+      rdi_lvl[t]     = 1'b0;
+      rei_sent[t]    = 0;
+      rdi_sent[t]    = 0;
+      rei_blocks[t]  = 0;
+      far_ok[t]      = 1'b0;
+      far_bip[t]     = '0;
       bad_v1_trib[t] = 1'b0;
     end
     case (test_name)
@@ -620,9 +628,18 @@ module tb_tx_lpg;
           if (src[s*K_NUM][3].off >= 30) justify_at(s * K_NUM, 3, -1);
         end
       end
-      "rdi": cfg_glob.sdh = 1'b0;
+      "rdi":   cfg_glob.sdh = 1'b0;
+      "dense": begin
+        // V1 and V5 of every tributary in the phase-0 frame, a read in every
+        // valid word of the runs, no idle word inside a frame
+        idle_pct = 0;
+        for (int t = 0; t < TRIBS; t++) begin
+          if (t / K_NUM == TU3_SLOT) continue;
+          for (int p = 0; p < PF_MAX; p++) src[t][p] = '{st: PTR_NORM, off: 78, just: 0};
+        end
+      end
       "marks": begin
-        bad_v1_trib[9*K_NUM+1] = 1'b1;
+        bad_v1_trib[9*K_NUM+1]   = 1'b1;
         bad_v1_trib[10*K_NUM+13] = 1'b1;
       end
       default: ;
@@ -631,8 +648,8 @@ module tb_tx_lpg;
 
   task automatic finish_checks();
     fzo_data_t r;
-    logic err;
-    int checked;
+    logic      err;
+    int        checked;
     checked = 0;
     for (int t = 0; t < TRIBS; t += 37) begin
       trib_check(t);
@@ -647,8 +664,9 @@ module tb_tx_lpg;
     if (!err) $fatal(1, "TEST FAILED: tributary 28 of a slot answered without err");
     for (int l = 0; l < LANE_NUM; l++) begin
       if (ans_q[l].size() != 0)
-        $fatal(1, "TEST FAILED: %0d requests on lane %0d without a terminated V5", ans_q[l].size(),
-               l);
+        $fatal(
+            1, "TEST FAILED: %0d requests on lane %0d without a terminated V5", ans_q[l].size(), l
+        );
     end
     case (test_name)
       "rei": begin
@@ -657,8 +675,13 @@ module tb_tx_lpg;
           t = s * K_NUM + 6;
           if (s % 8 != 4) continue;
           if (rei_sent[t] != rei_blocks[t] || rei_blocks[t] != 3)
-            $fatal(1, "TEST FAILED: tributary %0d sent REI %0d times for %0d blocks", t,
-                   rei_sent[t], rei_blocks[t]);
+            $fatal(
+                1,
+                "TEST FAILED: tributary %0d sent REI %0d times for %0d blocks",
+                t,
+                rei_sent[t],
+                rei_blocks[t]
+            );
         end
       end
       "rdi": begin
@@ -670,8 +693,8 @@ module tb_tx_lpg;
             $fatal(1, "TEST FAILED: tributary %0d sent RDI-V in %0d V5 bytes", t, rdi_sent[t]);
         end
       end
-      "ais": if (ais_bytes == 0) $fatal(1, "TEST FAILED: no AIS-V byte");
-      "uneq": if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
+      "ais":   if (ais_bytes == 0) $fatal(1, "TEST FAILED: no AIS-V byte");
+      "uneq":  if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
       "marks": if (mark_count == 0) $fatal(1, "TEST FAILED: no mark mismatch");
       default: ;
     endcase
@@ -684,17 +707,16 @@ module tb_tx_lpg;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass";
     if (!$value$plusargs("frames=%d", frames)) frames = 16;
-    cfg_glob    = '0;
+    cfg_glob     = '0;
     cfg_glob.sdh = 1'b1;
-    tick        = '0;
-    lpi_clr     = '0;
-    hpi_clr     = '0;
-    in_word     = '0;
-    win_req     = '0;
-    idle_pct    = 19;
-    cycle       = 0;
-    rsp_pipe    = '{default: '{default: '0}};
-    rst_n       = 1'b0;
+    tick         = '0;
+    lpi_clr      = '0;
+    hpi_clr      = '0;
+    in_word      = '0;
+    win_req      = '0;
+    idle_pct     = 19;
+    cycle        = 0;
+    rsp_pipe     = '{default: '{default: '0}};
     prepare();
     repeat (4) @(posedge clk);
     #0.1;
