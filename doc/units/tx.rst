@@ -602,7 +602,45 @@ cycles, and ``init_busy_o`` is high meanwhile. The flop files are reset to
 mode ``AIS`` with the pending bit and the BIP-2 clear, so every tributary
 sends AIS-V until its first V1 (TU-3 H3).
 
-9.8 Not built
+9.8 Verification
+----------------
+
+The unit testbench (``dv/unit/tx_lpg``) drives ``fzo_tx_lpg`` alone in the
+48-slot build. It builds the add stream marks itself, as the low-order
+interpreter instance would set them, for 47 slots of 28 VT1.5 in the column
+order of the standard and one slot carrying a TU-3, with about 19% idle
+words. Its model, written from this section, decides the mode of every
+tributary at its V1 or H3 and predicts every byte. A correlator model
+answers each request 2 cycles later with its own pending REI and RDI level.
+The far end recomputes BIP-2 over the bytes that leave the stage and checks
+it in every generated V5. The checker ``dv/chk/fzo_tx_lpg_chk.sv`` is bound
+into the stage. The tests are listed in the following table.
+
+====================  ======  ==================================================================
+Test                  Frames  Content
+====================  ======  ==================================================================
+``tx_lpg_pass``       16      Offsets 0 and 30 to 57, every fourth tributary justifying once
+                              in every superframe, terminated and pass-through tributaries
+``tx_lpg_ais``        24      Forced AIS set and released while the source increments in the
+                              release superframe, source AIS, LOP, ``CLR_VTG``, ``CLR_TUG3``
+                              and ``CLR_STS3`` clears, forced AIS of the TU-3 released in a
+                              TU-3 justification frame, source AIS of the TU-3
+``tx_lpg_uneq``       24      Forced unequipped on valid sources and on LOP sources, released
+                              while the source decrements, ``FORCE_UNEQ`` on the TU-3
+``tx_lpg_rei``        32      Errored blocks in separate superframes and two in one superframe
+``tx_lpg_rdi``        96      SONET mode, one RDI answer, RDI-V in exactly 20 V5 bytes
+``tx_lpg_marks``      12      Two tributaries with a missing V1 mark, ``MARK_COUNT`` and
+                              ``IRQ_CHG``
+``tx_lpg_dense``      12      Every V1 and V5 in the phase-0 frame, no idle word in a frame
+====================  ======  ==================================================================
+
+Every test also reads back every 37th ``TRIB`` register and checks that a
+tributary number of 28 answers with ``err``. All seven tests pass. The bench
+checks the far end by byte equality with the source in ``PASS`` and ``UNEQ``
+spans, which the source's own pointers make legal, and runs no far-end
+pointer interpreter.
+
+9.9 Not built
 -------------
 
 The following parts of the low-order generator are not built in this

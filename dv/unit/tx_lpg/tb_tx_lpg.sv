@@ -495,7 +495,8 @@ module tb_tx_lpg;
         end
       end
     end
-    // TU-3 on its own slot, justifying every fourth frame
+    // TU-3 on its own slot, justifying every fourth frame, also in frame 12
+    // where forced AIS is released
     begin
       int t;
       int off;
@@ -503,7 +504,7 @@ module tb_tx_lpg;
       off = 100;
       for (int p = 0; p < PF_MAX; p++) begin
         int j;
-        j         = (p % 4 == 3) ? 1 : 0;
+        j         = (p % 4 == 0) ? 1 : 0;
         off       = off + j;
         src[t][p] = '{st: PTR_NORM, off: off, just: j};
       end
