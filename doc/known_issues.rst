@@ -23,8 +23,6 @@ Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass f
                                        bus unchanged
 Transmit low-order own pointer         A forced unequipped tributary whose source pointer
                                        fails is sent as AIS-V
-Transmit tributary justification       No PPJC-Gen, NPJC-Gen, PJCS-Gen or PJCDiff per
-counts                                 tributary
 Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
                                        transmit specification
 =====================================  ======================================================

@@ -554,7 +554,32 @@ clear, ``add_v1`` is compared with the interpreted V1 position (``vbyte`` with
 ``vbyte_idx`` 0). Each byte that differs increments ``MARK_COUNT`` and sets
 ``IRQ_CHG.MARK``.
 
-9.6 Registers of sub-window 5
+9.6 Justification counts
+------------------------
+
+Every tributary keeps the counts of the following table in a
+``fzo_cnt_table`` (common blocks specification, section 8) of four 12-bit
+counters per tributary, swapped by ``tick_i.sec``. A count is taken at the V3
+(TU-3 H3) byte that carries ``lo_inc`` or ``lo_dec``, 2 cycles after the
+byte is on ``lpi_lpg_word_i``, so an event in the cycle of ``tick_i.sec``
+counts in the second that ends.
+
+============  ===============================================================
+Counter       Counts
+============  ===============================================================
+``PPJC_GEN``  Increments sent, in a ``PASS`` or ``UNEQ`` span with
+              ``lo_srv_fail`` clear
+``NPJC_GEN``  Decrements sent, likewise
+``PPJC_ADD``  Increments received on the add bus, in any mode
+``NPJC_ADD``  Decrements received on the add bus, in any mode
+============  ===============================================================
+
+The counters saturate at 4,095. ``PJCS_GEN`` of a second is 1 when
+``PPJC_GEN + NPJC_GEN > 0``, and ``PJCDIFF`` is
+``|(PPJC_GEN - NPJC_GEN) - (PPJC_ADD - NPJC_ADD)|``. Both are computed from
+the completed second when it is read.
+
+9.7 Registers of sub-window 5
 -----------------------------
 
 The registers are listed in the following table at word offsets of
@@ -569,12 +594,18 @@ Offset              Name            Access  Reset  Fields
 0x001               ``IRQ_CHG``     W1C     0      [0] ``MARK``
 0x002               ``IRQ_MASK``    RW      0      [0] mask bit for ``IRQ_CHG.MARK``, 1 enables
 0x003               ``MARK_COUNT``  WC      0      [15:0] tributary bytes with a V1 mark mismatch
+0x0800 + 32s + k    ``PJC_DIFF``    RO      0      [12:0] ``PJCDIFF`` of the last completed second
+0x2000 + 32s + k    ``PJC_GEN``     RO      0      [11:0] ``PPJC_GEN``, [27:16] ``NPJC_GEN``,
+                                                   [31] ``PJCS_GEN``, last completed second
 0x4000 + 32s + k    ``TRIB``        RW      0      [0] ``TERM``, [1] ``FORCE_AIS``,
                                                    [2] ``FORCE_UNEQ``, [5:3] ``LABEL``
+0x6000 + 32s + k    ``PJC_ADD``     RO      0      [11:0] ``PPJC_ADD``, [27:16] ``NPJC_ADD``,
+                                                   last completed second
 ==================  ==============  ======  =====  =================================================
 
 A register access is answered with ``ack`` 3 cycles after ``req`` is first
-seen, and the request must be low in the cycle after ``ack``. A ``TRIB``
+seen (4 cycles for a read of a count word, and a write to a count word is
+acknowledged and ignored), and the request must be low in the cycle after ``ack``. A ``TRIB``
 access waits for a cycle in which the lane reads no configuration (no V1,
 TU-3 H3 or V5 byte on that lane), at the latest the next idle cycle of the
 stream. A write is answered 2 cycles after that cycle and a read 3 cycles
@@ -582,7 +613,7 @@ after it.
 Every access during the sweep is answered with ``err``. ``MARK_COUNT`` saturates at 65,535 and any write clears
 it. A write to ``TRIB`` acts from the next V1 or V5 of the tributary.
 
-9.7 Storage and reset
+9.8 Storage and reset
 ---------------------
 
 Per lane the stage keeps the memories of the following table, for the
@@ -594,15 +625,17 @@ Memory                              Size per lane                    Kind
 ``TRIB`` configuration              1,536 x 6 bits                   ``fzo_ram_sp``
 RDI hold counts                     1,536 x 5 bits                   ``fzo_ram_1r1w``
 Mode, pending clear, BIP-2          48 x 28 x 5 bits                 flops
+Justification counts                2 banks x 1,536 x 50 bits        ``fzo_cnt_table``
 ==================================  ===============================  ============
 
 The memories are addressed by ``32*(s div 4) + k``, so 4 of every 32 words
 are unused. After a core reset the two RAMs are swept to 0 in ``8*STS_NUM``
-cycles, and ``init_busy_o`` is high meanwhile. The flop files are reset to
+cycles, the count table sweeps its own banks in the same time, and
+``init_busy_o`` is high meanwhile. The flop files are reset to
 mode ``AIS`` with the pending bit and the BIP-2 clear, so every tributary
 sends AIS-V until its first V1 (TU-3 H3).
 
-9.8 Verification
+9.9 Verification
 ----------------
 
 The unit testbench (``dv/unit/tx_lpg``) drives ``fzo_tx_lpg`` alone in the
@@ -634,13 +667,15 @@ Test                  Frames  Content
 ``tx_lpg_dense``      12      Every V1 and V5 in the phase-0 frame, no idle word in a frame
 ====================  ======  ==================================================================
 
-Every test also reads back every 37th ``TRIB`` register and checks that a
-tributary number of 28 answers with ``err``. All seven tests pass. The bench
+Every test also ends with a second boundary and compares the three count
+words of every third tributary with the model, reads back every 37th
+``TRIB`` register and checks that a tributary number of 28 answers with
+``err``. All seven tests pass. The bench
 checks the far end by byte equality with the source in ``PASS`` and ``UNEQ``
 spans, which the source's own pointers make legal, and runs no far-end
 pointer interpreter.
 
-9.9 Not built
+9.10 Not built
 -------------
 
 The following parts of the low-order generator are not built in this
@@ -652,4 +687,3 @@ release. Their bytes pass from the add bus unchanged.
   is sent as AIS-V instead (mode order 4).
 * The VC-3 path overhead of a TU-3 (J1, B3, C2, G1). A TU-3 gets pointer AIS
   only.
-* PPJC-Gen, NPJC-Gen, PJCS-Gen and PJCDiff per tributary.

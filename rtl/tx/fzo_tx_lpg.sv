@@ -34,12 +34,28 @@ module fzo_tx_lpg
   localparam int unsigned CFG_W = 6;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned K_NUM = TRIB_PER_STS;
+  localparam int unsigned PJC_W = 12;
+  localparam int unsigned PJC_NUM = 4;
+  localparam int unsigned DIFF_W = 13;
 
   // Register offsets
   localparam logic [14:0] REG_STATUS = 15'h0000;
   localparam logic [14:0] REG_IRQ_CHG = 15'h0001;
   localparam logic [14:0] REG_IRQ_MASK = 15'h0002;
   localparam logic [14:0] REG_MARK_COUNT = 15'h0003;
+  localparam logic [14:0] DIFF_BASE = 15'h0800;
+
+  // Tables by address bits 14:13
+  localparam logic [1:0] AREA_LOW = 2'd0;
+  localparam logic [1:0] AREA_GEN = 2'd1;
+  localparam logic [1:0] AREA_TRIB = 2'd2;
+  localparam logic [1:0] AREA_ADD = 2'd3;
+
+  // Counters of one entry, index order of the count table
+  localparam int unsigned PJC_GEN_INC = 3;
+  localparam int unsigned PJC_GEN_DEC = 2;
+  localparam int unsigned PJC_ADD_INC = 1;
+  localparam int unsigned PJC_ADD_DEC = 0;
 
   // ===========================================================================
   // Initialization sweep
@@ -60,7 +76,6 @@ module fzo_tx_lpg
     end
   end
 
-  assign init_busy_o = sweep_q;
 
   // ===========================================================================
   // Word delay beside the lanes
@@ -110,6 +125,8 @@ module fzo_tx_lpg
   logic                       err_q;
   fzo_data_t                  rdata_q;
   logic                       trib_sel;
+  logic                       pjc_sel;
+  logic        [        12:0] table_offset;
   logic        [         7:0] trib_slot;
   logic        [         4:0] trib_k;
   logic        [  LANE_W-1:0] trib_lane;
@@ -120,18 +137,22 @@ module fzo_tx_lpg
   logic        [LANE_NUM-1:0] cfg_wr;
   logic        [   CFG_W-1:0] host_rdata   [LANE_NUM];
 
-  assign trib_sel  = host_addr_q[14:13] == 2'b10;
-  assign trib_slot = host_addr_q[12:5];
-  assign trib_k    = host_addr_q[4:0];
+  assign trib_sel = host_addr_q[14:13] == AREA_TRIB;
+  assign pjc_sel = (host_addr_q[14:13] == AREA_GEN) || (host_addr_q[14:13] == AREA_ADD) ||
+      ((host_addr_q[14:13] == AREA_LOW) && (host_addr_q >= DIFF_BASE));
+  assign table_offset = (host_addr_q[14:13] == AREA_LOW) ? 13'(host_addr_q - DIFF_BASE) :
+      host_addr_q[12:0];
+  assign trib_slot = table_offset[12:5];
+  assign trib_k = table_offset[4:0];
   assign trib_lane = trib_slot[LANE_W-1:0];
   assign trib_addr = MEM_AW'({trib_slot[7:LANE_W], trib_k});
-  assign trib_ok   = trib_sel && (32'(trib_slot) < STS_NUM) && (32'(trib_k) < K_NUM);
-  assign reg_ok    = host_addr_q <= REG_MARK_COUNT;
+  assign trib_ok = (trib_sel || pjc_sel) && (32'(trib_slot) < STS_NUM) && (32'(trib_k) < K_NUM);
+  assign reg_ok = host_addr_q <= REG_MARK_COUNT;
 
   always_comb begin
     host_rd = '0;
     cfg_wr  = '0;
-    if ((host_state_q == HOST_EXEC) && trib_ok && !sweep_q) begin
+    if ((host_state_q == HOST_EXEC) && trib_sel && trib_ok && !sweep_q) begin
       if (!lane_cfg_busy[trib_lane]) begin
         cfg_wr[trib_lane]  = host_write_q;
         host_rd[trib_lane] = !host_write_q;
@@ -142,6 +163,10 @@ module fzo_tx_lpg
   // ===========================================================================
   // Lanes
   // ===========================================================================
+
+  logic [LANE_NUM-1:0]             pj_valid;
+  logic [LANE_NUM-1:0][MEM_AW-1:0] pj_entry;
+  logic [LANE_NUM-1:0][       3:0] pj_count;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     fzo_tx_lpg_lane #(
@@ -171,8 +196,91 @@ module fzo_tx_lpg
         .cfg_wr_data_i(host_wdata_q[CFG_W-1:0]),
         .sweep_i      (sweep_q),
         .sweep_addr_i (sweep_addr_q),
-        .mark_err_o   (lane_mark_err[l])
+        .mark_err_o   (lane_mark_err[l]),
+        .pj_valid_o   (pj_valid[l]),
+        .pj_entry_o   (pj_entry[l]),
+        .pj_count_o   (pj_count[l])
     );
+  end
+
+  // ===========================================================================
+  // Justification count table
+  // ===========================================================================
+
+  logic [LANE_NUM-1:0][PJC_NUM-1:0][PJC_W-1:0] pj_amount;
+  logic [LANE_NUM-1:0]                         pjc_rd;
+  logic [LANE_NUM-1:0][PJC_NUM-1:0][PJC_W-1:0] pjc_data;
+  logic                                        pjc_init_busy;
+
+  always_comb begin
+    for (int l = 0; l < LANE_NUM; l++) begin
+      for (int c = 0; c < PJC_NUM; c++) begin
+        pj_amount[l][c] = PJC_W'(pj_count[l][c]);
+      end
+    end
+  end
+
+  fzo_cnt_table #(
+      .LANE_NUM(LANE_NUM),
+      .DEPTH   (MEM_DEPTH),
+      .CNT_NUM (PJC_NUM),
+      .CNT_W   (PJC_W)
+  ) u_pjc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .swap_i      (tick_i.sec),
+      .inc_valid_i (pj_valid),
+      .inc_entry_i (pj_entry),
+      .inc_amount_i(pj_amount),
+      .rd_en_i     (pjc_rd),
+      .rd_entry_i  ({LANE_NUM{trib_addr}}),
+      .rd_data_o   (pjc_data),
+      .init_busy_o (pjc_init_busy)
+  );
+
+  always_comb begin
+    pjc_rd = '0;
+    if ((host_state_q == HOST_EXEC) && pjc_sel && trib_ok && !sweep_q && !host_write_q) begin
+      pjc_rd[trib_lane] = 1'b1;
+    end
+  end
+
+  assign init_busy_o = sweep_q || pjc_init_busy;
+
+  // PJCS-Gen and PJCDiff of the read entry
+  logic        [PJC_NUM-1:0][PJC_W-1:0] pjc_entry;
+  logic signed [ DIFF_W+1:0]            pjc_diff;
+  fzo_data_t                            pjc_word;
+
+  assign pjc_entry = pjc_data[trib_lane];
+  assign pjc_diff = $signed(
+      {3'b000, pjc_entry[PJC_GEN_INC]}
+  ) - $signed(
+      {3'b000, pjc_entry[PJC_GEN_DEC]}
+  ) - $signed(
+      {3'b000, pjc_entry[PJC_ADD_INC]}
+  ) + $signed(
+      {3'b000, pjc_entry[PJC_ADD_DEC]}
+  );
+
+  always_comb begin
+    unique case (host_addr_q[14:13])
+      AREA_GEN: begin
+        pjc_word = {
+          (pjc_entry[PJC_GEN_INC] != '0) || (pjc_entry[PJC_GEN_DEC] != '0),
+          3'd0,
+          pjc_entry[PJC_GEN_DEC],
+          4'd0,
+          pjc_entry[PJC_GEN_INC]
+        };
+      end
+      AREA_ADD: begin
+        pjc_word = {4'd0, pjc_entry[PJC_ADD_DEC], 4'd0, pjc_entry[PJC_ADD_INC]};
+      end
+      default: begin
+        pjc_word = DATA_W'(pjc_diff[DIFF_W+1] ? DIFF_W'(-pjc_diff) : DIFF_W'(pjc_diff));
+      end
+    endcase
   end
 
   // ===========================================================================
@@ -268,10 +376,16 @@ module fzo_tx_lpg
           end
         end
         HOST_EXEC: begin
-          if (sweep_q || !(trib_ok || (!trib_sel && reg_ok))) begin
+          if (sweep_q || !(trib_ok || (!trib_sel && !pjc_sel && reg_ok))) begin
             err_q        <= 1'b1;
             rdata_q      <= '0;
             host_state_q <= HOST_DONE;
+          end else if (pjc_sel && host_write_q) begin
+            err_q        <= 1'b0;
+            rdata_q      <= '0;
+            host_state_q <= HOST_DONE;
+          end else if (pjc_sel) begin
+            host_state_q <= HOST_READ;
           end else if (!trib_sel || cfg_wr[trib_lane]) begin
             err_q        <= 1'b0;
             rdata_q      <= host_write_q ? '0 : reg_rdata;
@@ -282,7 +396,7 @@ module fzo_tx_lpg
         end
         HOST_READ: begin
           err_q        <= 1'b0;
-          rdata_q      <= DATA_W'(host_rdata[trib_lane]);
+          rdata_q      <= pjc_sel ? pjc_word : DATA_W'(host_rdata[trib_lane]);
           host_state_q <= HOST_DONE;
         end
         default: begin

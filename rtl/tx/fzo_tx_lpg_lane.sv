@@ -45,7 +45,12 @@ module fzo_tx_lpg_lane
     input  logic              sweep_i,
     input  logic [MEM_AW-1:0] sweep_addr_i,
 
-    output logic mark_err_o
+    output logic mark_err_o,
+
+    // justifications of the add stream and those sent, one entry a cycle
+    output logic              pj_valid_o,
+    output logic [MEM_AW-1:0] pj_entry_o,
+    output logic [       3:0] pj_count_o
 );
 
   localparam int unsigned K_NUM = TRIB_PER_STS;
@@ -74,6 +79,9 @@ module fzo_tx_lpg_lane
     logic               decide;
     logic               tu3;
     logic               v5;
+    logic               v3;
+    logic               lo_inc;
+    logic               lo_dec;
     logic               v1;
     logic               vt_spe;
     logic               srv_fail;
@@ -119,6 +127,9 @@ module fzo_tx_lpg_lane
     byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && (row_i == TU3_H3_ROW);
     byte_in.decide = byte_in.v1 || byte_in.tu3;
     byte_in.v5 = byte_in.in_trib && mark_i.lo_start && !mark_i.lopoh;
+    byte_in.v3 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd2);
+    byte_in.lo_inc = mark_i.lo_inc;
+    byte_in.lo_dec = mark_i.lo_dec;
     byte_in.vt_spe = byte_in.in_trib && mark_i.vt_spe;
     byte_in.srv_fail = mark_i.lo_srv_fail;
     byte_in.add_v1 = add_v1_i;
@@ -383,6 +394,35 @@ module fzo_tx_lpg_lane
   assign data_o     = data_q5;
   assign mark_err_o = mark_err;
 
+  // ===========================================================================
+  // Justification counts
+  // ===========================================================================
+
+  logic              pj_valid_q2;
+  logic [MEM_AW-1:0] pj_entry_q2;
+  logic [       3:0] pj_count_q2;
+  logic              pj_sent;
+
+  assign pj_sent = (mode_q1 != MODE_AIS) && !byte_q1.srv_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pj_valid_q2 <= 1'b0;
+      pj_entry_q2 <= '0;
+      pj_count_q2 <= '0;
+    end else begin
+      pj_valid_q2 <= byte_q1.v3 && (byte_q1.lo_inc || byte_q1.lo_dec);
+      pj_entry_q2 <= {byte_q1.word, byte_q1.k};
+      pj_count_q2 <= {
+        byte_q1.lo_inc && pj_sent, byte_q1.lo_dec && pj_sent, byte_q1.lo_inc, byte_q1.lo_dec
+      };
+    end
+  end
+
+  assign pj_valid_o = pj_valid_q2;
+  assign pj_entry_o = pj_entry_q2;
+  assign pj_count_o = pj_count_q2;
+
   // ERDI in Z7 is not generated
   logic unused_erdi;
   assign unused_erdi = ^rsp_i.erdi;
@@ -393,6 +433,7 @@ module fzo_tx_lpg_lane
   logic unused_byte;
   assign unused_byte = ^{byte_q4.valid, byte_q4.decide, byte_q4.tu3, byte_q4.v1, byte_q4.srv_fail,
       byte_q4.add_v1, byte_q4.data, byte_q4.trib, byte_q4.mode, byte_q4.pend, byte_q4.in_trib,
+      byte_q4.v3, byte_q4.lo_inc, byte_q4.lo_dec,
       cfg_q[PIPE-1].term, cfg_q[PIPE-1].force_ais, cfg_q[PIPE-1].force_uneq};
 
 endmodule

@@ -93,11 +93,16 @@ module tb_tx_lpg;
   int         rei_blocks  [TRIBS];
   int         mark_count;
   logic       bad_v1_trib [TRIBS];
+  int         pjc_gen_inc [TRIBS];
+  int         pjc_gen_dec [TRIBS];
+  int         pjc_add_inc [TRIBS];
+  int         pjc_add_dec [TRIBS];
 
   // Far-end BIP-2 over the output bytes
   logic [1:0] far_bip     [TRIBS];
   logic       far_ok      [TRIBS];
   int         bip_checked;
+  int         pjc_checked;
   int         v5_gen;
   int         ais_bytes;
   int         uneq_bytes;
@@ -333,6 +338,8 @@ module tb_tx_lpg;
       if (r == 2) begin
         m.vbyte     = 1'b1;
         m.vbyte_idx = 2'd2;
+        m.lo_inc    = (s.just > 0);
+        m.lo_dec    = (s.just < 0);
       end
     end else begin
       m.vt_spe = 1'b1;
@@ -358,6 +365,15 @@ module tb_tx_lpg;
       else if (funeq[t] && !tu3) mode[t] = ok ? M_UNEQ : M_AIS;
       else mode[t] = ok ? M_PASS : M_AIS;
       pend[t] = 1'b0;
+    end
+    // justification counts at V3 or TU-3 H3
+    if (m.vbyte && m.vbyte_idx == 2 && (m.lo_inc || m.lo_dec)) begin
+      logic sent;
+      sent = mode[t] != M_AIS && !m.lo_srv_fail;
+      if (m.lo_inc) pjc_add_inc[t]++;
+      if (m.lo_dec) pjc_add_dec[t]++;
+      if (m.lo_inc && sent) pjc_gen_inc[t]++;
+      if (m.lo_dec && sent) pjc_gen_dec[t]++;
     end
     e.trib[l]   = t;
     e.vt_spe[l] = m.vt_spe;
@@ -610,6 +626,10 @@ module tb_tx_lpg;
       far_ok[t]      = 1'b0;
       far_bip[t]     = '0;
       bad_v1_trib[t] = 1'b0;
+      pjc_gen_inc[t] = 0;
+      pjc_gen_dec[t] = 0;
+      pjc_add_inc[t] = 0;
+      pjc_add_dec[t] = 0;
     end
     case (test_name)
       "ais": begin
@@ -656,6 +676,33 @@ module tb_tx_lpg;
       trib_check(t);
       checked++;
     end
+    // one second boundary, then the count words of the second that ended
+    tick.sec = 1'b1;
+    idle(1);
+    tick.sec = 1'b0;
+    idle(2);
+    for (int t = 0; t < TRIBS; t += 3) begin
+      int        a;
+      int        diff;
+      fzo_data_t want;
+      a    = 32 * (t / K_NUM) + t % K_NUM;
+      diff = (pjc_gen_inc[t] - pjc_gen_dec[t]) - (pjc_add_inc[t] - pjc_add_dec[t]);
+      if (diff < 0) diff = -diff;
+      win_access(1'b0, 'h2000 + a, '0, r, err);
+      want = {
+        pjc_gen_inc[t] + pjc_gen_dec[t] > 0, 3'd0, 12'(pjc_gen_dec[t]), 4'd0, 12'(pjc_gen_inc[t])
+      };
+      if (err || r != want) $fatal(1, "TEST FAILED: PJC_GEN of %0d %h, expected %h", t, r, want);
+      win_access(1'b0, 'h6000 + a, '0, r, err);
+      want = {4'd0, 12'(pjc_add_dec[t]), 4'd0, 12'(pjc_add_inc[t])};
+      if (err || r != want) $fatal(1, "TEST FAILED: PJC_ADD of %0d %h, expected %h", t, r, want);
+      win_access(1'b0, 'h0800 + a, '0, r, err);
+      if (err || r != 32'(diff))
+        $fatal(1, "TEST FAILED: PJCDIFF of %0d %h, expected %0d", t, r, diff);
+      if (pjc_add_inc[t] + pjc_add_dec[t] > 0) pjc_checked++;
+    end
+    if (pjc_checked == 0) $fatal(1, "TEST FAILED: no justification counted");
+
     win_access(1'b0, 3, '0, r, err);
     if (err || r != 32'(mark_count))
       $fatal(1, "TEST FAILED: MARK_COUNT %0d, expected %0d", r, mark_count);
@@ -702,6 +749,7 @@ module tb_tx_lpg;
     if (bip_checked == 0) $fatal(1, "TEST FAILED: no BIP-2 checked");
     $display("%0d V5 bytes generated, %0d BIP-2 checked, %0d AIS-V bytes, %0d unequipped bytes",
              v5_gen, bip_checked, ais_bytes, uneq_bytes);
+    $display("%0d tributaries with justification counts checked", pjc_checked);
   endtask
 
   initial begin
