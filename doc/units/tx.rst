@@ -668,7 +668,7 @@ Test                  Frames  Content
 ====================  ======  ==================================================================
 
 Every test also ends with a second boundary and compares the three count
-words of every third tributary with the model, reads back every 37th
+words of every third tributary and of the TU-3 with the model, reads back every 37th
 ``TRIB`` register and checks that a tributary number of 28 answers with
 ``err``. All seven tests pass. The bench
 checks the far end by byte equality with the source in ``PASS`` and ``UNEQ``

@@ -681,10 +681,11 @@ module tb_tx_lpg;
     idle(1);
     tick.sec = 1'b0;
     idle(2);
-    for (int t = 0; t < TRIBS; t += 3) begin
+    for (int t = 0; t < TRIBS; t++) begin
       int        a;
       int        diff;
       fzo_data_t want;
+      if (t % 3 != 0 && t != TU3_SLOT * K_NUM) continue;
       a    = 32 * (t / K_NUM) + t % K_NUM;
       diff = (pjc_gen_inc[t] - pjc_gen_dec[t]) - (pjc_add_inc[t] - pjc_add_dec[t]);
       if (diff < 0) diff = -diff;
