@@ -58,7 +58,7 @@ Stage                       Job                                            Cycle
 ``fzo_rx_hpi`` instance     AU/STS pointer marks of the add stream         5
 ``fzo_tx_h4``               H4 bits 7 and 8 from the add V1 marks          1
 ``fzo_rx_lpi`` instance     H4 multiframe and tributary marks (``LO_EN``)  6
-Low-order generator         Not built, the word passes unchanged           0
+``fzo_tx_lpg``               Low-order pointers and V5 (``LO_EN``)          5
 ``fzo_tx_hptr``             High-order pointer generator                   2
 ``fzo_tx_hpoh``             High-order path overhead                       own
 ``fzo_tx_toh``              Transport overhead, B1, scrambler              own
@@ -66,7 +66,7 @@ Low-order generator         Not built, the word passes unchanged           0
 
 The cycle count of ``fzo_tx_add`` is counted from the add word on
 ``add_data``, which itself follows its request by ``ADD_LAT`` (2) cycles. A
-request in cycle ``t`` therefore leaves ``fzo_tx_hptr`` in cycle ``t + 17``
+request in cycle ``t`` therefore leaves ``fzo_tx_hptr`` in cycle ``t + 22``
 (``t + 11`` with ``LO_EN = 0``). The transmit-only marks (``tx``) are delayed
 beside the two interpreter instances, so every mark stays with its byte.
 
@@ -82,7 +82,7 @@ Both follow ``cfg_glob_i.sdh``.
 
 The window of the unit is split by word-address bits 17:15 as listed in the
 following table. Each sub-unit sees bits 14:0 and keeps its own access
-timing. A select of 6 or 7, of 2 with ``LO_EN = 0``, or of 5 is answered in
+timing. A select of 6 or 7, or of 2 or 5 with ``LO_EN = 0``, is answered in
 the cycle of the request with ``err`` set.
 
 =======  ==============  ===============================================
@@ -93,7 +93,7 @@ Select   Unit address    Sub-unit
 2        ``0x10000``     Low-order interpreter instance
 3        ``0x18000``     ``fzo_tx_hpoh``
 4        ``0x20000``     ``fzo_tx_toh``
-5        ``0x28000``     Low-order generator (not built)
+5        ``0x28000``     ``fzo_tx_lpg`` (section 8)
 =======  ==============  ===============================================
 
 3.3 Reset and sweep
@@ -405,10 +405,255 @@ Justification count table      4 lanes x 2 banks x 48 x 50 bits (flops)
 ``MARK_ERR``                   192 bits
 =============================  ==========================================
 
-8. High-order path overhead
+8. Low-order pointers and path overhead
+=======================================
+
+8.1 Tributary modes
+-------------------
+
+``fzo_tx_lpg`` sits between the low-order interpreter instance and
+``fzo_tx_hptr`` and is present only with ``LO_EN = 1``. It works on the marks
+that the instance sets on the add stream (``vbyte``, ``vbyte_idx``,
+``vt_spe``, ``lo_start``, ``lopoh``, ``trib``, ``lo_ptr_state``,
+``lo_srv_fail``), so the tributary structure is the instance's ``SLOT``
+provisioning in sub-window 2. A byte belongs to a tributary when its
+``lo_ptr_state`` is not ``PTR_INIT``. The latency is 5 cycles for every word,
+valid or not, so the stage adds 5 cycles to the chain of section 3.1.
+
+At the V1 byte of every VT tributary the stage decides the mode of the
+tributary from that V1 to the byte before its next V1, so one decision covers
+V1, V2 and the whole pointer frame that starts at V2. The modes are tried in
+the order of the following table. ``src_ok`` is ``lo_srv_fail`` of the V1 byte
+inverted, and ``restruct`` is a clear posted for the tributary since its last
+V1 (section 8.4).
+
+====  ========  ====================================  ==============================
+Ord   Mode      Condition                             V1 and V2 sent
+====  ========  ====================================  ==============================
+1     ``AIS``   ``restruct``                          All ones
+2     ``AIS``   ``FORCE_AIS``                         All ones
+3     ``UNEQ``  ``FORCE_UNEQ`` and ``src_ok``         Source V1 and V2 unchanged
+4     ``AIS``   ``FORCE_UNEQ``                        All ones
+5     ``AIS``   not ``src_ok``                        All ones
+6     ``PASS``  otherwise                             Source V1 and V2 unchanged
+====  ========  ====================================  ==============================
+
+A TU-3 is decided in the same way at its H3 (the ``vbyte`` in row 2), and the
+mode holds from that H3 to the H2 of the next frame. ``FORCE_UNEQ`` has no
+effect on a TU-3, so a TU-3 is only ever in mode ``AIS`` or ``PASS``.
+
+8.2 Bytes sent
+--------------
+
+The bytes of a tributary in each mode are given in the following table. Bytes
+that belong to no tributary pass unchanged.
+
+==========  =======================================================================
+Mode        Bytes
+==========  =======================================================================
+``PASS``    Data unchanged, except that a byte with ``lo_srv_fail`` set becomes
+            ``0xFF``, so AIS-V starts at position 0 of the pointer frame in which
+            the source pointer fails. The V5 of a terminated tributary is
+            generated (section 8.3).
+``AIS``     Every byte of the tributary (V bytes, stuff and SPE bytes) is ``0xFF``.
+``UNEQ``    V bytes and the stuff byte of an increment frame unchanged. Every
+            ``vt_spe`` byte is 0, except that V5 carries the BIP-2 in bits 1 and 2.
+==========  =======================================================================
+
+Because ``PASS`` and ``UNEQ`` send the source V1 and V2, a valid source
+pointer and its justifications leave in the same superframe. In a decrement
+frame the data byte in V3 leaves as it came, and in an increment frame the
+stuff byte after V3 leaves as it came. The stage never sends NDF of its own
+and never re-codes a source pointer. A return from ``AIS`` sends the source
+pointer unchanged, and the far end accepts it as three equal new pointers.
+
+8.3 V5 of a terminated tributary
+--------------------------------
+
+A tributary is terminated when its ``TERM`` bit is set. In mode ``PASS`` the
+stage builds its V5 byte (the ``lo_start`` byte without ``lopoh``) from the
+fields of the following table, bit 1 first.
+
+=====  ==========  ===============================================================
+Bits   Field       Value
+=====  ==========  ===============================================================
+1-2    BIP-2       Even parity over the odd and the even bits of every ``vt_spe``
+                   byte of the previous VC as sent, its V5 included
+3      REI-V       1 when the answered pending count is not 0
+4      RFI         ``rfi`` of the answer
+5-7    Label       ``LABEL`` field of the tributary
+8      RDI-V       ``rdi`` of the answer, or a running hold (below)
+=====  ==========  ===============================================================
+
+The V5 byte raises a request on ``tx_dcpm_trib_req_o`` of its lane with
+``take`` set, 2 cycles after the byte is on ``lpi_lpg_word_i``, and the
+answer is used when it arrives ``BACK_LAT`` (2) cycles later. No other byte makes a
+request, so a pending REI is cleared only by a V5 that carries it. Each
+tributary has a hold count of V5 bytes. An answer with ``rdi`` set loads it
+with 0 in SDH mode and 19 in SONET mode, and any other V5 of a terminated
+tributary lowers it by 1 down to 0. RDI-V is sent when ``rdi`` is set or the
+count was not 0, so RDI-V is sent in at least 1 V5 byte in SDH mode and 20 in
+SONET mode. In mode ``UNEQ`` the V5 byte carries the BIP-2 with every other
+bit 0, and a V5 in mode ``AIS`` or of a tributary that is not terminated
+makes no request. The BIP-2 accumulation runs in every mode, so the first V5
+after a return to ``PASS`` carries the parity of the bytes actually sent.
+
+8.4 Structure changes
+---------------------
+
+A clear on ``lpi_clr_i`` (``CLR_VTG`` or ``CLR_TUG3``) or on ``hpi_clr_i``
+(``CLR_STS3`` for the three slots of the STS-3 group, ``CLR_TUG3``) sets a
+pending bit for every tributary it covers. The next V1 (TU-3 H3) of the
+tributary takes mode ``AIS`` and clears the bit. The instance marks
+the tributaries of a new structure as LOP until their pointers are accepted,
+so AIS-V is sent until then.
+
+8.5 V1 mark check
+-----------------
+
+In every tributary byte of a ``PASS`` or ``UNEQ`` span with ``lo_srv_fail``
+clear, ``add_v1`` is compared with the interpreted V1 position (``vbyte`` with
+``vbyte_idx`` 0). Each byte that differs increments ``MARK_COUNT`` and sets
+``IRQ_CHG.MARK``.
+
+8.6 Justification counts
+------------------------
+
+Every tributary keeps the counts of the following table in a
+``fzo_cnt_table`` (common blocks specification, section 8) of four 12-bit
+counters per tributary, swapped by ``tick_i.sec``. A count is taken at the V3
+(TU-3 H3) byte that carries ``lo_inc`` or ``lo_dec``, 2 cycles after the
+byte is on ``lpi_lpg_word_i``, so an event in the cycle of ``tick_i.sec``
+counts in the second that ends.
+
+============  ===============================================================
+Counter       Counts
+============  ===============================================================
+``PPJC_GEN``  Increments sent, in a ``PASS`` or ``UNEQ`` span with
+              ``lo_srv_fail`` clear
+``NPJC_GEN``  Decrements sent, likewise
+``PPJC_ADD``  Increments received on the add bus, in any mode
+``NPJC_ADD``  Decrements received on the add bus, in any mode
+============  ===============================================================
+
+The counters saturate at 4,095. ``PJCS_GEN`` of a second is 1 when
+``PPJC_GEN + NPJC_GEN > 0``, and ``PJCDIFF`` is
+``|(PPJC_GEN - NPJC_GEN) - (PPJC_ADD - NPJC_ADD)|``. Both are computed from
+the completed second when it is read.
+
+8.7 Registers of sub-window 5
+-----------------------------
+
+The registers are listed in the following table at word offsets of
+sub-window 5. ``s`` is the slot and ``k`` the tributary within the slot (``t =
+28*s + k``), and offsets with ``k`` above 27 or ``s`` at ``STS_NUM`` or above
+answer with ``err``.
+
+==================  ==============  ======  =====  =================================================
+Offset              Name            Access  Reset  Fields
+==================  ==============  ======  =====  =================================================
+0x000               ``STATUS``      RO      0      [0] ``INIT`` memory sweep in progress
+0x001               ``IRQ_CHG``     W1C     0      [0] ``MARK``
+0x002               ``IRQ_MASK``    RW      0      [0] mask bit for ``IRQ_CHG.MARK``, 1 enables
+0x003               ``MARK_COUNT``  WC      0      [15:0] tributary bytes with a V1 mark mismatch
+0x0800 + 32s + k    ``PJC_DIFF``    RO      0      [12:0] ``PJCDIFF`` of the last completed second
+0x2000 + 32s + k    ``PJC_GEN``     RO      0      [11:0] ``PPJC_GEN``, [27:16] ``NPJC_GEN``,
+                                                   [31] ``PJCS_GEN``, last completed second
+0x4000 + 32s + k    ``TRIB``        RW      0      [0] ``TERM``, [1] ``FORCE_AIS``,
+                                                   [2] ``FORCE_UNEQ``, [5:3] ``LABEL``
+0x6000 + 32s + k    ``PJC_ADD``     RO      0      [11:0] ``PPJC_ADD``, [27:16] ``NPJC_ADD``,
+                                                   last completed second
+==================  ==============  ======  =====  =================================================
+
+A register access is answered with ``ack`` 3 cycles after ``req`` is first
+seen (4 cycles for a read of a count word, and a write to a count word is
+acknowledged and ignored), and the request must be low in the cycle after ``ack``. A ``TRIB``
+access waits for a cycle in which the lane reads no configuration (no V1,
+TU-3 H3 or V5 byte on that lane), at the latest the next idle cycle of the
+stream. A write is answered 2 cycles after that cycle and a read 3 cycles
+after it.
+Every access during the sweep is answered with ``err``. ``MARK_COUNT`` saturates at 65,535 and any write clears
+it. A write to ``TRIB`` acts from the next V1 or V5 of the tributary.
+
+8.8 Storage and reset
+---------------------
+
+Per lane the stage keeps the memories of the following table, for the
+default build.
+
+==================================  ===============================  ============
+Memory                              Size per lane                    Kind
+==================================  ===============================  ============
+``TRIB`` configuration              1,536 x 6 bits                   ``fzo_ram_sp``
+RDI hold counts                     1,536 x 5 bits                   ``fzo_ram_1r1w``
+Mode, pending clear, BIP-2          48 x 28 x 5 bits                 flops
+Justification counts                2 banks x 1,536 x 50 bits        ``fzo_cnt_table``
+==================================  ===============================  ============
+
+The memories are addressed by ``32*(s div 4) + k``, so 4 of every 32 words
+are unused. After a core reset the two RAMs are swept to 0 in ``8*STS_NUM``
+cycles, the count table sweeps its own banks in the same time, and
+``init_busy_o`` is high meanwhile. The flop files are reset to
+mode ``AIS`` with the pending bit and the BIP-2 clear, so every tributary
+sends AIS-V until its first V1 (TU-3 H3).
+
+8.9 Verification
+----------------
+
+The unit testbench (``dv/unit/tx_lpg``) drives ``fzo_tx_lpg`` alone in the
+48-slot build. It builds the add stream marks itself, as the low-order
+interpreter instance would set them, for 47 slots of 28 VT1.5 in the column
+order of the standard and one slot carrying a TU-3, with about 19% idle
+words. Its model, written from this section, decides the mode of every
+tributary at its V1 or H3 and predicts every byte. A correlator model
+answers each request 2 cycles later with its own pending REI and RDI level.
+The far end recomputes BIP-2 over the bytes that leave the stage and checks
+it in every generated V5. The checker ``dv/chk/fzo_tx_lpg_chk.sv`` is bound
+into the stage. The tests are listed in the following table.
+
+====================  ======  ==================================================================
+Test                  Frames  Content
+====================  ======  ==================================================================
+``tx_lpg_pass``       16      Offsets 0 and 30 to 57, every fourth tributary justifying once
+                              in every superframe, terminated and pass-through tributaries
+``tx_lpg_ais``        24      Forced AIS set and released while the source increments in the
+                              release superframe, source AIS, LOP, ``CLR_VTG``, ``CLR_TUG3``
+                              and ``CLR_STS3`` clears, forced AIS of the TU-3 released in a
+                              TU-3 justification frame, source AIS of the TU-3
+``tx_lpg_uneq``       24      Forced unequipped on valid sources and on LOP sources, released
+                              while the source decrements, ``FORCE_UNEQ`` on the TU-3
+``tx_lpg_rei``        32      Errored blocks in separate superframes and two in one superframe
+``tx_lpg_rdi``        96      SONET mode, one RDI answer, RDI-V in exactly 20 V5 bytes
+``tx_lpg_marks``      12      Two tributaries with a missing V1 mark, ``MARK_COUNT`` and
+                              ``IRQ_CHG``
+``tx_lpg_dense``      12      Every V1 and V5 in the phase-0 frame, no idle word in a frame
+====================  ======  ==================================================================
+
+Every test also ends with a second boundary and compares the three count
+words of every third tributary and of the TU-3 with the model, reads back every 37th
+``TRIB`` register and checks that a tributary number of 28 answers with
+``err``. All seven tests pass. The bench
+checks the far end by byte equality with the source in ``PASS`` and ``UNEQ``
+spans, which the source's own pointers make legal, and runs no far-end
+pointer interpreter.
+
+8.10 Not built
+--------------
+
+The following parts of the low-order generator are not built in this
+release. Their bytes pass from the add bus unchanged.
+
+* J2 traces with CRC-7, the K4 extended signal label and multiframe, and the
+  Z7 ERDI of SONET mode. V5 carries the RDI-V bit only.
+* An own pointer for forced unequipped with a failed source. The tributary
+  is sent as AIS-V instead (mode order 4).
+* The VC-3 path overhead of a TU-3 (J1, B3, C2, G1). A TU-3 gets pointer AIS
+  only.
+
+9. High-order path overhead
 ===========================
 
-8.1 Function
+9.1 Function
 ------------
 
 The high-order path overhead stage (``fzo_tx_hpoh``) writes the path overhead
@@ -447,7 +692,7 @@ ITU-T G.783            Characteristics of SDH equipment functional blocks  Highe
 Telcordia GR-253-CORE  SONET transport systems, common criteria            STS path overhead, RDI-P and ERDI-P
 =====================  ==================================================  =======================================
 
-8.2 Ports
+9.2 Ports
 ---------
 
 The ports are listed in the following table. Every port is synchronous to
@@ -474,7 +719,7 @@ Port                      Dir   Type                          Description
 The output word equals the input word of 5 cycles earlier except for the
 data bytes replaced as described below. Every mark is passed unchanged.
 
-8.3 Input marks
+9.3 Input marks
 ---------------
 
 The marks read by the stage are listed in the following table. A mark is used
@@ -488,7 +733,7 @@ Mark                   Use
 ``hopoh``              POH byte of the row in ``poh_row`` (0 J1, 1 B3, 2 C2, 3 G1)
 ``path``               Path record of the byte
 ``conc``               ``CONC_192C`` (``CONC_48C`` in the 48-slot build) marks the
-                       group that spans all four lanes (section 8.5)
+                       group that spans all four lanes (section 9.5)
 ``soh``, ``loh``,      Transport overhead. These bytes are never changed, so H1 to H3
 ``hptr``               stay as the pointer generator wrote them. An H3 byte with ``spe``
                        set carries a VC byte (decrement) and is treated as one
@@ -500,7 +745,7 @@ A POH byte is processed only when ``path`` is below ``STS_NUM * 4 / 3`` and
 ``path mod 4`` equals the lane of the byte. Other POH bytes are handled as
 payload bytes.
 
-8.4 Byte substitution
+9.4 Byte substitution
 ---------------------
 
 Each byte leaves with the first value of the following table whose condition
@@ -512,12 +757,12 @@ Rule   Condition                                                   Byte sent
 =====  ==========================================================  ======================================
 1      ``soh``, ``loh`` or ``hptr`` set, ``spe`` clear             Input byte
 2      ``ho_ais`` set                                              0xFF
-3      ``ho_uneq`` set, POH row 1 of a processed path              B3 (section 8.5)
+3      ``ho_uneq`` set, POH row 1 of a processed path              B3 (section 9.5)
 4      ``ho_uneq`` set                                             0x00
-5      Terminated, POH row 0                                       J1 (section 8.6)
-6      Terminated, POH row 1                                       B3 (section 8.5)
+5      Terminated, POH row 0                                       J1 (section 9.6)
+6      Terminated, POH row 1                                       B3 (section 9.5)
 7      Terminated, POH row 2                                       C2 of the path configuration
-8      Terminated, POH row 3                                       G1 (section 8.7)
+8      Terminated, POH row 3                                       G1 (section 9.7)
 9      Any other byte                                              Input byte
 =====  ==========================================================  ======================================
 
@@ -527,13 +772,13 @@ transport overhead, B3 included. The pointer generator sets ``ho_ais`` and
 ``ho_uneq`` on every byte of the path, so the substitution does not depend on
 the ``spe`` marks, which may be missing under AIS.
 
-8.5 B3
+9.5 B3
 ------
 
 Every lane keeps, per entry, a BIP-8 sum and the saved result of the previous
 VC in flops. Each byte with ``spe`` set is added to the sum of entry
 ``path div 4`` of its own lane as it leaves the stage, after every
-substitution of section 8.4. A ``hoj1`` byte saves the sum as the result of
+substitution of section 9.4. A ``hoj1`` byte saves the sum as the result of
 the previous VC and starts a new sum with itself. The B3 byte sent in a VC is
 the saved result, so it covers every byte of the previous VC as sent, its
 own B3 and every inserted POH byte included. The bytes of a concatenated
@@ -546,7 +791,7 @@ word in lanes 1 to 3, and its B3 is the XOR of the four saved results.
 The sums and results reset to 0 and are not changed by a channel clear. The
 first B3 of a path after reset covers only the bytes since the reset.
 
-8.6 J1
+9.6 J1
 ------
 
 The trace of each path is read from the trace memory, one byte per J1 byte,
@@ -570,7 +815,7 @@ when no byte has been sent since a reset or a channel clear. The first
 message after a reset, a clear or a format change, and up to two messages
 after a trace rewrite, can carry a CRC-7 that the far end counts as an error.
 
-8.7 G1
+9.7 G1
 ------
 
 For each G1 byte of a terminated path without ``ho_ais`` or ``ho_uneq``, the
@@ -613,7 +858,7 @@ starts, and a defect that lasts longer is sent for exactly its own duration.
 A defect present at one G1 gives RDI in exactly 1 frame in SDH mode and 20
 frames in SONET mode.
 
-8.8 Channel clears
+9.8 Channel clears
 ------------------
 
 A clear of kind ``CLR_STS3`` for group ``g`` on ``hpi_clr_i`` marks the
@@ -624,7 +869,7 @@ input in cycle ``t`` applies to J1 and G1 bytes in stage 1 from cycle
 ``t + 1`` on. Other clear kinds are ignored. The configuration, the trace
 memory and the B3 sums are kept.
 
-8.9 Latency and resources
+9.9 Latency and resources
 -------------------------
 
 The figures of the stage are listed in the following table. The default
@@ -644,7 +889,7 @@ Host window acknowledge                at most ``STS_NUM / 3 + 2`` cycles after 
                                        request, trace accesses after the sweep
 =====================================  ===============================================
 
-8.10 Host window
+9.10 Host window
 ----------------
 
 The stage answers in sub-window 3 of the TX unit, word addresses 0x18000 to
@@ -701,7 +946,7 @@ Clear in the cycle a J1 or G1 of the record    The byte uses the old record. The
 is in stage 1                                  pending and the next J1 or G1 starts clean
 =============================================  ==================================================
 
-8.11 Reset
+9.11 Reset
 ----------
 
 A core reset clears the configuration (every path pass-through), the records,
@@ -711,7 +956,7 @@ clear. During the sweep every path is treated as pass-through, whatever its
 configuration, so the stream passes with only the AIS-P and unequipped
 substitution, and trace accesses wait.
 
-8.12 Verification
+9.12 Verification
 -----------------
 
 The unit testbench (``dv/unit/tx_hpoh``) drives the stream word from its own
@@ -761,7 +1006,7 @@ Test                        Content
 
 Every test also checks the window error responses, the reset value of an
 unused path configuration and a read-back of configuration and trace words,
-and every acknowledge against the bound of section 8.9. With every J1 of a
+and every acknowledge against the bound of section 9.9. With every J1 of a
 lane in one column, the longest acknowledge measured was 14 cycles in the
 48-slot build and 51 cycles in the default build. The stage alone was
 linted with Verilator and slang and elaborated with Yosys in both builds with
@@ -785,8 +1030,8 @@ Worst hold slack, fast        +29 ps                    +28 ps
 
 The worst setup paths start at the window request and end at the trace
 memory address.
-9. Transport overhead and scrambling
-====================================
+10. Transport overhead and scrambling
+=====================================
 
 The last transmit stage (``fzo_tx_toh``) takes the stream word from the
 high-order path overhead stage with H1, H2, H3 and every SPE byte complete.
@@ -804,8 +1049,8 @@ to 89, ``word_idx``). Slot ``p`` and its STS-1 number are defined as in the
 section and line monitor, and byte ``b`` of word ``w`` is slot ``4w + b``. N
 is ``STS_NUM``.
 
-9.1 Ports
----------
+10.1 Ports
+----------
 
 The ports of the stage are listed in the following table. Every port is
 synchronous to ``clk``.
@@ -836,8 +1081,8 @@ Port                            Dir  Type                 Description
 ``init_busy_o``, ``irq_o``      out  logic                Always 0
 ==============================  ===  ===================  ==========================================================
 
-9.2 Overhead bytes
-------------------
+10.2 Overhead bytes
+-------------------
 
 The bytes written in columns 0 to 2 are listed in the following table. Every
 position not listed, in rows 0 to 2 and 4 to 8, is sent as 00h (fixed stuff
@@ -849,27 +1094,27 @@ Byte          Row  Col  Slot                 Value
 ============  ===  ===  ===================  ===================================================
 A1            0    0    every slot           F6h
 A2            0    1    every slot           28h
-J0            0    2    0                    Trace byte (section 9.4)
+J0            0    2    0                    Trace byte (section 10.4)
 Z0            0    2    1 to N-1             TOH_CFG.Z0
-B1            1    0    0                    BIP-8 of the previous frame (section 9.3)
+B1            1    0    0                    BIP-8 of the previous frame (section 10.3)
 E1, F1        1    1,2  0                    Order-wire add bytes 0 and 1
 D1 to D3      2    0-2  0                    DCC add bytes 0 to 2
 H1, H2, H3    3    0-2  every slot           Input byte, unchanged
-B2            4    0    every slot           BIP-8 of the slot in the previous frame (section 9.3)
-K1            4    1    0                    TOH_APS.K1 (section 9.5)
-K2            4    2    0                    TOH_APS.K2 with bits 6 to 8 replaced (section 9.5)
+B2            4    0    every slot           BIP-8 of the slot in the previous frame (section 10.3)
+K1            4    1    0                    TOH_APS.K1 (section 10.5)
+K2            4    2    0                    TOH_APS.K2 with bits 6 to 8 replaced (section 10.5)
 D4 to D12     5-7  0-2  0                    DCC add bytes ``3 + 3*(row-5) + col``
 S1            8    0    0                    TOH_S1.S1
-M0            8    1    2N/3+1 (129 or 33)   REI-L high bits, M0/M1 coding only (section 9.6)
-M1            8    1    2N/3+2 (130 or 34)   REI-L (section 9.6)
+M0            8    1    2N/3+1 (129 or 33)   REI-L high bits, M0/M1 coding only (section 10.6)
+M1            8    1    2N/3+2 (130 or 34)   REI-L (section 10.6)
 E2            8    2    0                    Order-wire add byte 2
 ============  ===  ===  ===================  ===================================================
 
 When the build has ``DCC_EN = 0`` or ``cfg_glob_i.dcc_en`` is 0, E1, F1, E2
 and D1 to D12 are sent as FFh and no add byte is requested.
 
-9.3 Parity
-----------
+10.3 Parity
+-----------
 
 B2 of slot ``p`` in frame ``n+1`` is the even BIP-8 over every byte of slot
 ``p`` of frame ``n`` as sent before scrambling, except rows 0 to 2 of columns
@@ -884,8 +1129,8 @@ leaves on ``line_tx_data_o``, after scrambling, from row 0, column 0, word 0 to
 the last word of row 8. The first frame after reset carries the parity of the
 words sent since reset, or 00h when none were sent.
 
-9.4 Section trace J0
---------------------
+10.4 Section trace J0
+---------------------
 
 The trace is held in the 64-entry table TOH_J0 and sent one byte per frame.
 TOH_CFG.J0_MODE selects the format as listed in the following table. The
@@ -909,8 +1154,8 @@ entries. A write to the table takes effect from the next J0 byte, so one message
 may mix old and new bytes. The far end accepts only three identical messages,
 so a mixed message delays the new trace by one message and is never accepted.
 
-9.5 K1, K2, RDI-L and line AIS
-------------------------------
+10.5 K1, K2, RDI-L and line AIS
+-------------------------------
 
 K1 is TOH_APS.K1. K2 bits 1 to 5 (``K2[7:3]``) are TOH_APS.K2 bits 7:3. K2
 bits 6 to 8 (``K2[2:0]``) are 110 while RDI-L is sent and TOH_APS.K2 bits 2:0
@@ -937,8 +1182,8 @@ if RDI-L had been sent.
 ``hpoh_toh_word_i``, once per frame, and ``k1`` and ``k2`` hold until the
 next pulse.
 
-9.6 REI-L in M0 and M1
-----------------------
+10.6 REI-L in M0 and M1
+-----------------------
 
 The REI-L count is sampled from ``dcpm_tx_line_rei_i`` in the cycle in which
 the word that holds M1 (row 8, column 1, ``word_idx`` = (2N/3+2)/4) is on
@@ -959,8 +1204,8 @@ M0/M1 (N = 192)        1536                  M0 = ``V[10:8]``, M1 = ``V[7:0]``
 Under line AIS the take pulse and the sample are made as usual and the bytes
 are sent as FFh, so the count taken in that frame is not reported.
 
-9.7 DCC and order-wire add
---------------------------
+10.7 DCC and order-wire add
+---------------------------
 
 The stage counts the request timing from ``es_tx_fs_req_i`` (word 0 of the
 frame) and every ``es_tx_req_i``. In the cycle in which ``es_tx_req_i``
@@ -976,8 +1221,8 @@ after a core reset until the first ``es_tx_fs_req_i``, because the system
 timing keeps running through it. No add byte is requested before that frame
 start, and the bytes of that first part frame are sent as FFh.
 
-9.8 Scrambling
---------------
+10.8 Scrambling
+---------------
 
 The frame-synchronous scrambler uses the generator x^7 + x^6 + 1. Its state is
 set to all ones at the first bit of row 0, column 3, word 0, so its first
@@ -986,8 +1231,8 @@ end of the frame. Every byte except those of row 0, columns 0 to 2 (A1, A2,
 J0, Z0) is XORed with the sequence. TOH_CFG.SCR_OFF leaves every byte
 unscrambled for test, and B1 is then computed over the unscrambled output.
 
-9.9 Registers
--------------
+10.9 Registers
+--------------
 
 The stage answers word offsets of sub-window 4 of the transmit window
 (``addr[17:15]`` = 4), listed in the following table. Every register resets
@@ -1033,8 +1278,8 @@ The stage answers every request with ``ack`` one cycle after it first sees
 of ``ack``, so a field is used by the stream from the next cycle on. No request
 is acknowledged while ``rst_n`` is low.
 
-9.10 Reset
-----------
+10.10 Reset
+-----------
 
 A core reset clears every register, parity, counter and the trace table.
 ``line_tx_valid_o`` stays low, and no take pulse, APS pulse or add request is
@@ -1042,8 +1287,8 @@ made while ``rst_n`` is low. The first valid input word after reset leaves 3
 cycles later. An M1 word in the first cycle after reset is not sampled and
 gives no take pulse.
 
-9.11 Verification
------------------
+10.11 Verification
+------------------
 
 The unit testbench (``dv/unit/tx_toh``) drives the input word directly, with
 81 valid words in every 100 cycles and the request timing 20 cycles ahead of
@@ -1099,7 +1344,7 @@ hold slack of 31 ps at the fast corner, at 384 MHz. Placement and routing
 were not run. The worst paths run from
 the input word to ``tx_dcpm_line_take_o`` and from the host window to the
 configuration registers.
-10. Verification
+11. Verification
 ================
 
 The unit testbench (``dv/unit/tx``) drives ``fzo_tx`` with its own system
@@ -1158,3 +1403,5 @@ Module             Cells     Setup slack, WC     Hold slack, BC
 ``fzo_tx`` as a whole, with the interpreter instances, has not been
 synthesized.
 
+All seven tests pass. The mutants of the transmit direction are not drawn
+yet, and the SONET rules are not run by this bench.
