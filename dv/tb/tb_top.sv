@@ -37,6 +37,43 @@ module tb_top #(
   always @(posedge tb_if.clk) tb_if.cycle <= tb_if.cycle + 1;
 
   // ===========================================================================
+  // Transmit add bus and line loopback
+  // ===========================================================================
+
+  // The add bus comes from its own bundle when +tx_add=1. With +tx_loop=1
+  // line_tx feeds line_rx, and tx_if.line_rx_data carries the bit errors put
+  // on the loop.
+  fzo_tb_if tx_if ();
+
+  bit tx_add_on;
+  bit tx_loop_on;
+
+  initial begin
+    void'($value$plusargs("tx_add=%d", tx_add_on));
+    void'($value$plusargs("tx_loop=%d", tx_loop_on));
+    tx_if.add_data        = '0;
+    tx_if.add_valid       = 0;
+    tx_if.add_spe         = '0;
+    tx_if.add_j1          = '0;
+    tx_if.add_v1          = '0;
+    tx_if.dcc_add_data    = 8'hFF;
+    tx_if.ow_add_data     = 8'hFF;
+    tx_if.line_rx_data    = '0;
+    fzo_tb_tx_pkg::tx_vif = tx_if;
+  end
+
+  wire [31:0] dut_add_data = tx_add_on ? tx_if.add_data : tb_if.add_data;
+  wire dut_add_valid = tx_add_on ? tx_if.add_valid : tb_if.add_valid;
+  wire [3:0] dut_add_spe = tx_add_on ? tx_if.add_spe : tb_if.add_spe;
+  wire [3:0] dut_add_j1 = tx_add_on ? tx_if.add_j1 : tb_if.add_j1;
+  wire [3:0] dut_add_v1 = tx_add_on ? tx_if.add_v1 : tb_if.add_v1;
+  wire [7:0] dut_dcc_add_data = tx_add_on ? tx_if.dcc_add_data : tb_if.dcc_add_data;
+  wire [7:0] dut_ow_add_data = tx_add_on ? tx_if.ow_add_data : tb_if.ow_add_data;
+  wire [31:0] dut_line_rx_data =
+      tx_loop_on ? tb_if.line_tx_data ^ tx_if.line_rx_data : tb_if.line_rx_data;
+  wire dut_line_rx_valid = tx_loop_on ? tb_if.line_tx_valid : tb_if.line_rx_valid;
+
+  // ===========================================================================
   // Design
   // ===========================================================================
 
@@ -58,8 +95,8 @@ module tb_top #(
       .prdata         (tb_if.prdata),
       .pslverr        (tb_if.pslverr),
       .irq            (tb_if.irq),
-      .line_rx_data   (tb_if.line_rx_data),
-      .line_rx_valid  (tb_if.line_rx_valid),
+      .line_rx_data   (dut_line_rx_data),
+      .line_rx_valid  (dut_line_rx_valid),
       .line_rx_los    (tb_if.line_rx_los),
       .line_tx_data   (tb_if.line_tx_data),
       .line_tx_valid  (tb_if.line_tx_valid),
@@ -73,11 +110,11 @@ module tb_top #(
       .drop_v1        (tb_if.drop_v1),
       .add_req        (tb_if.add_req),
       .add_fs_req     (tb_if.add_fs_req),
-      .add_data       (tb_if.add_data),
-      .add_valid      (tb_if.add_valid),
-      .add_spe        (tb_if.add_spe),
-      .add_j1         (tb_if.add_j1),
-      .add_v1         (tb_if.add_v1),
+      .add_data       (dut_add_data),
+      .add_valid      (dut_add_valid),
+      .add_spe        (dut_add_spe),
+      .add_j1         (dut_add_j1),
+      .add_v1         (dut_add_v1),
       .dcc_drop_strobe(tb_if.dcc_drop_strobe),
       .dcc_drop_index (tb_if.dcc_drop_index),
       .dcc_drop_data  (tb_if.dcc_drop_data),
@@ -86,10 +123,10 @@ module tb_top #(
       .ow_drop_data   (tb_if.ow_drop_data),
       .dcc_add_req    (tb_if.dcc_add_req),
       .dcc_add_index  (tb_if.dcc_add_index),
-      .dcc_add_data   (tb_if.dcc_add_data),
+      .dcc_add_data   (dut_dcc_add_data),
       .ow_add_req     (tb_if.ow_add_req),
       .ow_add_index   (tb_if.ow_add_index),
-      .ow_add_data    (tb_if.ow_add_data),
+      .ow_add_data    (dut_ow_add_data),
       .aps_valid      (tb_if.aps_valid),
       .aps_k1         (tb_if.aps_k1),
       .aps_k2         (tb_if.aps_k2),
@@ -147,6 +184,7 @@ module tb_top #(
     env = new(tb_if, STS_NUM);
     env.apb.idle();
     test = make_test(name, env);
+    if (test == null) test = fzo_tb_tx_pkg::make_tx_test(name, env);
     if (test == null) $fatal(1, "TEST FAILED: unknown test %s", name);
     fork
       env.drive_line();

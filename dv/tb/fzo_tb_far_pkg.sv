@@ -1,0 +1,650 @@
+// =============================================================================
+// fzo_tb_far_pkg.sv : far-end receiver of the transmitted line
+// =============================================================================
+
+package fzo_tb_far_pkg;
+
+  import fzo_tb_pkg::*;
+
+  typedef enum int {
+    FAR_HUNT,
+    FAR_NORM,
+    FAR_AIS
+  } far_state_e;
+
+  // ===========================================================================
+  // One SPE as it left the add side
+  // ===========================================================================
+
+  class fzo_tb_spe;
+    byte_t       data   [];
+    int unsigned frame;
+    longint      number;
+  endclass
+
+  // Non-POH byte of an SPE of n members
+  function automatic bit spe_payload(int unsigned index, int unsigned n);
+    return (index % (SPE_COLS * n)) != 0;
+  endfunction
+
+  // ===========================================================================
+  // Far-end path: pointer interpreter, SPE stream, POH and payload checks
+  // ===========================================================================
+
+  class fzo_tb_far_path;
+    int unsigned head;
+    int unsigned size;
+    int unsigned slot           [ $];
+
+    // pointer interpretation
+    far_state_e  state;
+    int unsigned ptr;
+    int          cand;
+    int unsigned cand_cnt;
+    longint      last_move;
+    just_e       just;
+    bit          resync;
+
+    // SPE stream from the last accepted J1
+    byte_t       stream         [ $];
+    bit          collecting;
+    int unsigned j1_frame;
+    byte_t       prev_spe       [];
+    bit          prev_valid;
+
+    // add-side SPEs, oldest first
+    fzo_tb_spe   ref_q          [ $];
+    bit          ref_synced;
+    bit          compare_on;
+    int          skip_from;
+    int          skip_to;
+    bit          skip_zero;
+    int          exp_c2;
+    byte_t       exp_j1         [ $];
+    int          frame_offset;
+    bit          offset_known;
+
+    // results
+    int unsigned spe_count;
+    int unsigned spe_matched;
+    int unsigned b3_checked;
+    int unsigned b3_viol;
+    int unsigned rei_sum;
+    int unsigned rdi_frames;
+    byte_t       g1_last;
+    byte_t       c2_last;
+    byte_t       j1_seen        [ $];
+    int unsigned inc_count;
+    int unsigned dec_count;
+    int unsigned ndf_count;
+    int unsigned accept_count;
+    int unsigned ais_frames;
+    int unsigned payload_errors;
+
+    function new(int unsigned head, const ref int unsigned slots[$]);
+      this.head  = head;
+      this.slot  = slots;
+      size       = slots.size();
+      state      = FAR_HUNT;
+      cand       = -1;
+      last_move  = -100;
+      compare_on = 1;
+      skip_from  = -1;
+      skip_to    = -1;
+      exp_c2     = -1;
+    endfunction
+
+    // Whether the last J1 bytes are the expected message in some phase
+    function bit j1_message_ok(int unsigned count);
+      int unsigned len = exp_j1.size();
+      if (j1_seen.size() < count) return 0;
+      for (int unsigned phase = 0; phase < len; phase++) begin
+        bit same = 1;
+        for (int unsigned i = 0; i < count && same; i++)
+        if (j1_seen[j1_seen.size()-count+i] != exp_j1[(phase+i)%len]) same = 0;
+        if (same) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void lose_sync();
+      stream.delete();
+      collecting = 0;
+      prev_valid = 0;
+      ref_synced = 0;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Far-end receiver
+  // ===========================================================================
+
+  class fzo_tb_far_end;
+    int unsigned           sts_num;
+    int unsigned           frame_bytes;
+    int unsigned           row_bytes;
+    int unsigned           frame_cycles;
+    bit                    sdh;
+    string                 error;
+
+    // expected content
+    bit                    dcc_on;
+    bit                    dcc_check;
+    bit                    m0m1_on;
+    bit                    expect_ais_l;
+    bit                    ais_l_now;
+    bit                    toh_check;
+    byte_t                 exp_k1;
+    byte_t                 exp_k2;
+    byte_t                 exp_s1;
+    byte_t                 exp_z0;
+    byte_t                 exp_j0;
+
+    // framing
+    bit                    in_frame;
+    bit             [31:0] words                  [ $];
+    longint                word_cycle             [ $];
+    longint                frame_cycle;
+    int unsigned           frame_number;
+    byte_t                 cur                    [];
+    byte_t                 prev                   [];
+    byte_t                 prev_line              [];
+    bit                    have_prev;
+    int unsigned           valid_words;
+
+    // paths and slot owners
+    fzo_tb_far_path        path[int unsigned];
+    int unsigned           slot_head              [];
+
+    // results
+    int unsigned           frames_checked;
+    int unsigned           b1_checked;
+    int unsigned           b1_viol;
+    int unsigned           b2_viol;
+    int unsigned           rei_l_sum;
+    int unsigned           rdi_l_frames;
+    bit                    rdi_l_now;
+    int unsigned           rdi_l_run;
+    int unsigned           rdi_l_runs             [ $];
+    int unsigned           ais_l_frames;
+    int unsigned           illegal_ptr;
+    int unsigned           dcc_checked;
+    byte_t                 dcc_last[int unsigned];
+
+    function new(int unsigned sts_num, bit sdh);
+      this.sts_num = sts_num;
+      this.sdh     = sdh;
+      row_bytes    = COLS * sts_num;
+      frame_bytes  = ROWS * row_bytes;
+      frame_cycles = 250 * sts_num;
+      slot_head    = new[sts_num];
+      foreach (slot_head[i]) slot_head[i] = 'hFFFF;
+      dcc_on    = 1;
+      dcc_check = 1;
+      toh_check = 1;
+      scr_init();
+    endfunction
+
+    function int unsigned idx(int unsigned row, int unsigned col, int unsigned slot);
+      return row * row_bytes + col * sts_num + slot;
+    endfunction
+
+    function void flag(string msg);
+      if (error == "") error = $sformatf("far-end frame %0d: %s", frame_number, msg);
+    endfunction
+
+    function fzo_tb_far_path add_path(int unsigned head, const ref int unsigned slots[$]);
+      fzo_tb_far_path p = new(head, slots);
+      path[head] = p;
+      foreach (slots[i]) slot_head[slots[i]] = head;
+      return p;
+    endfunction
+
+    // Starts over after a reset of the transmitter
+    function void restart();
+      in_frame  = 0;
+      have_prev = 0;
+      words.delete();
+      word_cycle.delete();
+      dcc_last.delete();
+      foreach (path[h]) begin
+        path[h].state     = FAR_HUNT;
+        path[h].cand      = -1;
+        path[h].cand_cnt  = 0;
+        path[h].last_move = -100;
+        path[h].lose_sync();
+        path[h].offset_known = 0;
+      end
+    endfunction
+
+    // ---- word stream -------------------------------------------------------------
+
+    // The frame is found from A1/A2 at a word boundary and then held. A wrong
+    // A1/A2 in a later frame is an error, not a new search.
+    function void sample (bit [31:0] data, longint cycle);
+      int unsigned quarter = sts_num / 4;
+      valid_words++;
+      if (!in_frame) begin
+        if (words.size() == 0 && data != 32'hF6F6F6F6) return;
+        words.push_back(data);
+        word_cycle.push_back(cycle);
+        if (words.size() <= quarter) begin
+          if (data != 32'hF6F6F6F6) hunt_again();
+          return;
+        end
+        if (data == 32'h28282828) begin
+          if (words.size() == 2 * quarter) in_frame = 1;
+          return;
+        end
+
+        // an A1 run longer than one frame's: slide over it
+        if (data == 32'hF6F6F6F6 && words.size() == quarter + 1) begin
+          void'(words.pop_front());
+          void'(word_cycle.pop_front());
+          return;
+        end
+        hunt_again();
+        return;
+      end
+      words.push_back(data);
+      word_cycle.push_back(cycle);
+      if (words.size() == frame_bytes / 4) begin
+        cur = new[frame_bytes];
+        foreach (words[w]) for (int b = 0; b < 4; b++) cur[4*w+b] = data_byte(words[w], b);
+        if (have_prev && word_cycle[0] - frame_cycle != frame_cycles)
+          flag($sformatf(
+               "frame started %0d cycles after the last one, expected %0d",
+               word_cycle[0] - frame_cycle,
+               frame_cycles
+               ));
+        frame_cycle = word_cycle[0];
+        words.delete();
+        word_cycle.delete();
+        frame();
+        frame_number++;
+      end
+    endfunction
+
+    function void hunt_again();
+      words.delete();
+      word_cycle.delete();
+    endfunction
+
+    static function byte_t data_byte(bit [31:0] word, int b);
+      return word[31-8*b-:8];
+    endfunction
+
+    // ---- frame ---------------------------------------------------------------------
+
+    function void frame();
+      byte_t line [] = cur;
+      byte_t plain[] = new[frame_bytes];
+      foreach (line[i])
+      plain[i] = (i < 3 * sts_num) ? line[i] : line[i] ^ scr_seq[(i-3*sts_num)%127];
+      cur = plain;
+      frames_checked++;
+      ais_l_now = (cur[idx(4, 2, 0)][2:0] == 3'b111);
+      check_framing();
+      check_bips(line);
+      check_line_oh();
+      if (!ais_l_now && toh_check) check_toh_values();
+      if (have_prev) foreach (path[h]) period(path[h]);
+      prev      = cur;
+      prev_line = line;
+      have_prev = 1;
+    endfunction
+
+    function void check_framing();
+      for (int unsigned s = 0; s < sts_num; s++)
+      if (cur[idx(0, 0, s)] != A1_BYTE || cur[idx(0, 1, s)] != A2_BYTE)
+        flag($sformatf("slot %0d A1/A2 %02h %02h", s, cur[idx(0, 0, s)], cur[idx(0, 1, s)]));
+    endfunction
+
+    // B1 over the whole previous frame as sent, B2 per slot over its line
+    // overhead and SPE before scrambling
+    function void check_bips(const ref byte_t line[]);
+      byte_t b1 = '0;
+      if (!have_prev) return;
+      foreach (prev_line[i]) b1 ^= prev_line[i];
+      b1_checked++;
+      b1_viol += popcount8(b1 ^ cur[idx(1, 0, 0)]);
+      if (ais_l_now) return;
+      for (int unsigned s = 0; s < sts_num; s++) begin
+        byte_t b2 = '0;
+        for (int unsigned r = 0; r < ROWS; r++)
+        for (int unsigned c = 0; c < COLS; c++)
+        if (r >= 3 || c >= TOH_COLS) b2 ^= prev[idx(r, c, s)];
+        b2_viol += popcount8(b2 ^ cur[idx(4, 0, s)]);
+      end
+    endfunction
+
+    function void check_line_oh();
+      byte_t       k2 = cur[idx(4, 2, 0)];
+      int unsigned m0 = 2 * sts_num / 3 + 1;
+      int unsigned m1 = 2 * sts_num / 3 + 2;
+      int unsigned rei;
+
+      // RDI-L and AIS-L in K2 bits 6 to 8
+      rdi_l_now = (k2[2:0] == 3'b110);
+      if (rdi_l_now) begin
+        rdi_l_frames++;
+        rdi_l_run++;
+      end else if (rdi_l_run > 0) begin
+        rdi_l_runs.push_back(rdi_l_run);
+        rdi_l_run = 0;
+      end
+      if (k2[2:0] == 3'b111) begin
+        ais_l_frames++;
+        if (!expect_ais_l) flag("AIS-L in K2");
+      end
+
+      // REI-L
+      rei = cur[idx(8, 1, m1)];
+      if (m0m1_on && sts_num == 192) rei = cur[idx(8, 1, m0)] * 256 + rei;
+      rei_l_sum += rei;
+
+      // DCC and order wire advance by one request per frame
+      for (int unsigned i = 0; i < 12; i++) check_dcc(i, dcc_at(i));
+      for (int unsigned i = 0; i < 3; i++) check_dcc(16 + i, ow_at(i));
+    endfunction
+
+    function byte_t dcc_at(int unsigned index);
+      if (index < 3) return cur[idx(2, index, 0)];
+      return cur[idx(5+(index-3)/3, (index-3)%3, 0)];
+    endfunction
+
+    function byte_t ow_at(int unsigned index);
+      case (index)
+        0:       return cur[idx(1, 1, 0)];
+        1:       return cur[idx(1, 2, 0)];
+        default: return cur[idx(8, 2, 0)];
+      endcase
+    endfunction
+
+    function void check_dcc(int unsigned key, byte_t value);
+      if (!dcc_check) return;
+      if (!dcc_on) begin
+        if (value != 8'hFF)
+          flag($sformatf("DCC/order-wire byte %0d is %02h with the ports off", key, value));
+        return;
+      end
+      if (!dcc_last.exists(key) && value == 8'hFF) return;
+      if (dcc_last.exists(key) && value != byte_t'(dcc_last[key] + 1))
+        flag($sformatf("DCC/order-wire byte %0d is %02h after %02h", key, value, dcc_last[key]));
+      dcc_last[key] = value;
+      dcc_checked++;
+    endfunction
+
+    // Bytes with content of their own, checked elsewhere
+    function bit toh_varies(int unsigned row, int unsigned col, int unsigned slot);
+      if (row == 0 && col < 2) return 1;
+      if (row == 0 && col == 2 && slot == 0) return 1;
+      if (row == 1 && col == 0 && slot == 0) return 1;
+      if (row == 3) return 1;
+      if (row == 4 && col == 0) return 1;
+      if (row == 4 && col == 2 && slot == 0) return 1;
+      if (row == 8 && col == 1 && slot == 2 * sts_num / 3 + 2) return 1;
+      if (row == 8 && col == 1 && slot == 2 * sts_num / 3 + 1 && m0m1_on) return 1;
+      if (slot == 0 && (row == 2 || (row >= 5 && row <= 7))) return 1;
+      if (slot == 0 && ((row == 1 && col > 0) || (row == 8 && col == 2))) return 1;
+      return 0;
+    endfunction
+
+    // K1, S1, Z0 and J0 as configured, every other unused byte 00h
+    function void check_toh_values();
+      for (int unsigned r = 0; r < ROWS; r++)
+      for (int unsigned c = 0; c < TOH_COLS; c++)
+      for (int unsigned s = 0; s < sts_num; s++) begin
+        byte_t want = 8'h00;
+        if (toh_varies(r, c, s)) continue;
+        if (r == 0 && c == 2) want = exp_z0;
+        if (r == 4 && c == 1 && s == 0) want = exp_k1;
+        if (r == 8 && c == 0 && s == 0) want = exp_s1;
+        if (cur[idx(r, c, s)] != want)
+          flag($sformatf(
+               "TOH row %0d column %0d slot %0d is %02h, expected %02h",
+               r,
+               c,
+               s,
+               cur[idx(
+                   r, c, s
+               )],
+               want
+               ));
+      end
+      if (cur[idx(0, 2, 0)] != exp_j0)
+        flag($sformatf("J0 %02h, expected %02h", cur[idx(0, 2, 0)], exp_j0));
+      if ((cur[idx(4, 2, 0)] & 8'hF8) != (exp_k2 & 8'hF8))
+        flag($sformatf("K2 %02h, expected bits 1 to 5 of %02h", cur[idx(4, 2, 0)], exp_k2));
+    endfunction
+
+    // ---- pointers ------------------------------------------------------------------
+
+    function bit [15:0] pointer_of(const ref byte_t fb[], input int unsigned slot);
+      return {fb[idx(3, 0, slot)], fb[idx(3, 1, slot)]};
+    endfunction
+
+    // Interprets the pointer of the previous frame and reads its pointer
+    // period, rows 3 to 8 of that frame and rows 0 to 2 of this one.
+    function void period(fzo_tb_far_path p);
+      bit     [15:0] word = pointer_of(prev, p.slot[0]);
+      bit     [ 1:0] ss = sdh ? 2'b10 : 2'b00;
+      bit     [ 9:0] value = word[9:0];
+      longint        f = frame_number - 1;
+      string         where = $sformatf("path %0d", p.head);
+
+      // concatenation indication on every member
+      for (int unsigned m = 1; m < p.size; m++) begin
+        bit [15:0] member = pointer_of(prev, p.slot[m]);
+        bit [15:0] concat = ptr_word(NDF_ON, sdh ? ss : member[11:10], 10'h3FF);
+        if (word == AIS_WORD ? member != AIS_WORD : member != concat) begin
+          illegal_ptr++;
+          flag($sformatf(
+               "%s member slot %0d pointer %04h with head %04h", where, p.slot[m], member, word));
+        end
+      end
+
+      p.just   = JUST_NONE;
+      p.resync = 0;
+      if (word == AIS_WORD) begin
+        p.state = FAR_AIS;
+        p.cand  = -1;
+        p.ais_frames++;
+        p.lose_sync();
+        return;
+      end
+      if ((sdh && word[11:10] != ss) || (word[15:12] != NDF_ON && word[15:12] != NDF_OFF)) begin
+        illegal_ptr++;
+        flag($sformatf("%s pointer %04h badly coded", where, word));
+      end
+
+      if (p.state == FAR_NORM) begin
+        if (word[15:12] == NDF_ON && value < SPE_POS) begin
+          if (f - p.last_move < 4) begin
+            illegal_ptr++;
+            flag($sformatf("%s NDF %0d frames after the last pointer move", where, f - p.last_move
+                 ));
+          end
+          p.ptr       = value;
+          p.last_move = f;
+          p.resync    = 1;
+          p.ndf_count++;
+        end else if (word[15:12] == NDF_OFF && value == 10'(p.ptr)) begin
+          // steady
+        end else if (word[15:12] == NDF_OFF && (value ^ 10'(p.ptr)) inside {I_MASK, D_MASK}) begin
+          if (f - p.last_move < 4) begin
+            illegal_ptr++;
+            flag($sformatf(
+                 "%s justification %0d frames after the last pointer move", where, f - p.last_move
+                 ));
+          end
+          if ((value ^ 10'(p.ptr)) == I_MASK) begin
+            p.just = JUST_INC;
+            p.ptr  = (p.ptr == SPE_POS - 1) ? 0 : p.ptr + 1;
+            p.inc_count++;
+          end else begin
+            p.just = JUST_DEC;
+            p.ptr  = (p.ptr == 0) ? SPE_POS - 1 : p.ptr - 1;
+            p.dec_count++;
+          end
+          p.last_move = f;
+        end else begin
+          illegal_ptr++;
+          flag($sformatf("%s pointer %04h against accepted %0d", where, word, p.ptr));
+          p.state = FAR_HUNT;
+          p.cand  = -1;
+          p.lose_sync();
+          return;
+        end
+      end else begin
+        // Out of AIS or at start: one NDF, or three equal normal pointers.
+        if (word[15:12] == NDF_ON && value < SPE_POS) begin
+          p.cand_cnt = 3;
+          p.cand     = value;
+        end else if (word[15:12] == NDF_OFF && value < SPE_POS) begin
+          p.cand_cnt = (int'(value) == p.cand) ? p.cand_cnt + 1 : 1;
+          p.cand     = value;
+        end else begin
+          p.cand_cnt = 0;
+          p.cand     = -1;
+        end
+        if (p.cand_cnt < 3) return;
+        // spacing of later moves is counted from the transmitter's own moves only
+        p.state     = FAR_NORM;
+        p.ptr       = p.cand;
+        p.last_move = -100;
+        p.resync    = 1;
+        p.accept_count++;
+      end
+      read_period(p);
+    endfunction
+
+    // ---- SPE stream ----------------------------------------------------------------
+
+    function byte_t at_offset(int k, int unsigned slot);
+      if (k < 0) return prev[idx(3, 2, slot)];
+      if (k < int'(ROW3_POS)) return prev[idx(3+k/SPE_COLS, 3+k%SPE_COLS, slot)];
+      return cur[idx((k-ROW3_POS)/SPE_COLS, 3+(k-ROW3_POS)%SPE_COLS, slot)];
+    endfunction
+
+    function void read_period(fzo_tb_far_path p);
+      int unsigned n = p.size;
+      int          first = (p.just == JUST_DEC) ? -1 : (p.just == JUST_INC) ? 1 : 0;
+      if (p.resync) p.lose_sync();
+      for (int k = first; k < int'(SPE_POS); k++) begin
+        if (k == int'(p.ptr)) begin
+          if (p.collecting && p.stream.size() != 0)
+            flag(
+                $sformatf(
+                "path %0d J1 after %0d bytes of an SPE of %0d", p.head, p.stream.size(), SPE_POS * n
+                ));
+          p.stream.delete();
+          p.collecting = 1;
+          p.j1_frame   = frame_number - 1;
+        end
+        if (!p.collecting) continue;
+        for (int unsigned m = 0; m < n; m++) p.stream.push_back(at_offset(k, p.slot[m]));
+        if (p.stream.size() == SPE_POS * n) begin
+          byte_t spe[] = new[SPE_POS * n];
+          foreach (spe[i]) spe[i] = p.stream[i];
+          p.stream.delete();
+          spe_done(p, spe, p.j1_frame);
+        end
+      end
+    endfunction
+
+    function void spe_done(fzo_tb_far_path p, const ref byte_t spe[], input int unsigned frame);
+      int unsigned row = SPE_COLS * p.size;
+      byte_t       g1 = spe[3*row];
+      p.spe_count++;
+      p.j1_seen.push_back(spe[0]);
+      if (p.j1_seen.size() > 128) void'(p.j1_seen.pop_front());
+      p.c2_last = spe[2*row];
+      p.g1_last = g1;
+
+      // B3 of the previous SPE
+      if (p.prev_valid) begin
+        p.b3_checked++;
+        p.b3_viol += popcount8(bip8(p.prev_spe, 0, p.prev_spe.size()) ^ spe[row]);
+      end
+      p.prev_spe   = spe;
+      p.prev_valid = 1;
+
+      // G1 REI above 8 counts as none
+      if (g1[7:4] <= 8) p.rei_sum += g1[7:4];
+      else flag($sformatf("path %0d G1 REI field %0d", p.head, g1[7:4]));
+      if (g1[3]) p.rdi_frames++;
+
+      // SPEs inside a forced window, by the add-side pointer frame of their
+      // J1. Only those wholly inside it are all zeros.
+      if (p.offset_known && p.skip_from >= 0 && int'(frame) + p.frame_offset >= p.skip_from &&
+          (p.skip_to < 0 || int'(frame) + p.frame_offset <= p.skip_to)) begin
+        p.ref_synced = 0;
+        if (p.skip_zero && int'(frame) + p.frame_offset > p.skip_from &&
+            int'(frame) + p.frame_offset < p.skip_to)
+          foreach (spe[i])
+          if (i != row && spe[i] != 8'h00) begin
+            flag($sformatf("path %0d unequipped SPE byte %0d is %02h", p.head, i, spe[i]));
+            break;
+          end
+        return;
+      end
+      if (p.exp_c2 >= 0 && spe[2*row] != byte_t'(p.exp_c2))
+        flag($sformatf("path %0d C2 %02h, expected %02h", p.head, spe[2*row], p.exp_c2));
+      if (p.compare_on) compare(p, spe, frame);
+    endfunction
+
+    // The first SPE after a loss of alignment is found among the add-side
+    // SPEs by its payload. Every later SPE must be the next one.
+    function void compare(fzo_tb_far_path p, const ref byte_t spe[], input int unsigned frame);
+      int unsigned n = p.size;
+      int          found = -1;
+      if (!p.ref_synced) begin
+        foreach (p.ref_q[q]) begin
+          bit same = 1;
+          for (int unsigned i = 1; i < 4 * SPE_COLS * n && same; i += 7)
+          if (spe_payload(i, n) && p.ref_q[q].data[i] != spe[i]) same = 0;
+          if (same) begin
+            found = q;
+            break;
+          end
+        end
+        if (found < 0) begin
+          p.payload_errors++;
+          flag($sformatf("path %0d SPE %0d matches no add-side SPE", p.head, p.spe_count));
+          return;
+        end
+        repeat (found) void'(p.ref_q.pop_front());
+        p.ref_synced = 1;
+        if (!p.offset_known) begin
+          p.frame_offset = int'(p.ref_q[0].frame) - int'(frame);
+          p.offset_known = 1;
+        end
+      end
+      if (p.ref_q.size() == 0) begin
+        p.payload_errors++;
+        flag($sformatf("path %0d SPE %0d sent before the add side gave it", p.head, p.spe_count));
+        return;
+      end
+      begin
+        fzo_tb_spe ref_spe = p.ref_q.pop_front();
+        foreach (spe[i]) begin
+          if (!spe_payload(i, n) || ref_spe.data[i] == spe[i]) continue;
+          p.payload_errors++;
+          flag($sformatf(
+               "path %0d SPE %0d byte %0d is %02h, add side sent %02h (add SPE %0d)",
+               p.head,
+               p.spe_count,
+               i,
+               spe[i],
+               ref_spe.data[i],
+               ref_spe.number
+               ));
+          return;
+        end
+        p.spe_matched++;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1199 @@
+// =============================================================================
+// fzo_tb_tx_pkg.sv : add-bus source, transmit model and transmit tests
+// =============================================================================
+
+package fzo_tb_tx_pkg;
+
+  import fzo_tb_pkg::*;
+  import fzo_tb_model_pkg::*;
+  import fzo_tb_env_pkg::*;
+  import fzo_tb_test_pkg::*;
+  import fzo_tb_far_pkg::*;
+
+  localparam int unsigned ADD_LAT = 2;
+
+  // transmit unit and its sub-windows
+  localparam bit [3:0] U_TX = 4'd9;
+  localparam int unsigned TX_HPTR = 'h00000;
+  localparam int unsigned TX_HPI = 'h08000;
+  localparam int unsigned TX_HPOH = 'h18000;
+  localparam int unsigned TX_TOH = 'h20000;
+
+  // pointer generator and add front
+  localparam int unsigned TX_ADD_MISS = 'h003;
+  localparam int unsigned TX_ADD_EXTRA = 'h004;
+  localparam int unsigned TX_MARK_COUNT = 'h005;
+  localparam int unsigned TX_FORCE_AIS = 'h040;
+  localparam int unsigned TX_FORCE_UNEQ = 'h048;
+  localparam int unsigned TX_PJC = 'h2000;
+
+  // path overhead
+  localparam int unsigned HPOH_CFG = 'h0400;
+  localparam int unsigned HPOH_TRACE = 'h1000;
+
+  // transport overhead
+  localparam int unsigned TOH_CFG = 'h000;
+  localparam int unsigned TOH_APS = 'h001;
+  localparam int unsigned TOH_S1 = 'h002;
+  localparam int unsigned TOH_J0 = 'h1000;
+  localparam int unsigned TOH_CFG_AIS_L = 1;
+  localparam int unsigned TOH_CFG_RDI_L = 2;
+
+  // Add-bus bundle, set by tb_top
+  virtual fzo_tb_if tx_vif;
+
+  typedef class fzo_tb_tx_test;
+
+  // Hands the add source's frame plan to the test
+  class fzo_tb_add_plan extends fzo_tb_plan;
+    fzo_tb_tx_test test;
+
+    function new(fzo_tb_tx_test test);
+      this.test = test;
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      test.add_plan(src, number);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // SPE collector on the add stream, by the SPE and J1 marks
+  // ===========================================================================
+
+  class fzo_tb_spe_collector;
+    int unsigned   sts_num;
+    int unsigned   slot_head                 [];
+    int unsigned   size[int unsigned];
+    byte_t         bytes[int unsigned]          [$];
+    bit            collecting[int unsigned];
+    int            start_frame[int unsigned];
+    longint        count[int unsigned];
+    fzo_tb_far_end far_end;
+
+    function new(int unsigned sts_num, fzo_tb_far_end far_end);
+      this.sts_num = sts_num;
+      this.far_end = far_end;
+      slot_head    = new[sts_num];
+      foreach (slot_head[i]) slot_head[i] = 'hFFFF;
+    endfunction
+
+    function void add_path(int unsigned head, const ref int unsigned slots[$]);
+      foreach (slots[i]) slot_head[slots[i]] = head;
+      size[head]       = slots.size();
+      collecting[head] = 0;
+      count[head]      = 0;
+      bytes[head].delete();
+    endfunction
+
+    // frame is the pointer frame of the byte, one less than the add frame in
+    // rows 0 to 2
+    function void feed(byte_t value, int unsigned slot, bit spe, bit j1, int frame);
+      int unsigned h = slot_head[slot];
+      if (h == 'hFFFF || !spe) return;
+      if (j1 && slot == h) begin
+        bytes[h].delete();
+        collecting[h]  = 1;
+        start_frame[h] = frame;
+      end
+      if (!collecting[h]) return;
+      bytes[h].push_back(value);
+      if (bytes[h].size() == SPE_POS * size[h]) begin
+        fzo_tb_spe spe_rec = new();
+        spe_rec.data = new[bytes[h].size()];
+        foreach (spe_rec.data[i]) spe_rec.data[i] = bytes[h][i];
+        spe_rec.frame  = start_frame[h];
+        spe_rec.number = count[h]++;
+        if (far_end.path.exists(h)) begin
+          far_end.path[h].ref_q.push_back(spe_rec);
+          if (far_end.path[h].ref_q.size() > 24) void'(far_end.path[h].ref_q.pop_front());
+        end
+        bytes[h].delete();
+        collecting[h] = 0;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Add-bus source
+  // ===========================================================================
+
+  class fzo_tb_add_src;
+    int unsigned                sts_num;
+    int unsigned                frame_bytes;
+    int unsigned                row_bytes;
+    fzo_tb_line_src             gen;
+    fzo_tb_spe_collector        collector;
+    fzo_tb_far_end              far_end;
+
+    // drop-to-add loopback: the add word w of a frame is the drop word w of
+    // the frame before
+    bit                         from_drop;
+    bit                  [43:0] drop_buf                             [ 2] [];
+    int unsigned                drop_sel;
+    int unsigned                drop_word;
+    bit                         drop_framed;
+    int unsigned                read_sel;
+
+    // frame being sent
+    byte_t                      frame                                [];
+    bit                         spe_mark                             [];
+    bit                         j1_mark                              [];
+    int unsigned                word;
+    int unsigned                frames;
+    bit                         framed;
+    int                         prev_j1[int unsigned];
+    bit                         prev_ais[int unsigned];
+
+    // pointer words as sent, by add frame and head
+    bit                  [15:0] sent_ptr[int unsigned][int unsigned];
+
+    // overhead add ports
+    int unsigned                dcc_count                            [16];
+    int unsigned                ow_count                             [ 4];
+
+    function new(int unsigned sts_num, bit sdh, fzo_tb_far_end far_end);
+      this.sts_num      = sts_num;
+      this.far_end      = far_end;
+      row_bytes         = COLS * sts_num;
+      frame_bytes       = ROWS * row_bytes;
+      gen               = new(sts_num, sdh);
+      gen.random_dcc    = 0;
+      gen.protect_frame = 1;
+      collector         = new(sts_num, far_end);
+      foreach (drop_buf[b]) drop_buf[b] = new[frame_bytes / 4];
+    endfunction
+
+    function fzo_tb_path add_path(int unsigned head, int unsigned size, int unsigned ptr);
+      fzo_tb_path p = gen.add_path(head, size, ptr);
+      collector.add_path(head, p.slot);
+      void'(far_end.add_path(head, p.slot));
+      return p;
+    endfunction
+
+    // ---- own frames ----------------------------------------------------------------
+
+    // SPE and J1 marks of one built frame. Rows 0 to 2 belong to the pointer
+    // period of the frame before.
+    function void make_marks(fzo_tb_frame rec);
+      spe_mark = new[frame_bytes];
+      j1_mark  = new[frame_bytes];
+      foreach (gen.path[h]) begin
+        fzo_tb_path p = gen.path[h];
+        int         j1 = rec.j1_pos.exists(h) ? rec.j1_pos[h] : -1;
+        foreach (p.slot[m]) begin
+          int unsigned s = p.slot[m];
+          if (prev_ais.exists(h) && !prev_ais[h])
+            for (int unsigned r = 0; r < 3; r++)
+            for (int unsigned c = TOH_COLS; c < COLS; c++) spe_mark[gen.idx(r, c, s)] = 1;
+          if (!rec.ais[h]) begin
+            for (int unsigned r = 3; r < ROWS; r++)
+            for (int unsigned c = TOH_COLS; c < COLS; c++) spe_mark[gen.idx(r, c, s)] = 1;
+            if (rec.just[h] == JUST_INC) spe_mark[gen.idx(3, 3, s)] = 0;
+            if (rec.just[h] == JUST_DEC) spe_mark[gen.idx(3, 2, s)] = 1;
+          end
+        end
+        if (prev_ais.exists(h) && !prev_ais[h] && prev_j1[h] >= int'(ROW3_POS)) begin
+          int k = prev_j1[h] - ROW3_POS;
+          j1_mark[gen.idx(k/SPE_COLS, 3+k%SPE_COLS, h)] = 1;
+        end
+        if (j1 >= 0 && j1 < int'(ROW3_POS)) j1_mark[gen.idx(3+j1/SPE_COLS, 3+j1%SPE_COLS, h)] = 1;
+        prev_j1[h]  = j1;
+        prev_ais[h] = rec.ais[h];
+      end
+    endfunction
+
+    function void next_frame();
+      fzo_tb_frame rec = new();
+      rec.number = frames;
+      if (gen.plan != null) gen.plan.frame_plan(gen, frames);
+      gen.build(rec);
+      frame = rec.plain;
+      make_marks(rec);
+    endfunction
+
+    // ---- drop bus capture ----------------------------------------------------------
+
+    function void drop_sample(bit fs, bit [31:0] data, bit [3:0] spe, bit [3:0] j1, bit [3:0] v1);
+      if (fs) begin
+        drop_sel    = 1 - drop_sel;
+        drop_word   = 0;
+        drop_framed = 1;
+      end
+      if (!drop_framed || drop_word >= frame_bytes / 4) return;
+      drop_buf[drop_sel][drop_word++] = {data, spe, j1, v1};
+    endfunction
+
+    // ---- one add word --------------------------------------------------------------
+
+    function void next_word(bit fs, output bit [31:0] data, output bit [3:0] spe,
+                            output bit [3:0] j1, output bit [3:0] v1);
+      data = '0;
+      spe  = '0;
+      j1   = '0;
+      v1   = '0;
+      if (fs) begin
+        if (framed) frames++;
+        framed   = 1;
+        word     = 0;
+        read_sel = drop_sel;
+        if (!from_drop) next_frame();
+      end
+      if (!framed || word >= frame_bytes / 4) return;
+      if (from_drop) {data, spe, j1, v1} = drop_buf[read_sel][word];
+      else
+        for (int b = 0; b < 4; b++) begin
+          data[31-8*b-:8] = frame[4*word+b];
+          spe[3-b]        = spe_mark[4*word+b];
+          j1[3-b]         = j1_mark[4*word+b];
+        end
+      for (int b = 0; b < 4; b++) begin
+        int unsigned at = 4 * word + b;
+        int unsigned slot = at % sts_num;
+        int unsigned row = at / row_bytes;
+        int unsigned col = (at % row_bytes) / sts_num;
+        collector.feed(data[31-8*b-:8], slot, spe[3-b], j1[3-b], int'(frames) - (row < 3));
+        if (row == 3 && col < 2 && collector.slot_head[slot] == slot) begin
+          if (col == 0) sent_ptr[frames][slot] = {data[31-8*b-:8], 8'h00};
+          else sent_ptr[frames][slot][7:0] = data[31-8*b-:8];
+        end
+      end
+      if (fs && sent_ptr.exists(frames - 16)) sent_ptr.delete(frames - 16);
+      word++;
+    endfunction
+
+    // DCC and order-wire add bytes count up per index, one per request
+    function byte_t dcc_byte(int unsigned index);
+      return byte_t'(dcc_count[index]++ + 17 * index);
+    endfunction
+
+    function byte_t ow_byte(int unsigned index);
+      return byte_t'(ow_count[index]++ + 17 * (16 + index));
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Transmit tests
+  // ===========================================================================
+
+  class fzo_tb_tx_test extends fzo_tb_path_test;
+    fzo_tb_add_src           add;
+    fzo_tb_far_end           far_end;
+    fzo_tb_add_plan          add_hook;
+    virtual fzo_tb_if        bus;
+    bit                      drivers_on;
+    bit                      line_loop;
+    bit                      watch_reset;
+    int unsigned             tx_valid_cycles;
+    int unsigned             loop_error_word;
+    bit               [31:0] loop_error_mask;
+    longint                  loop_words;
+
+    function new(fzo_tb_env env, string name);
+      super.new(env, name);
+      void'($value$plusargs("tx_loop=%d", line_loop));
+    endfunction
+
+    // Transmit-side objects, made before bring-up so the first request is answered
+    function void make_tx();
+      far_end      = new(env.sts_num, sdh);
+      add          = new(env.sts_num, sdh, far_end);
+      add_hook     = new(this);
+      add.gen.plan = add_hook;
+    endfunction
+
+    // Structure of the add stream
+    virtual function void add_provision();
+      for (int unsigned s = 0; s < env.sts_num; s++) void'(add.add_path(s, 1, 20 + (37 * s) % 740));
+    endfunction
+
+    virtual function void add_plan(fzo_tb_line_src src, int unsigned number);
+    endfunction
+
+    // Mixed structure: STS-1s, one STS-3c (AU-4 in SDH) and one STS-12c
+    function void add_mixed();
+      fzo_tb_path p;
+      for (int unsigned s = 0; s < env.sts_num; s++)
+      if (s % 16 != 1 && s % 4 != 2) void'(add.add_path(s, 1, $urandom_range(20, 760)));
+      p = add.add_path(1, 3, $urandom_range(20, 760));
+      p = add.add_path(2, 12, $urandom_range(20, 760));
+    endfunction
+
+    // One justification per path every four frames, in a random phase, and
+    // away from the ends of the pointer range
+    function void justify_all(fzo_tb_line_src src, int unsigned number, int unsigned first);
+      if (number < first) return;
+      foreach (src.path[h]) begin
+        fzo_tb_path p = src.path[h];
+        if (p.ais || (number + h) % 4 != 0) continue;
+        if (p.ptr < 10) p.just_next = JUST_INC;
+        else if (p.ptr > SPE_POS - 10) p.just_next = JUST_DEC;
+        else p.just_next = $urandom_range(0, 1) ? JUST_INC : JUST_DEC;
+      end
+    endfunction
+
+    // ---- drivers -------------------------------------------------------------------
+
+    task automatic drive_add();
+      bit       req_q[$];
+      bit       fs_q [$];
+      bit [5:0] dcc_q[$];
+      bit [2:0] ow_q [$];
+      repeat (ADD_LAT) begin
+        req_q.push_back(0);
+        fs_q.push_back(0);
+        dcc_q.push_back('0);
+        ow_q.push_back('0);
+      end
+      forever begin
+        bit [31:0] data;
+        bit [ 3:0] spe;
+        bit [ 3:0] j1;
+        bit [ 3:0] v1;
+        bit        req;
+        bit        fs;
+        bit [ 5:0] dcc;
+        bit [ 2:0] ow;
+        @(negedge env.vif.clk);
+        if (add.from_drop && env.vif.drop_valid === 1'b1)
+          add.drop_sample(env.vif.drop_fs, env.vif.drop_data, env.vif.drop_spe, env.vif.drop_j1,
+                          env.vif.drop_v1);
+        req_q.push_back(env.vif.add_req === 1'b1);
+        fs_q.push_back(env.vif.add_fs_req === 1'b1 && env.vif.add_req === 1'b1);
+        dcc_q.push_back({env.vif.dcc_add_req === 1'b1, 1'b0, env.vif.dcc_add_index});
+        ow_q.push_back({env.vif.ow_add_req === 1'b1, env.vif.ow_add_index});
+        req           = req_q.pop_front();
+        fs            = fs_q.pop_front();
+        dcc           = dcc_q.pop_front();
+        ow            = ow_q.pop_front();
+        bus.add_valid = req;
+        if (req) begin
+          add.next_word(fs, data, spe, j1, v1);
+          bus.add_data = data;
+          bus.add_spe  = spe;
+          bus.add_j1   = j1;
+          bus.add_v1   = v1;
+        end
+        if (dcc[5]) bus.dcc_add_data = add.dcc_byte(dcc[3:0]);
+        if (ow[2]) bus.ow_add_data = add.ow_byte(ow[1:0]);
+      end
+    endtask
+
+    // Far end on line_tx, and the bit errors of the loopback
+    task automatic watch_line();
+      forever begin
+        @(negedge env.vif.clk);
+        bus.line_rx_data = '0;
+        if (env.vif.rst_n !== 1'b1) continue;
+        if (env.vif.line_tx_valid === 1'b1) begin
+          tx_valid_cycles++;
+          if (loop_error_mask != 0 && loop_words == loop_error_word) begin
+            bus.line_rx_data = loop_error_mask;
+            loop_error_mask  = '0;
+          end
+          loop_words++;
+          far_end.sample(env.vif.line_tx_data, env.vif.cycle);
+          if (far_end.error != "") defer(far_end.error);
+        end else if (env.vif.line_tx_valid !== 1'b0) begin
+          defer("line_tx_valid unknown out of reset");
+        end
+      end
+    endtask
+
+    // Checks the pointer of every head against the one the add side sent
+    task automatic watch_pointers();
+      int unsigned last = 0;
+      forever begin
+        @(negedge env.vif.clk);
+        if (far_end.frames_checked == last) continue;
+        last = far_end.frames_checked;
+        foreach (far_end.path[h]) begin
+          fzo_tb_far_path        p = far_end.path[h];
+          int unsigned           f = far_end.frame_number - 1;
+          int                    a;
+          bit             [15:0] sent;
+          bit             [15:0] got;
+          if (!p.offset_known || !p.compare_on) continue;
+          a = int'(f) + p.frame_offset;
+          if (a < 0 || !add.sent_ptr.exists(a) || !add.sent_ptr[a].exists(h)) continue;
+          sent = add.sent_ptr[a][h];
+          got  = far_end.pointer_of(far_end.prev, h);
+          if (sent != got && sent != AIS_WORD)
+            defer($sformatf(
+                  "far-end frame %0d path %0d: pointer %04h, add side sent %04h", f, h, got, sent));
+        end
+      end
+    endtask
+
+    task start_tx();
+      if (drivers_on) return;
+      drivers_on = 1;
+      if (tx_vif == null) @(negedge env.vif.clk);
+      bus = tx_vif;
+      fork
+        drive_add();
+        watch_line();
+        watch_pointers();
+      join_none
+    endtask
+
+    // Receive line, transmit objects and both timings, in the order the
+    // first add request needs them
+    task tx_bring_up(bit rx_paths = 1);
+      int unsigned seed;
+      if ($value$plusargs("tx_seed=%d", seed)) process::self().srandom(seed);
+      make_tx();
+      add_provision();
+      far_end.dcc_on = 1;
+      start_tx();
+      if (rx_paths) start(0, ppm);
+      else bring_up();
+    endtask
+
+    // Waits for a number of transmitted frames
+    task wait_far_frames(int unsigned count, int unsigned limit_frames = 0);
+      int unsigned target = far_end.frames_checked + count;
+      longint      limit = env.vif.cycle + longint'(env.frame_cycles) * (count + 4 + limit_frames);
+      while (far_end.frames_checked < target) begin
+        @(negedge env.vif.clk);
+        if (env.vif.cycle > limit)
+          env.fail($sformatf(
+                   "far end framed %0d of %0d transmitted frames", far_end.frames_checked, target));
+      end
+    endtask
+
+    // Results every transmit test asks for
+    function void check_clean(string where, bit payload = 1);
+      if (far_end.b1_viol != 0 || far_end.b2_viol != 0)
+        defer(
+            $sformatf(
+            "%s: far end counted B1 %0d and B2 %0d errors", where, far_end.b1_viol, far_end.b2_viol
+            ));
+      if (far_end.illegal_ptr != 0)
+        defer($sformatf("%s: %0d illegal pointers", where, far_end.illegal_ptr));
+      foreach (far_end.path[h]) begin
+        fzo_tb_far_path p = far_end.path[h];
+        if (p.b3_viol != 0) defer($sformatf("%s: path %0d B3 errors %0d", where, h, p.b3_viol));
+        if (payload && p.compare_on && p.spe_matched == 0)
+          defer($sformatf("%s: path %0d no SPE compared", where, h));
+      end
+    endfunction
+
+    // ---- transmit registers ------------------------------------------------------
+
+    task tx_write(int unsigned offset, bit [31:0] data);
+      env.apb.write(U_TX, offset, data);
+    endtask
+
+    task tx_read(int unsigned offset, output bit [31:0] data);
+      env.apb.read(U_TX, offset, data);
+    endtask
+
+    // Path record of a head, as in the receive path monitor
+    function int unsigned record_of(int unsigned head, int unsigned size);
+      return (size == 1) ? head : env.sts_num + head;
+    endfunction
+
+    // Concatenation of the add stream for the interpreter instance
+    task tx_conc();
+      foreach (add.gen.path[h]) begin
+        fzo_tb_path       p = add.gen.path[h];
+        bit         [2:0] code;
+        if (p.size == 1) continue;
+        code = (p.size == 3) ? 3'd1 : (p.size == 12) ? 3'd2 : (p.size == 48) ? 3'd3 : 3'd4;
+        for (int unsigned g = 0; g < env.sts_num / 3; g++)
+        foreach (p.slot[m])
+        if (p.slot[m] == g) tx_write(TX_HPI + HPI_CONC + g, {28'b0, 1'b1, code});
+      end
+    endtask
+
+    // Terminated path with its label and a 16-byte trace
+    task tx_terminate(int unsigned head, byte_t c2, string text);
+      int unsigned record = record_of(head, far_end.path[head].size);
+      byte_t       trace                                             [16];
+      make_trace16(text, trace);
+      for (int w = 0; w < 4; w++)
+        tx_write(TX_HPOH + HPOH_TRACE + 16 * record + w, {
+                 trace[4*w], trace[4*w+1], trace[4*w+2], trace[4*w+3]});
+      tx_write(TX_HPOH + HPOH_CFG + record, {16'b0, c2, 8'h01});
+      far_end.path[head].exp_c2 = c2;
+      far_end.path[head].exp_j1.delete();
+      foreach (trace[i]) far_end.path[head].exp_j1.push_back(trace[i]);
+    endtask
+
+    // Sets or clears a force bit of a path record
+    task tx_force(int unsigned base, int unsigned record, bit value);
+      bit [31:0] word;
+      tx_read(TX_HPTR + base + record / 32, word);
+      word[record%32] = value;
+      tx_write(TX_HPTR + base + record / 32, word);
+    endtask
+
+    // Waits until the middle of an add frame, so that a force written then
+    // applies from the next frame
+    task wait_add_frame(int unsigned number);
+      while (add.frames < number) @(negedge env.vif.clk);
+      env.wait_cycles(env.frame_cycles / 3);
+    endtask
+
+    function void figures();
+      int unsigned spes = 0;
+      foreach (far_end.path[h]) spes += far_end.path[h].spe_matched;
+      $display("FIGURE top_%s_far_frames %0d", name, far_end.frames_checked);
+      $display("FIGURE top_%s_spe_matched %0d", name, spes);
+    endfunction
+
+    task finish_tx();
+      figures();
+      end_deferred();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Every transmitted byte against the add stream and the overhead rules
+  // ---------------------------------------------------------------------------
+
+  class test_tx_model extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_model");
+    endfunction
+
+    function void add_provision();
+      add_mixed();
+    endfunction
+
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 6);
+      if (number == 12) src.path[0].ndf_next = 400;
+    endfunction
+
+    // Overhead content of its own, and three terminated paths
+    task configure_tx();
+      bit [31:0] value;
+      far_end.toh_check = 0;
+      tx_conc();
+      tx_write(TX_TOH + TOH_CFG, 32'h0000_5A00);
+      tx_write(TX_TOH + TOH_J0, 32'h0000_0041);
+      tx_write(TX_TOH + TOH_APS, 32'h0000_4812);
+      tx_write(TX_TOH + TOH_S1, 32'h0000_0004);
+      far_end.exp_z0 = 8'h5A;
+      far_end.exp_j0 = 8'h41;
+      far_end.exp_k1 = 8'h12;
+      far_end.exp_k2 = 8'h48;
+      far_end.exp_s1 = 8'h04;
+      tx_terminate(2, 8'h13, "FZO STS-12C");
+      tx_terminate(4, 8'h04, "FZO SLOT 4");
+      tx_terminate(5, 8'h02, "FZO SLOT 5");
+      for (int i = 0; i < 3; i++) tx_write(TX_HPTR + TX_ADD_MISS + i, '0);
+      wait_far_frames(2);
+      far_end.toh_check = 1;
+    endtask
+
+    task run();
+      bit [31:0] value;
+      tx_bring_up();
+      configure_tx();
+      wait_far_frames(frames);
+      check_clean("end");
+      if (far_end.rei_l_sum != 0 || far_end.rdi_l_frames != 0)
+        defer($sformatf(
+              "clean receive line: REI-L %0d, RDI-L in %0d frames",
+              far_end.rei_l_sum,
+              far_end.rdi_l_frames
+              ));
+      foreach (far_end.path[h]) begin
+        fzo_tb_far_path p = far_end.path[h];
+        if (p.rei_sum != 0 || p.rdi_frames != 0)
+          defer($sformatf(
+                "path %0d: REI-P %0d, RDI-P in %0d SPEs on a clean receive line",
+                h,
+                p.rei_sum,
+                p.rdi_frames
+                ));
+        if (p.inc_count + p.dec_count == 0)
+          defer($sformatf("path %0d: no justification crossed the transmitter", h));
+        if (p.exp_j1.size() != 0 && !p.j1_message_ok(32))
+          defer($sformatf("path %0d: J1 bytes %p are not the trace written", h, p.j1_seen));
+      end
+      if (far_end.path[0].ndf_count != 1)
+        defer($sformatf("path 0: %0d NDF seen, the add side sent one", far_end.path[0].ndf_count));
+      if (far_end.dcc_checked == 0) defer("no DCC or order-wire byte checked");
+      for (int i = 0; i < 3; i++) begin
+        tx_read(TX_HPTR + TX_ADD_MISS + i, value);
+        if (value != 0)
+          defer($sformatf(
+                "add front counter %03h is %0d after configuration", TX_ADD_MISS + i, value));
+      end
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // line_tx looped into line_rx
+  // ---------------------------------------------------------------------------
+
+  class test_tx_loop extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_loop");
+    endfunction
+
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 4);
+      src.path[7].ais        = (number >= 20 && number < 24);
+      src.path[9].unequipped = (number >= 20 && number < 32);
+      src.path[9].c2         = src.path[9].unequipped ? 8'h00 : 8'h02;
+    endfunction
+
+    // Receive counters read back through the host port
+    task read_counts(output int unsigned count[3]);
+      bit [31:0] value;
+      env.apb.read(U_SOH, SOH_B1_VIOL, value);
+      count[0] = value;
+      env.apb.read(U_SOH, SOH_B2_VIOL, value);
+      count[1] = value;
+      env.apb.read(U_SOH, SOH_REI_VIOL, value);
+      count[2] = value;
+    endtask
+
+    task check_receiver(string where, const ref int unsigned base[3], input int unsigned added);
+      bit          [31:0] value;
+      int unsigned        count [3];
+      env.apb.read(U_FRM, FRM_STATUS, value);
+      if (value[2:0] != 0 || !value[3]) defer($sformatf("%s: framer STATUS %08h", where, value));
+      env.apb.read(U_SOH, SOH_STATUS, value);
+      if (value[1:0] != 0)
+        defer($sformatf("%s: AIS-L or RDI-L received, STATUS %08h", where, value));
+      read_counts(count);
+      for (int i = 0; i < 3; i++)
+        if (count[i] != base[i] + added)
+          defer($sformatf(
+                "%s: SOH counter %03h is %0d, expected %0d",
+                where,
+                SOH_B1_VIOL + 2 * i,
+                count[i],
+                base[i] + added
+                ));
+      for (int unsigned s = 0; s < env.sts_num; s += 13) begin
+        env.apb.read(U_HPM, HPM_STATUS + s, value);
+        if (value[31:16] != 0) defer($sformatf("%s: path %0d status %08h", where, s, value));
+        env.apb.read(U_HPI, HPI_SLOT + s, value);
+        if (value[12:10] != 3'(P_NORM))
+          defer($sformatf("%s: slot %0d pointer record %08h", where, s, value));
+        env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * s, value);
+        if (value[15:0] != 0)
+          defer($sformatf("%s: path %0d B3 count %0d in the last second", where, s, value[15:0]));
+      end
+    endtask
+
+    task run();
+      bit          [31:0] value;
+      int unsigned        base                                [3];
+      int unsigned        frame_words = env.sts_num * 810 / 4;
+      if (!line_loop) env.fail("tx_loop needs +tx_loop=1");
+      tx_bring_up(0);
+      env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+      far_end.path[11].compare_on = 0;
+      far_end.path[12].compare_on = 0;
+      far_end.path[9].compare_on  = 0;
+      wait_add_frame(6);
+      read_counts(base);
+      wait_add_frame(14);
+      check_receiver("clean", base, 0);
+      check_clean("clean");
+
+      // one bit error in slot 5, row 7, column 41 of the next frame
+      read_counts(base);
+      loop_error_word = loop_words - far_end.words.size() + frame_words +
+          (6 * 90 + 40) * env.sts_num / 4 + 1;
+      loop_error_mask = 32'h0010_0000;
+      wait_add_frame(18);
+      check_receiver("one bit error", base, 1);
+
+      // AIS-P and unequipped, from the add bus on paths 7 and 9 and forced on
+      // paths 11 and 12, frames 20 to 31
+      wait_add_frame(19);
+      tx_force(TX_FORCE_AIS, 11, 1);
+      tx_force(TX_FORCE_UNEQ, 12, 1);
+      wait_add_frame(23);
+      env.apb.read(U_HPI, HPI_SLOT + 7, value);
+      if (value[12:10] != 3'(P_AIS)) defer($sformatf("add-side AIS: slot 7 record %08h", value));
+      wait_add_frame(30);
+      env.apb.read(U_HPI, HPI_SLOT + 7, value);
+      if (value[12:10] != 3'(P_NORM))
+        defer($sformatf("after add-side AIS: slot 7 record %08h", value));
+      env.apb.read(U_HPI, HPI_SLOT + 11, value);
+      if (value[12:10] != 3'(P_AIS)) defer($sformatf("forced AIS: slot 11 record %08h", value));
+      env.apb.read(U_HPM, HPM_STATUS + 9, value);
+      if (!value[16]) defer($sformatf("add-side unequipped: path 9 status %08h", value));
+      env.apb.read(U_HPM, HPM_STATUS + 12, value);
+      if (!value[16]) defer($sformatf("forced unequipped: path 12 status %08h", value));
+      tx_force(TX_FORCE_AIS, 11, 0);
+      tx_force(TX_FORCE_UNEQ, 12, 0);
+      wait_add_frame(40);
+      env.apb.read(U_HPI, HPI_SLOT + 11, value);
+      if (value[12:10] != 3'(P_NORM))
+        defer($sformatf("after forced AIS: slot 11 record %08h", value));
+      env.apb.read(U_HPM, HPM_STATUS + 9, value);
+      if (value[16]) defer($sformatf("after unequipped: path 9 status %08h", value));
+      env.apb.read(U_HPM, HPM_STATUS + 12, value);
+      if (value[16]) defer($sformatf("after unequipped: path 12 status %08h", value));
+
+      // line AIS for six frames
+      far_end.expect_ais_l = 1;
+      tx_write(TX_TOH + TOH_CFG, 32'(1 << TOH_CFG_AIS_L));
+      wait_add_frame(47);
+      env.apb.read(U_SOH, SOH_STATUS, value);
+      if (!value[0]) defer($sformatf("forced line AIS: SOH STATUS %08h", value));
+      tx_write(TX_TOH + TOH_CFG, 32'h0);
+      wait_add_frame(54);
+      env.apb.read(U_SOH, SOH_STATUS, value);
+      if (value[0]) defer($sformatf("after line AIS: SOH STATUS %08h", value));
+      if (far_end.ais_l_frames < 6)
+        defer($sformatf("line AIS sent in %0d frames", far_end.ais_l_frames));
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Drop bus looped into the add bus, every pointer justifying
+  // ---------------------------------------------------------------------------
+
+  class test_tx_just extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_just");
+    endfunction
+
+    function void provision();
+      for (int unsigned s = 0; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 30 + 7 * s));
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 4);
+    endfunction
+
+    function void add_provision();
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        int unsigned slots[$] = '{s};
+        add.collector.add_path(s, slots);
+        void'(far_end.add_path(s, slots));
+      end
+      add.from_drop = 1;
+    endfunction
+
+    // Generated and received justification counts of the last second
+    task check_pjc(ref int unsigned generated);
+      for (int unsigned s = 0; s < env.sts_num; s += 5) begin
+        bit [31:0] word[4];
+        for (int k = 0; k < 4; k++) tx_read(TX_HPTR + TX_PJC + 4 * s + k, word[k]);
+        if (word[0] != word[1] || word[3] != 0)
+          defer($sformatf(
+                "slot %0d justification counts %08h %08h %08h %08h",
+                s,
+                word[0],
+                word[1],
+                word[2],
+                word[3]
+                ));
+        generated += word[0][11:0] + word[0][27:16];
+      end
+    endtask
+
+    task run();
+      int unsigned generated = 0;
+      tx_bring_up();
+      env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+      wait_far_frames(frames / 2);
+      check_pjc(generated);
+      wait_far_frames(frames / 2);
+      check_pjc(generated);
+      if (generated == 0) defer("no generated justification counted");
+      check_clean("end");
+      $display("FIGURE top_%s_pjc_generated %0d", name, generated);
+      foreach (far_end.path[h]) begin
+        fzo_tb_far_path p = far_end.path[h];
+        if (p.inc_count + p.dec_count < frames / 8)
+          defer($sformatf(
+                "path %0d: %0d justifications out of the transmitter", h, p.inc_count + p.dec_count
+                ));
+      end
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Release of add-side AIS while the source justifies in the release frame
+  // ---------------------------------------------------------------------------
+
+  class test_tx_release extends fzo_tb_tx_test;
+    localparam int unsigned FORCE_FRAME = 8;
+    localparam int unsigned RELEASE_FRAME = 14;
+
+    function new(fzo_tb_env env);
+      super.new(env, "tx_release");
+    endfunction
+
+    // Paths 3k+1 are forced to AIS-P and paths 3k+2 to unequipped. Both
+    // justify in the release frame and again four frames later.
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      foreach (src.path[h]) begin
+        if (h % 3 == 0) continue;
+        if (number == RELEASE_FRAME) src.path[h].just_next = (h % 2) ? JUST_INC : JUST_DEC;
+        if (number == RELEASE_FRAME + 4) src.path[h].just_next = (h % 2) ? JUST_DEC : JUST_INC;
+      end
+    endfunction
+
+    task force_all(bit value);
+      bit [31:0] ais [2];
+      bit [31:0] uneq[2];
+      for (int unsigned h = 0; h < env.sts_num; h++) begin
+        if (h % 3 == 1) ais[h/32][h%32] = value;
+        if (h % 3 == 2) uneq[h/32][h%32] = value;
+      end
+      for (int i = 0; i < (env.sts_num + 31) / 32; i++) begin
+        tx_write(TX_HPTR + TX_FORCE_AIS + i, ais[i]);
+        tx_write(TX_HPTR + TX_FORCE_UNEQ + i, uneq[i]);
+      end
+    endtask
+
+    task run();
+      tx_bring_up();
+      foreach (far_end.path[h]) begin
+        tx_terminate(h, 8'h01, $sformatf("FZO PATH %0d", h));
+        if (h % 3 == 2) begin
+          far_end.path[h].skip_from = FORCE_FRAME - 1;
+          far_end.path[h].skip_to   = RELEASE_FRAME - 1;
+          far_end.path[h].skip_zero = 1;
+        end
+      end
+      wait_add_frame(FORCE_FRAME - 1);
+      force_all(1);
+      wait_add_frame(RELEASE_FRAME - 1);
+      force_all(0);
+      wait_far_frames(frames - RELEASE_FRAME);
+      check_clean("end");
+      foreach (far_end.path[h]) begin
+        fzo_tb_far_path p = far_end.path[h];
+        if (h % 3 == 1 && (p.ais_frames == 0 || p.accept_count < 2))
+          defer($sformatf(
+                "path %0d: %0d frames of AIS-P, pointer accepted %0d times",
+                h,
+                p.ais_frames,
+                p.accept_count
+                ));
+        if (h % 3 != 1 && (p.ais_frames != 0 || p.accept_count != 1))
+          defer($sformatf(
+                "path %0d: %0d frames of AIS-P, pointer accepted %0d times, expected none and once",
+                h,
+                p.ais_frames,
+                p.accept_count
+                ));
+        if (h % 3 != 0 && p.inc_count + p.dec_count == 0)
+          defer($sformatf("path %0d: no justification followed after the release", h));
+      end
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REI reported once per error at unequal rates
+  // ---------------------------------------------------------------------------
+
+  class test_tx_rei extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_rei");
+    endfunction
+
+    task run();
+      int unsigned b2_base;
+      int unsigned b3_base [int unsigned];
+      int unsigned seen_p;
+      int unsigned model_p;
+      tx_bring_up();
+      env.src.protect_ptr = 1;
+      foreach (far_end.path[h]) tx_terminate(h, 8'h01, "FZO");
+      wait_far_frames(6);
+      env.advance(env.vif.cycle);
+      b2_base = env.soh.b2_viol;
+      foreach (env.hpm.path[h]) b3_base[h] = env.hpm.path[h].b3_viol;
+      far_end.rei_l_sum = 0;
+      foreach (far_end.path[h]) far_end.path[h].rei_sum = 0;
+
+      env.src.ber = sdh ? 3.0e-5 : 1.0e-5;
+      wait_far_frames(frames);
+      env.src.ber = 0.0;
+      wait_far_frames(8);
+      env.advance(env.vif.cycle);
+      if (far_end.rei_l_sum != env.soh.b2_viol - b2_base)
+        defer($sformatf(
+              "REI-L sent %0d, B2 errors received %0d", far_end.rei_l_sum, env.soh.b2_viol - b2_base
+              ));
+      foreach (env.hpm.path[h]) begin
+        seen_p += far_end.path[h].rei_sum;
+        model_p += env.hpm.path[h].b3_viol - b3_base[h];
+        if (far_end.path[h].rei_sum != env.hpm.path[h].b3_viol - b3_base[h])
+          defer($sformatf(
+                "path %0d: REI-P sent %0d, B3 errors received %0d",
+                h,
+                far_end.path[h].rei_sum,
+                env.hpm.path[h].b3_viol - b3_base[h]
+                ));
+      end
+      if (env.soh.b2_viol == b2_base || model_p == 0) defer("no B2 or B3 error received");
+      $display("FIGURE top_%s_rei_l %0d", name, far_end.rei_l_sum);
+      $display("FIGURE top_%s_rei_p %0d", name, seen_p);
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RDI minimum durations after short defects
+  // ---------------------------------------------------------------------------
+
+  class test_tx_rdi extends fzo_tb_tx_test;
+    int unsigned defect_frames;
+    int unsigned path_frames;
+    int unsigned rdi_p_runs[$];
+    int unsigned rdi_p_run;
+
+    function new(fzo_tb_env env);
+      super.new(env, "tx_rdi");
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      src.k2          = (number >= 10 && number < 16) ? 8'h07 : 8'h00;
+      src.path[5].ais = (number >= 60 && number < 64);
+    endfunction
+
+    // Length of every run of RDI-P on path 5
+    task automatic watch_rdi_p();
+      int unsigned last = 0;
+      forever begin
+        @(negedge env.vif.clk);
+        if (far_end.path[5].spe_count == last) continue;
+        last = far_end.path[5].spe_count;
+        if (far_end.path[5].g1_last[3]) rdi_p_run++;
+        else if (rdi_p_run > 0) begin
+          rdi_p_runs.push_back(rdi_p_run);
+          rdi_p_run = 0;
+        end
+      end
+    endtask
+
+    task run();
+      int unsigned minimum = sdh ? 1 : 20;
+      int unsigned want;
+      tx_bring_up();
+      tx_terminate(5, 8'h01, "FZO SLOT 5");
+      fork
+        watch_rdi_p();
+      join_none
+      for (int unsigned f = 0; f < 90; f++) begin
+        env.wait_frame(f);
+        env.advance(env.vif.cycle);
+        if (env.soh.ais_l) defect_frames++;
+        if (env.hpi.fail[5]) path_frames++;
+      end
+      wait_far_frames(4);
+      want = (defect_frames > minimum) ? defect_frames : minimum;
+      if (far_end.rdi_l_runs.size() != 1 || far_end.rdi_l_runs[0] < want || far_end.rdi_l_runs[0] > want + 1)
+        defer($sformatf(
+              "RDI-L runs %p after an AIS-L of %0d frames, expected one of %0d",
+              far_end.rdi_l_runs,
+              defect_frames,
+              want
+              ));
+      want = (path_frames > minimum) ? path_frames : minimum;
+      if (rdi_p_runs.size() < 1 || rdi_p_runs[$] < want || rdi_p_runs[$] > want + 1)
+        defer($sformatf(
+              "RDI-P runs %p on path 5 after a failure of %0d frames, expected %0d",
+              rdi_p_runs,
+              path_frames,
+              want
+              ));
+      $display("FIGURE top_%s_ais_l_frames %0d", name, defect_frames);
+      $display("FIGURE top_%s_path_fail_frames %0d", name, path_frames);
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Core reset alone with the transmitter running
+  // ---------------------------------------------------------------------------
+
+  class test_tx_reset extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_reset");
+    endfunction
+
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 4);
+    endfunction
+
+    task run();
+      bit          [31:0] rdata;
+      bit                 err;
+      int unsigned        busy = 0;
+      tx_bring_up();
+      wait_far_frames(6);
+      check_clean("before reset");
+
+      // reset in mid-frame, nothing requested or sent meanwhile
+      env.wait_cycles(env.frame_cycles / 3);
+      env.vif.rst_n = 0;
+      repeat (300) begin
+        @(negedge env.vif.clk);
+        if (env.vif.add_req !== 1'b0 || env.vif.line_tx_valid !== 1'b0 ||
+            env.vif.dcc_add_req !== 1'b0 || env.vif.ow_add_req !== 1'b0)
+          env.fail("add request or line_tx_valid during core reset");
+      end
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1;
+      env.reset_models();
+      env.tick_q.push_back(env.vif.cycle + 2);
+      far_end.restart();
+
+      // first access right after the release, then wait out the sweep
+      while (1) begin
+        env.apb.access(0, reg_addr(U_GLOB, G_ID), '0, rdata, err);
+        if (!err) break;
+        busy++;
+        if (env.vif.add_req === 1'b1 || env.vif.line_tx_valid === 1'b1)
+          env.fail("add request or line_tx_valid while the core still answers PSLVERR");
+        if (busy > 2000) env.fail("core never left its sweep");
+      end
+      env.set_mode(sdh);
+      foreach (far_end.path[h]) far_end.path[h].ref_q.delete();
+      far_end.b1_viol = 0;
+      far_end.b2_viol = 0;
+      wait_far_frames(3);
+      far_end.b1_viol = 0;
+      far_end.b2_viol = 0;
+      foreach (far_end.path[h]) far_end.path[h].b3_viol = 0;
+      wait_far_frames(frames);
+      check_clean("after reset");
+      $display("FIGURE top_%s_busy_reads %0d", name, busy);
+      finish_tx();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Far end and add source against each other, no design output used
+  // ---------------------------------------------------------------------------
+
+  class test_tx_selfcheck extends fzo_tb_tx_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_selfcheck");
+    endfunction
+
+    function void add_provision();
+      add_mixed();
+    endfunction
+
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 3);
+      if (number == 12) src.path[0].ndf_next = 400;
+      if (number >= 20 && number < 24) src.path[16].ais = 1;
+      if (number == 24) begin
+        src.path[16].ais       = 0;
+        src.path[16].just_next = JUST_INC;
+      end
+    endfunction
+
+    // The add frame, with B1 and B2 set and scrambled, is what a correct
+    // transmitter with a straight pointer path would send.
+    function void send_frame(int unsigned number, bit flip);
+      add.frames = number;
+      add.next_frame();
+      for (int unsigned at = 0; at < add.frame_bytes; at++)
+      add.collector.feed(add.frame[at], at % env.sts_num, add.spe_mark[at], add.j1_mark[at],
+                         int'(number) - (at < 3 * add.row_bytes));
+      if (flip) add.frame[add.gen.idx(5, 40, 0)] ^= 8'h01;
+      for (int unsigned w = 0; w < add.frame_bytes / 4; w++) begin
+        bit [31:0] data;
+        for (int b = 0; b < 4; b++) begin
+          int unsigned at = 4 * w + b;
+          data[31-8*b-:8] = (at < 3 * env.sts_num) ? add.frame[at] :
+              add.frame[at] ^ scr_seq[(at-3*env.sts_num)%127];
+        end
+        far_end.sample(data, longint'(number) * env.frame_cycles + w);
+      end
+    endfunction
+
+    task run();
+      make_tx();
+      add_provision();
+      far_end.dcc_check = 0;
+      for (int unsigned f = 0; f < frames; f++) begin
+        send_frame(f, 0);
+        if (far_end.error != "") env.fail(far_end.error);
+      end
+      if (far_end.frames_checked < frames - 1)
+        env.fail($sformatf("far end framed %0d frames", far_end.frames_checked));
+      foreach (far_end.path[h]) begin
+        fzo_tb_far_path p = far_end.path[h];
+        if (p.spe_matched < frames / 2 || p.b3_viol != 0 || p.inc_count + p.dec_count == 0)
+          env.fail($sformatf(
+                   "path %0d: %0d SPEs matched, B3 errors %0d, %0d justifications",
+                   h,
+                   p.spe_matched,
+                   p.b3_viol,
+                   p.inc_count + p.dec_count
+                   ));
+      end
+      if (far_end.path[16].accept_count < 2) env.fail("path 16 not accepted again after AIS");
+      if (far_end.illegal_ptr != 0) env.fail("illegal pointer in the source");
+      figures();
+
+      // one flipped payload byte must be caught
+      for (int unsigned f = frames; f < frames + 3; f++) send_frame(f, f == frames);
+      if (far_end.b2_viol != 1 || far_end.error == "")
+        env.fail($sformatf(
+                 "flipped byte: B2 errors %0d, far-end report '%s'", far_end.b2_viol, far_end.error
+                 ));
+      $display("flipped byte reported: %s", far_end.error);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  function automatic fzo_tb_test make_tx_test(string name, fzo_tb_env env);
+    case (name)
+      "tx_selfcheck": begin
+        test_tx_selfcheck t = new(env);
+        return t;
+      end
+      "tx_model": begin
+        test_tx_model t = new(env);
+        return t;
+      end
+      "tx_loop": begin
+        test_tx_loop t = new(env);
+        return t;
+      end
+      "tx_just": begin
+        test_tx_just t = new(env);
+        return t;
+      end
+      "tx_release": begin
+        test_tx_release t = new(env);
+        return t;
+      end
+      "tx_rei": begin
+        test_tx_rei t = new(env);
+        return t;
+      end
+      "tx_rdi": begin
+        test_tx_rdi t = new(env);
+        return t;
+      end
+      "tx_reset": begin
+        test_tx_reset t = new(env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
