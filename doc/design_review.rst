@@ -40,7 +40,12 @@ finding whose covering test does not exist yet says so.
        interpret them at H2 or V2, repeat the source's justifications in the
        same frame, and use their own pointer only for AIS, unequipped, an
        invalid source pointer and recovery, with NDF.
-     - Not built yet (transmit direction).
+     - ``top_tx_just_sonet`` and ``top_tx_just_sdh`` (drop bus looped to the
+       add bus with every STS pointer justifying once in four frames: legal
+       pointers, no byte lost or repeated, generated counts equal to the add
+       counts) and ``top_tx_model_*`` (every head pointer equal to the add
+       side's in the same frame). The VT part needs the low-order generator,
+       not built yet.
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -48,7 +53,10 @@ finding whose covering test does not exist yet says so.
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - Not built yet (transmit direction).
+     - ``top_tx_loop_sonet`` and ``top_tx_loop_sdh`` (``line_tx`` looped to
+       ``line_rx`` in the default build, no B1, B2 or B3 count, and one bit
+       error counted once) and the far-end B1 check of every ``top_tx_*``
+       test in the 48-slot build.
    * - R4
      - Generated justification counts have no path into the one-second banks,
        because the elastic store sits after every monitor.
@@ -186,8 +194,8 @@ table says.
      - REI is kept as a pending count per channel. Each received result adds
        to it and each transmitted REI field takes away what it sends, carrying
        any excess forward.
-     - Not built yet. The rule is in the transmit specification and the case
-       in the test plan.
+     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` for the line and
+       the high-order paths. The tributary case needs the low-order units.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
@@ -251,8 +259,10 @@ requirements in the same way. The findings are given in the following table.
      - Each received block adds its count (one per errored block for V5), each
        transmitted field sends the pending count and clears it, and the count
        saturates at the field maximum.
-     - Not built yet (transmit direction). Planned: REI-V and REI-L at a high
-       error rate and after the errors stop, line 20 ppm fast and slow.
+     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` (REI-L and
+       REI-P summed at the far end equal to the received B2 and B3 violations,
+       line 20 ppm fast and slow, nothing left after the errors stop). REI-V
+       needs the low-order units, not built yet.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -276,6 +286,8 @@ requirements in the same way. The findings are given in the following table.
        Forced unequipped keeps the source pointer where it is valid. A return
        from AIS or from the generator's own pointer passes the source pointers
        through, and the far end accepts them as three equal new pointers.
-     - Not built yet (transmit direction). Planned: release of forced AIS and
-       forced unequipped while the source justifies in the release
-       superframe.
+     - ``top_tx_release_sonet`` and ``top_tx_release_sdh`` (forced AIS-P and
+       forced unequipped released while the source justifies in the release
+       frame: the far end accepts three equal pointers and no byte is
+       misaligned after acceptance). The tributary case needs the low-order
+       generator, not built yet.

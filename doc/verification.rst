@@ -613,3 +613,131 @@ Test                         Case                                               
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
 ===========================  =============================================================  ======
+
+10 Transmit direction
+=====================
+
+10.1 Add source
+---------------
+
+The add source answers every ``add_req`` with its word exactly ``ADD_LAT``
+(2) cycles later and starts a new frame on ``add_fs_req``. Its frames are
+built by the line source of section 1.1 without scrambling or line errors,
+so it has the same structures, pointer moves, AIS-P and unequipped paths. The
+SPE and J1 marks are derived from the pointer period of every byte. H3 is
+marked in a decrement frame and the byte after H3 is left unmarked in an
+increment frame. Each DCC and order-wire add request is answered ``ADD_LAT``
+cycles later with a byte that counts up by one per request of its index
+(the request count plus 17 times the index), so a lost or repeated byte shows
+at the far end.
+
+In drop-to-add loopback the add word ``w`` of a frame is the drop word ``w``
+of the frame before, with its marks. A drop word follows its request by three
+cycles and an add word must follow by two, so the loopback needs one frame
+of delay and the add stream is a valid stream by construction.
+
+The plusargs of ``tb_top`` that select the transmit side are listed in the
+following table.
+
+=================  ===============================================================
+Plusarg            Effect
+=================  ===============================================================
+``+tx_add=1``      The add bus and the DCC and order-wire add ports come from the
+                   add source instead of the idle answer
+``+tx_loop=1``     ``line_tx_data`` and ``line_tx_valid`` feed ``line_rx_data`` and
+                   ``line_rx_valid``, with single bit errors placed by the test
+``+tx_seed=N``     Seed of the random structure, pointers and payload of a test
+=================  ===============================================================
+
+10.2 Far-end receiver
+---------------------
+
+The far-end receiver (``dv/tb/fzo_tb_far_pkg.sv``) takes every valid
+``line_tx`` word. It finds A1/A2 at a word boundary once and then holds the
+frame, so a frame that starts at the wrong cycle or a wrong A1/A2 is an
+error. Its checks are listed in the following table.
+
+=====================  =======================================================================
+Item                   Check
+=====================  =======================================================================
+Frame period           Every frame starts ``250 * STS_NUM`` cycles after the last one
+B1, B2                 Against the previous frame as received, scrambled for B1 and per slot
+                       over line overhead and SPE for B2, counted in bits
+Transport overhead     Z0, K1, K2 bits 1 to 5, S1 and J0 as configured, every unused byte 00h,
+                       M0 00h with M1-only coding
+RDI-L, AIS-L, REI-L    K2 bits 6 to 8 counted frame by frame and in runs, M1 (and M0) summed
+DCC, order wire        Every byte one above the same byte of the frame before, or FFh with the
+                       ports off
+Pointers               Standard interpretation per path. In the normal state only the same
+                       pointer, an exact increment or decrement, NDF or AIS is legal, and a
+                       move less than four frames after the last one is illegal. A path out of
+                       AIS needs NDF or three equal pointers. Members carry the concatenation
+                       indication, with SS = 10 in SDH
+SPE stream             Read from the pointer period, with H3 in a decrement and the stuff byte
+                       skipped in an increment, cut at J1 into SPEs of 783 bytes per member
+B3                     Against the BIP-8 of the SPE before, for every SPE after acceptance
+POH                    C2 and the 16-byte J1 message of a terminated path as written, G1 REI
+                       at most 8 and summed, RDI-P counted per SPE and in runs
+Payload                Every byte outside the POH column equal to the add side's SPE, found
+                       once by content and then taken in order, so a lost, repeated or
+                       shifted byte fails
+Forced unequipped      Every SPE wholly inside the forced window is zero apart from B3
+=====================  =======================================================================
+
+10.3 Transmit model
+-------------------
+
+The transmitted frame is predicted from the add stream, the transmit
+registers and the receive side's own model. The pointer bytes of a head are
+the add side's in the corresponding add frame, because a valid source
+pointer and its moves leave unchanged in the same frame. Every SPE byte
+outside the POH column is the add side's byte. The POH of a pass-through path
+is the add side's, and a terminated path carries its configured C2 and trace,
+B3 over the SPE as sent and G1 from back-reporting. The transport overhead
+comes from the registers and the DCC and order-wire ports, and B1 and B2 from
+the frames as sent. REI-L and REI-P are predicted from the B2 and B3
+violations of the receive model (section 2), and RDI-L and RDI-P from its
+AIS-L and server-fail states with the minimum durations of the transmit
+specification. The offset between transmitted and add frames is taken from
+the first SPE that matches and is then fixed.
+
+10.4 Tests
+----------
+
+The transmit tests are listed in the following table. The frame budget
+counts transmitted frames after bring-up.
+
+=========================  =====  ======  ==================================================================
+Test                       Build  Frames  Purpose
+=========================  =====  ======  ==================================================================
+top_tx_selfcheck_sonet     48     30      Add source against the far end with no design: the scrambled
+                                          add frames pass every check, and one flipped payload byte fails
+top_tx_selfcheck_sdh       48     30      The same in SDH mode
+top_tx_model_sonet         48     52      STS-1s, an STS-3c and an STS-12c, every path justifying once in
+                                          four frames and one NDF, three paths terminated, overhead
+                                          registers set: every byte against the model (seed 11)
+top_tx_model_sonet_2       48     52      The same with seed 12
+top_tx_model_sdh           48     52      The same in SDH mode with an AU-4 (seed 13)
+top_tx_loop_sonet          192    54      ``line_tx`` looped to ``line_rx``: no defect, no B1, B2 or B3
+                                          count, then one bit error counted once in B1, B2 and the looped
+                                          REI-L, AIS-P and unequipped from the add bus and forced, and
+                                          forced line AIS, each seen by the receiver and cleared
+top_tx_loop_sdh            192    54      The same in SDH mode
+top_tx_just_sonet          48     32      Drop bus looped to the add bus, every receive pointer justifying
+                                          once in four frames: legal pointers, no byte lost or repeated,
+                                          generated and received justification counts equal
+top_tx_just_sdh            48     32      The same in SDH mode
+top_tx_release_sonet       48     30      Forced AIS-P and forced unequipped released while the source
+                                          justifies in the release frame: three equal pointers accepted,
+                                          no misaligned byte after acceptance, unequipped SPEs all zero
+top_tx_release_sdh         48     30      The same in SDH mode
+top_tx_rei_fast_sonet      48     38      Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
+                                          path's REI-P sum equal the received violations
+top_tx_rei_slow_sdh        48     38      The same with the line 20 ppm slow in SDH mode
+top_tx_rdi_sonet           48     110     AIS-L of six frames and AIS-P of four frames on the receive
+                                          side: RDI-L and RDI-P sent for 20 frames
+top_tx_rdi_sdh             48     110     The same in SDH mode, RDI sent for the length of the defect
+top_tx_reset               48     19      Core reset in mid-frame with the transmitter running: no add
+                                          request or ``line_tx_valid`` in reset or sweep, an access in the
+                                          first cycle after reset, a clean line again after the sweep
+=========================  =====  ======  ==================================================================

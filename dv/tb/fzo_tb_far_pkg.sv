@@ -161,6 +161,7 @@ package fzo_tb_far_pkg;
     int unsigned           b1_checked;
     int unsigned           b1_viol;
     int unsigned           b2_viol;
+    int unsigned           bip_history            [ $];
     int unsigned           rei_l_sum;
     int unsigned           rdi_l_frames;
     bit                    rdi_l_now;
@@ -308,6 +309,8 @@ package fzo_tb_far_pkg;
       foreach (prev_line[i]) b1 ^= prev_line[i];
       b1_checked++;
       b1_viol += popcount8(b1 ^ cur[idx(1, 0, 0)]);
+      bip_history.push_back(b1_viol * 1000 + b2_viol);
+      if (bip_history.size() > 8) void'(bip_history.pop_front());
       if (ais_l_now) return;
       for (int unsigned s = 0; s < sts_num; s++) begin
         byte_t b2 = '0;
