@@ -56,6 +56,8 @@ package fzo_tb_far_pkg;
     fzo_tb_spe   ref_q          [ $];
     bit          ref_synced;
     bit          compare_on;
+    int          ais_from;
+    int          ais_to;
     int          skip_from;
     int          skip_to;
     bit          skip_zero;
@@ -90,6 +92,8 @@ package fzo_tb_far_pkg;
       last_move  = -100;
       compare_on = 1;
       skip_from  = -1;
+      ais_from   = -1;
+      ais_to     = -1;
       skip_to    = -1;
       exp_c2     = -1;
     endfunction

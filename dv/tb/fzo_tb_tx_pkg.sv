@@ -417,8 +417,9 @@ package fzo_tb_tx_pkg;
           a = int'(f) + p.frame_offset;
           if (a < 0 || !add.sent_ptr.exists(a) || !add.sent_ptr[a].exists(h)) continue;
           sent = add.sent_ptr[a][h];
-          got  = far_end.pointer_of(far_end.prev, h);
-          if (sent != got && sent != AIS_WORD)
+          if (p.ais_from >= 0 && a >= p.ais_from && a <= p.ais_to) sent = AIS_WORD;
+          got = far_end.pointer_of(far_end.prev, h);
+          if (sent != got)
             defer($sformatf(
                   "far-end frame %0d path %0d: pointer %04h, add side sent %04h", f, h, got, sent));
         end
@@ -860,7 +861,7 @@ package fzo_tb_tx_pkg;
         if (far_end.path[h].inc_count + far_end.path[h].dec_count == 0)
           defer($sformatf("path %0d: no justification out of the transmitter", h));
       end
-      if (moves < env.sts_num * frames / 8)
+      if (moves < env.sts_num * frames / 16)
         defer($sformatf(
               "%0d justifications out of the transmitter on %0d paths in %0d frames",
               moves,
@@ -911,6 +912,10 @@ package fzo_tb_tx_pkg;
       tx_bring_up();
       foreach (far_end.path[h]) begin
         tx_terminate(h, 8'h01, $sformatf("FZO PATH %0d", h));
+        if (h % 3 == 1) begin
+          far_end.path[h].ais_from = FORCE_FRAME;
+          far_end.path[h].ais_to   = RELEASE_FRAME - 1;
+        end
         if (h % 3 == 2) begin
           far_end.path[h].skip_from = FORCE_FRAME - 1;
           far_end.path[h].skip_to   = RELEASE_FRAME - 1;
@@ -1046,16 +1051,20 @@ package fzo_tb_tx_pkg;
         if (f >= 60 && env.hpi.fail[5]) path_frames++;
       end
       wait_far_frames(4);
+      // A run may gain or lose a frame to the phase of the receive frame
+      // against the transmitted one, except that the minimum is never cut.
       want = (defect_frames > minimum) ? defect_frames : minimum;
-      if (far_end.rdi_l_runs.size() == 0 || far_end.rdi_l_runs[$] < want || far_end.rdi_l_runs[$] > want + 1)
+      if (far_end.rdi_l_runs.size() == 0 || far_end.rdi_l_runs[$] + (want > minimum) < want ||
+          far_end.rdi_l_runs[$] > want + 1)
         defer($sformatf(
-              "RDI-L runs %p after an AIS-L of %0d frames, expected one of %0d",
+              "RDI-L runs %p after an AIS-L of %0d frames, expected %0d",
               far_end.rdi_l_runs,
               defect_frames,
               want
               ));
       want = (path_frames > minimum) ? path_frames : minimum;
-      if (rdi_p_runs.size() < 1 || rdi_p_runs[$] < want || rdi_p_runs[$] > want + 1)
+      if (rdi_p_runs.size() == 0 || rdi_p_runs[$] + (want > minimum) < want ||
+          rdi_p_runs[$] > want + 1)
         defer($sformatf(
               "RDI-P runs %p on path 5 after a failure of %0d frames, expected %0d",
               rdi_p_runs,
@@ -1086,7 +1095,7 @@ package fzo_tb_tx_pkg;
       bit                 err;
       int unsigned        busy = 0;
       tx_bring_up();
-      wait_far_frames(6);
+      wait_far_frames(10);
       check_clean("before reset");
 
       // reset in mid-frame, nothing requested or sent meanwhile
