@@ -167,6 +167,55 @@ ports, so its extra pass has no effect. It is waived with its reason in the
 table, because neither eqy nor a Yosys equivalence induction closed in ten
 minutes. The two waivers are the most the table allows.
 
+3.1 Transmit tests
+------------------
+
+The transmit tests (``top_tx_*``) need the transmit front, the path and
+transport overhead stages and the back-reporting of the correlator. Without
+them ``line_tx_valid`` stays low and every transmit test except
+``top_tx_selfcheck_*`` fails with "far end framed 0 of N transmitted frames".
+They were also run against the design with those four parts merged in, and
+the failures seen there are given in the following table as stimulus,
+expected result and result seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``top_tx_rei_slow_sdh``
+     - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
+       framing and pointers spared, every path terminated, then 8 clean
+       frames
+     - The G1 REI summed at the far end equals the B3 violations of the
+       receive model, path by path
+     - Path 11 sent 5 and received 6, so one error was not reported. The
+       20 ppm fast SONET case passes.
+   * - ``top_tx_reset``
+     - Core reset a third into a frame with the transmitter running, then
+       reads of ``ID`` from the first cycle after the release until one
+       completes without PSLVERR
+     - No ``add_req`` while the core answers with PSLVERR (interface
+       specification, section 3)
+     - ``add_req`` high while the host still answers PSLVERR. The transmit
+       specification holds the requests only during the elastic store's and
+       the transmit stages' own sweeps, so the two specifications disagree.
+   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``
+     - ``line_tx`` looped to ``line_rx`` in the default build, every path
+       justifying once in four frames, one-second period of 4 frames
+     - No B3 count in the last completed second at add frame 14
+     - Path 0 counted 3 B3 errors (SONET) and 1 (SDH) in that second, while
+       the far end found the transmitted B3 correct. The run then ran out of
+       its cycle budget, which has since been raised to 3,000,000 cycles and
+       not rerun.
+
+The far-end checks themselves are shown to fail on purpose by
+``top_tx_selfcheck_*``, which flips one payload byte and requires a B2 error
+and a payload report.
+
 4. Targets not met
 ==================
 

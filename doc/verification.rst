@@ -741,3 +741,32 @@ top_tx_reset               48     19      Core reset in mid-frame with the trans
                                           request or ``line_tx_valid`` in reset or sweep, an access in the
                                           first cycle after reset, a clean line again after the sweep
 =========================  =====  ======  ==================================================================
+
+10.5 Results
+------------
+
+On this tree alone the transmit units are shells, so only
+``top_tx_selfcheck_sonet`` and ``top_tx_selfcheck_sdh`` pass and the other
+transmit tests are listed as known failing. The suite was also run with
+``scripts/run_tests.py --filter '^top_tx_'`` (seed 1) against a copy of the
+design with the transmit front, the path and transport overhead stages and
+the correlator's back-reporting merged in. The results are given in the
+following table, with run times on a fully loaded machine.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_selfcheck_sonet     pass    3 s       901 SPEs matched, the flipped byte is reported
+top_tx_selfcheck_sdh       pass    4 s       The same
+top_tx_model_sonet         pass    90 s      1,644 SPEs matched, no B1, B2 or B3 error,
+                                             every pointer equal to the add side's
+top_tx_model_sonet_2       pass    83 s      The same with seed 12
+top_tx_model_sdh           pass    89 s      The same in SDH mode
+top_tx_rei_fast_sonet      pass    55 s      66 REI-L and 68 REI-P, all reported once
+top_tx_rei_slow_sdh        fail    81 s      One REI-P not reported (known issues, 3.1)
+top_tx_reset               fail    11 s      ``add_req`` while the core answers PSLVERR
+                                             (known issues, 3.1)
+top_tx_loop_sonet          fail    876 s     B3 counted on a clean loop, then out of
+                                             cycles (known issues, 3.1)
+top_tx_loop_sdh            fail    865 s     The same
+=========================  ======  ========  ==============================================

@@ -930,19 +930,16 @@ package fzo_tb_tx_pkg;
       check_clean("end");
       foreach (far_end.path[h]) begin
         fzo_tb_far_path p = far_end.path[h];
-        if (h % 3 == 1 && (p.ais_frames == 0 || p.accept_count < 2))
+        // the transmitter sends AIS-P once at start-up, until its interpreter
+        // accepts the source pointer
+        if (h % 3 == 1 && p.accept_count != 2)
           defer($sformatf(
-                "path %0d: %0d frames of AIS-P, pointer accepted %0d times",
+                "path %0d: pointer accepted %0d times, expected again after forced AIS-P",
                 h,
-                p.ais_frames,
                 p.accept_count
                 ));
-        if (h % 3 != 1 && (p.ais_frames != 0 || p.accept_count != 1))
-          defer($sformatf(
-                "path %0d: %0d frames of AIS-P, pointer accepted %0d times, expected none and once",
-                h,
-                p.ais_frames,
-                p.accept_count
+        if (h % 3 != 1 && p.accept_count != 1)
+          defer($sformatf("path %0d: pointer accepted %0d times, expected once", h, p.accept_count
                 ));
         if (h % 3 != 0 && p.inc_count + p.dec_count == 0)
           defer($sformatf("path %0d: no justification followed after the release", h));
@@ -1095,7 +1092,7 @@ package fzo_tb_tx_pkg;
       bit                 err;
       int unsigned        busy = 0;
       tx_bring_up();
-      wait_far_frames(10);
+      wait_far_frames(14);
       check_clean("before reset");
 
       // reset in mid-frame, nothing requested or sent meanwhile
