@@ -713,11 +713,11 @@ Test                       Build  Frames  Purpose
 top_tx_selfcheck_sonet     48     30      Add source against the far end with no design: the scrambled
                                           add frames pass every check, and one flipped payload byte fails
 top_tx_selfcheck_sdh       48     30      The same in SDH mode
-top_tx_model_sonet         48     52      STS-1s, an STS-3c and an STS-12c, every path justifying once in
+top_tx_model_sonet         48     54      STS-1s, an STS-3c and an STS-12c, every path justifying once in
                                           four frames and one NDF, three paths terminated, overhead
                                           registers set: every byte against the model (seed 11)
-top_tx_model_sonet_2       48     52      The same with seed 12
-top_tx_model_sdh           48     52      The same in SDH mode with an AU-4 (seed 13)
+top_tx_model_sonet_2       48     54      The same with seed 12
+top_tx_model_sdh           48     54      The same in SDH mode with an AU-4 (seed 13)
 top_tx_loop_sonet          192    54      ``line_tx`` looped to ``line_rx``: no defect, no B1, B2 or B3
                                           count, then one bit error counted once in B1, B2 and the looped
                                           REI-L, AIS-P and unequipped from the add bus and forced, and
@@ -737,7 +737,7 @@ top_tx_rei_slow_sdh        48     38      The same with the line 20 ppm slow in 
 top_tx_rdi_sonet           48     110     AIS-L of six frames and AIS-P of four frames on the receive
                                           side: RDI-L and RDI-P sent for 20 frames
 top_tx_rdi_sdh             48     110     The same in SDH mode, RDI sent for the length of the defect
-top_tx_reset               48     19      Core reset in mid-frame with the transmitter running: no add
+top_tx_reset               48     27      Core reset in mid-frame with the transmitter running: no add
                                           request or ``line_tx_valid`` in reset or sweep, an access in the
                                           first cycle after reset, a clean line again after the sweep
 =========================  =====  ======  ==================================================================
@@ -762,6 +762,12 @@ top_tx_model_sonet         pass    90 s      1,644 SPEs matched, no B1, B2 or B3
                                              every pointer equal to the add side's
 top_tx_model_sonet_2       pass    83 s      The same with seed 12
 top_tx_model_sdh           pass    89 s      The same in SDH mode
+top_tx_just_sonet          pass    119 s     191 justifications out, 977 SPEs matched,
+                                             generated counts equal to the add counts
+top_tx_just_sdh            pass    115 s     The same in SDH mode
+top_tx_rdi_sonet           pass    345 s     AIS-L of 6 frames and AIS-P of 6 frames, RDI-L
+                                             and RDI-P sent for 20 frames
+top_tx_rdi_sdh             pass    279 s     RDI-L for 6 frames, RDI-P for 4 frames
 top_tx_rei_fast_sonet      pass    55 s      66 REI-L and 68 REI-P, all reported once
 top_tx_rei_slow_sdh        fail    81 s      One REI-P not reported (known issues, 3.1)
 top_tx_reset               fail    11 s      ``add_req`` while the core answers PSLVERR
