@@ -209,8 +209,10 @@ expected result and result seen.
      - No B3 count in the last completed second at add frame 14
      - Path 0 counted 3 B3 errors (SONET) and 1 (SDH) in that second, while
        the far end found the transmitted B3 correct. The run then ran out of
-       its cycle budget, which has since been raised to 3,000,000 cycles and
-       not rerun.
+       its cycle budget. With the budget raised to 3,000,000 cycles both
+       runs passed the runner's 20-minute wall-clock limit on the loaded
+       machine and were stopped, so the later phases (error, AIS-P,
+       unequipped and line AIS on the loop) have not been seen to run.
 
 The far-end checks themselves are shown to fail on purpose by
 ``top_tx_selfcheck_*``, which flips one payload byte and requires a B2 error

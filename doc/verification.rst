@@ -770,7 +770,11 @@ top_tx_rdi_sonet           pass    345 s     AIS-L of 6 frames and AIS-P of 6 fr
 top_tx_rdi_sdh             pass    279 s     RDI-L for 6 frames, RDI-P for 4 frames
 top_tx_rei_fast_sonet      pass    55 s      66 REI-L and 68 REI-P, all reported once
 top_tx_rei_slow_sdh        fail    81 s      One REI-P not reported (known issues, 3.1)
-top_tx_reset               fail    11 s      ``add_req`` while the core answers PSLVERR
+top_tx_release_sonet       pass    45 s      Forced paths accepted again after three equal
+                                             pointers, no misaligned byte, unequipped SPEs
+                                             zero
+top_tx_release_sdh         pass    45 s      The same in SDH mode
+top_tx_reset               fail    25 s      ``add_req`` while the core answers PSLVERR
                                              (known issues, 3.1)
 top_tx_loop_sonet          fail    876 s     B3 counted on a clean loop, then out of
                                              cycles (known issues, 3.1)
