@@ -172,8 +172,9 @@ minutes. The two waivers are the most the table allows.
 
 The transmit tests (``top_tx_*``) need the transmit front, the path and
 transport overhead stages and the back-reporting of the correlator. Without
-them ``line_tx_valid`` stays low and every transmit test except
-``top_tx_selfcheck_*`` fails with "far end framed 0 of N transmitted frames".
+them the transmit registers answer with PSLVERR and ``line_tx_valid`` stays
+low, so every transmit test except ``top_tx_selfcheck_*`` fails at its first
+transmit register write or with "far end framed 0 of N transmitted frames".
 They were also run against the design with those four parts merged in, and
 the failures seen there are given in the following table as stimulus,
 expected result and result seen.

@@ -283,8 +283,6 @@ package fzo_tb_tx_pkg;
     virtual fzo_tb_if        bus;
     bit                      drivers_on;
     bit                      line_loop;
-    bit                      watch_reset;
-    int unsigned             tx_valid_cycles;
     int unsigned             loop_error_word;
     bit               [31:0] loop_error_mask;
     longint                  loop_words;
@@ -386,7 +384,6 @@ package fzo_tb_tx_pkg;
         bus.line_rx_data = '0;
         if (env.vif.rst_n !== 1'b1) continue;
         if (env.vif.line_tx_valid === 1'b1) begin
-          tx_valid_cycles++;
           if (loop_error_mask != 0 && loop_words == loop_error_word) begin
             bus.line_rx_data = loop_error_mask;
             loop_error_mask  = '0;
