@@ -208,9 +208,9 @@ expected result and result seen.
      - ``line_tx`` looped to ``line_rx`` in the default build, every path
        justifying once in four frames, one-second period of 4 frames
      - No B3 count in the last completed second at add frame 14
-     - Path 0 counted 3 B3 errors (SONET) and 1 (SDH) in that second, while
-       the far end found the transmitted B3 correct. The run then ran out of
-       its cycle budget. With the budget raised to 3,000,000 cycles both
+     - Path 0 counted 3 B3 errors (SONET) and 1 (SDH) in that second. The
+       far end's own B3 count of that run was not reported, because only the
+       first failure is printed. The run then ran out of its cycle budget. With the budget raised to 3,000,000 cycles both
        runs passed the runner's 20-minute wall-clock limit on the loaded
        machine and were stopped, so the later phases (error, AIS-P,
        unequipped and line AIS on the loop) have not been seen to run.
