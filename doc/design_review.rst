@@ -40,10 +40,13 @@ finding whose covering test does not exist yet says so.
        interpret them at H2 or V2, repeat the source's justifications in the
        same frame, and use their own pointer only for AIS, unequipped, an
        invalid source pointer and recovery, with NDF.
-     - High-order part: ``tx_pass``, ``tx_pass_192`` and ``tx_ais`` (every
-       source justification sent in its frame, checked by a far-end model).
-       The drop-to-add loopback and the low-order generator are not built
-       yet.
+     - ``top_tx_just_sonet`` and ``top_tx_just_sdh`` (drop bus looped to the
+       add bus with every STS pointer justifying once in four frames: legal
+       pointers, no byte lost or repeated, generated counts equal to the add
+       counts), ``top_tx_model_*`` (every head pointer equal to the add
+       side's in the same frame), and at unit level ``tx_pass``,
+       ``tx_pass_192`` and ``tx_ais``. The tributary part is covered only by
+       the unit test ``tx_lpg_pass``.
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -51,10 +54,12 @@ finding whose covering test does not exist yet says so.
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - ``tx_toh_basic``, ``tx_toh_basic_192`` and ``tx_toh_random`` (transport
-       overhead stage looped into the receive framer and section monitor,
-       no B1 or B2 violation in either build). The loopback through the
-       whole transmit chain is not built yet.
+     - ``top_tx_loop_sonet`` and ``top_tx_loop_sdh`` (``line_tx`` looped to
+       ``line_rx``, no B1, B2 or B3 count, and one bit error counted once),
+       the far-end B1 check of every ``top_tx_*`` test in the 48-slot build,
+       and at unit level ``tx_toh_basic``, ``tx_toh_basic_192`` and
+       ``tx_toh_random`` (transport overhead stage looped into the receive
+       framer and section monitor).
    * - R4
      - Generated justification counts have no path into the one-second banks,
        because the elastic store sits after every monitor.
@@ -192,8 +197,8 @@ table says.
      - REI is kept as a pending count per channel. Each received result adds
        to it and each transmitted REI field takes away what it sends, carrying
        any excess forward.
-     - Not built yet. The rule is in the transmit specification and the case
-       in the test plan.
+     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` for the line and
+       the high-order paths. The tributary case needs the low-order units.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
@@ -257,11 +262,11 @@ requirements in the same way. The findings are given in the following table.
      - Each received block adds its count (one per errored block for V5), each
        transmitted field sends the pending count and clears it, and the count
        saturates at the field maximum.
-     - REI-L at the transmit stage: ``tx_toh_rei``, ``tx_toh_rei_192`` and
-       ``tx_toh_rei_m0m1_192`` (pending counts above the field maximum, one
-       take per frame, the far end counts exactly what was sent). Not
-       covered yet: REI-V, and the pending count of the correlator with the
-       line 20 ppm fast and slow.
+     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` (REI-L and
+       REI-P summed at the far end equal to the received B2 and B3 violations,
+       line 20 ppm fast and slow, nothing left after the errors stop), and at
+       unit level ``tx_toh_rei``, ``tx_toh_rei_m0m1_192`` and ``tx_lpg_rei``
+       (one REI-V per errored block). REI-V at the top level is not covered.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -285,7 +290,10 @@ requirements in the same way. The findings are given in the following table.
        Forced unequipped keeps the source pointer where it is valid. A return
        from AIS or from the generator's own pointer passes the source pointers
        through, and the far end accepts them as three equal new pointers.
-     - High-order part: ``tx_ais`` and ``tx_uneq`` (releases in increment and
-       decrement frames, far-end model). A return from the own pointer is
-       bridged by three AIS-P frames, because a far end in NORM can read the
-       new offset as a justification. The VT and TU-3 part is not built yet.
+     - ``top_tx_release_sonet`` and ``top_tx_release_sdh`` (forced AIS-P and
+       forced unequipped released while the source justifies in the release
+       frame: the far end accepts three equal pointers and no byte is
+       misaligned after acceptance), and at unit level ``tx_ais``, ``tx_uneq``,
+       ``tx_lpg_ais`` and ``tx_lpg_uneq`` (tributary and TU-3 releases). A
+       return from the own pointer is bridged by three AIS-P frames, because a
+       far end in NORM can read the new offset as a justification.
