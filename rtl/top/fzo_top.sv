@@ -421,12 +421,23 @@ module fzo_top #(
   // Transmit direction
   // ===========================================================================
 
-  // The elastic store already holds its requests in its own sweep
+  // Add requests wait for every unit's sweep, with the same registered busy
+  // as the host uses for PSLVERR, so no word is requested while the host
+  // still refuses transfers.
+  logic core_busy_q;
   logic tx_req;
   logic tx_fs_req;
 
-  assign tx_req     = es_tx_req && !tx_es_busy;
-  assign tx_fs_req  = es_tx_fs_req && !tx_es_busy;
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_busy_q <= 1'b1;
+    end else begin
+      core_busy_q <= |unit_host_init_busy[UNIT_NUM-1:1];
+    end
+  end
+
+  assign tx_req     = es_tx_req && !tx_es_busy && !core_busy_q;
+  assign tx_fs_req  = es_tx_fs_req && !tx_es_busy && !core_busy_q;
   assign add_req    = tx_req;
   assign add_fs_req = tx_fs_req;
 
