@@ -6,25 +6,31 @@ Defect correlator and performance monitor (fzo_dcpm)
 ==========
 
 The defect correlator collects the event records of the section and line
-monitor and of the high-order path monitor. It keeps the defect vector of the
+monitor and of both path monitors. It keeps the defect vector of the
 regenerator section (RS), the multiplex section (MS) and every high-order
 path, turns the defects into consequent actions (AIS-P towards the elastic
-store), derives signal fail (SF) and signal degrade (SD) for the protection
-controller, latches every change for the interrupt tree and counts one-second
-performance data.
+store, AIS of tributaries and TU-3s towards the low-order path monitor),
+derives signal fail (SF) and signal degrade (SD) for the protection
+controller, latches every change for the interrupt tree, counts one-second
+performance data and keeps the RDI, ERDI and REI that the transmit
+generators send back (section 11).
 
 The defect tables are held in flops and the one-second counts in count tables
 (``fzo_cnt_table``, described in the common blocks specification, section 8),
 split by lane. Every table entry is written by exactly one record port, so
 the unit takes one record per port in every cycle and never stalls or drops a
 record. The provisioning of a path (PT or NIM and the AIS choices) arrives in
-every record, and the unit keeps no provisioning register of its own. The
-low-order record ports (``lpm_dcpm_event_i``) are accepted and ignored in
-this release.
+every record, and the unit keeps no provisioning register of its own.
+
+Each tributary keeps its AIS action, its defect class and its pending REI in
+a tributary table (section 4.4). The tributary defect vectors with their
+status and change bits, the tributary one-second counts and defect seconds,
+the tributary dEXC and dDEG, tributary SF and SD and the tributary leaves of
+the interrupt tree are not built in this release.
 
 SONET or SDH rules follow the ``sdh`` bit of the global configuration. The
 rules follow the "Regenerator Section", "Multiplex Section", "Administrative
-Unit" and "Path" rows of SDH & SONET - commonalities and differences.
+Unit" and both "Path" sections of the SDH/SONET comparison table.
 
 The unit is built from the files listed in the following table.
 
@@ -38,6 +44,8 @@ File                       Contents
 ``fzo_dcpm_pm.sv``         One-second count tables and dDEG sweep
 ``fzo_dcpm_ber.sv``        SONET dEXC and dDEG window detectors
 ``fzo_dcpm_degm.sv``       SDH dDEG from one-second counts
+``fzo_dcpm_back.sv``       Line and path REI counts, back-reporting lookups
+``fzo_dcpm_trib.sv``       Tributary table, AIS and back-reporting lookups
 =========================  ==================================================
 
 2 Ports
@@ -46,27 +54,38 @@ File                       Contents
 The ports are listed in the following table. Every port is synchronous to
 ``clk``.
 
-======================  ===  ===========================  ==================================================
-Port                    Dir  Type                         Description
-======================  ===  ===========================  ==================================================
-``clk``                 in   logic                        Core clock
-``rst_n``               in   logic                        Active-low asynchronous core reset
-``cfg_glob_i``          in   ``fzo_cfg_glob_t``           Only ``sdh`` is used (0 SONET, 1 SDH)
-``tick_i``              in   ``fzo_tick_t``               ``sys_frame`` ages paths, ``sec`` swaps the banks
-``hpi_all_clr_i``       in   ``fzo_clr_t``                Channel clears of the high-order pointer unit
-``lpi_all_clr_i``       in   ``fzo_clr_t``                Channel clears of the low-order pointer unit
-``soh_dcpm_event_i``    in   ``fzo_event_t``              RS and MS records
-``hpm_dcpm_event_i``    in   ``fzo_event_t [4]``          Path records, one port per lane
-``lpm_dcpm_event_i``    in   ``fzo_event_t [4]``          Ignored
-``dcpm_es_ais_o``       out  logic [191:0]                AIS-P action per slot
-``dcpm_prot_o``         out  ``fzo_prot_t``               SF and SD change events
-``dcpm_line_sf_o``      out  logic                        MS signal fail, level
-``dcpm_line_sd_o``      out  logic                        MS signal degrade, level
-``win_req_i``           in   ``fzo_win_req_t``            Host window request
-``win_rsp_o``           out  ``fzo_win_rsp_t``            Host window response
-``init_busy_o``         out  logic                        Count tables sweeping after reset (section 10)
-``irq_o``               out  logic                        Interrupt, level
-======================  ===  ===========================  ==================================================
+==========================  ===  ======================  =================================================
+Port                        Dir  Type                    Description
+==========================  ===  ======================  =================================================
+``clk``                     in   logic                   Core clock
+``rst_n``                   in   logic                   Active-low asynchronous core reset
+``cfg_glob_i``              in   ``fzo_cfg_glob_t``      Only ``sdh`` is used (0 SONET, 1 SDH)
+``tick_i``                  in   ``fzo_tick_t``          ``sys_frame`` ages paths, ``sec`` swaps the banks
+``hpi_all_clr_i``           in   ``fzo_clr_t``           Channel clears of the high-order pointer unit
+``lpi_all_clr_i``           in   ``fzo_clr_t``           Channel clears of the low-order pointer unit
+``soh_dcpm_event_i``        in   ``fzo_event_t``         RS and MS records
+``hpm_dcpm_event_i``        in   ``fzo_event_t [4]``     Path records, one port per lane
+``lpm_dcpm_event_i``        in   ``fzo_event_t [4]``     Tributary records, one port per lane
+``dcpm_es_ais_o``           out  logic [191:0]           AIS-P action per slot
+``lpm_dcpm_ais_trib_i``     in   ``fzo_trib_t [4]``      Tributary AIS lookup, one per lane
+``dcpm_lpm_ais_o``          out  logic [3:0]             Tributary AIS action, section 4.4
+``dcpm_lpm_tu3_ais_o``      out  logic [191:0]           AIS-P action of path ``p`` for a TU-3
+``dcpm_tx_line_rei_o``      out  logic [10:0]            Pending REI-L count, section 11
+``dcpm_tx_line_rdi_o``      out  logic                   RDI-L level
+``tx_dcpm_line_take_i``     in   logic                   REI-L field sent, clears the count
+``tx_dcpm_line_rei_max_i``  in   logic [10:0]            Largest REI-L count of the field
+``tx_dcpm_path_req_i``      in   ``fzo_back_req_t [4]``  Path back-reporting lookup per lane
+``dcpm_tx_path_rsp_o``      out  ``fzo_back_rsp_t [4]``  Answer, ``BACK_LAT`` cycles later
+``tx_dcpm_trib_req_i``      in   ``fzo_back_req_t [4]``  Tributary back-reporting lookup
+``dcpm_tx_trib_rsp_o``      out  ``fzo_back_rsp_t [4]``  Answer, ``BACK_LAT`` cycles later
+``dcpm_prot_o``             out  ``fzo_prot_t``          SF and SD change events
+``dcpm_line_sf_o``          out  logic                   MS signal fail, level
+``dcpm_line_sd_o``          out  logic                   MS signal degrade, level
+``win_req_i``               in   ``fzo_win_req_t``       Host window request
+``win_rsp_o``               out  ``fzo_win_rsp_t``       Host window response
+``init_busy_o``             out  logic                   Count tables sweeping after reset (section 10)
+``irq_o``                   out  logic                   Interrupt, level
+==========================  ===  ======================  =================================================
 
 3 Records
 =========
@@ -88,12 +107,17 @@ Port                      ``layer``      ``chan``
 ``soh_dcpm_event_i``      ``LAYER_MS``   0
 ``hpm_dcpm_event_i[l]``   ``LAYER_HP``   Below ``P = STS_NUM * 4 / 3``, and ``chan mod 4``
                                          equal to ``l``
+``lpm_dcpm_event_i[l]``   ``LAYER_LP``   Below ``T = STS_NUM * 28``, and the slot
+                                         ``chan div 28`` with ``slot mod 4`` equal to ``l``
 ========================  =============  ===============================================
 
 The path numbering is that of the event layers in the interface
 specification. Record ``p < STS_NUM`` is the path of slot ``p`` and record
 ``STS_NUM + g`` the concatenated path whose head is slot ``g``. Both forms have
-their lane in ``chan mod 4``, because ``STS_NUM`` is a multiple of 4.
+their lane in ``chan mod 4``, because ``STS_NUM`` is a multiple of 4. A
+tributary lives in the lane of its slot, at entry ``(slot div 4) * 28 +
+(chan mod 28)`` of that lane's tributary table, so every lane holds ``T / 4``
+tributaries.
 
 An accepted record replaces the stored defect vector of its channel. The path
 table keeps bits 0 to 13 of the vector (``DEF_HP_AIS`` to ``DEF_HP_INIT``), the
@@ -140,8 +164,23 @@ Port                ``kind``                  Paths cleared
                                               the group's slots) and ``STS_NUM + g``, for
                                               ``g < G``
 ``lpi_all_clr_i``   ``CLR_TUG3``, slot ``s``  ``s`` (the slot's own path), for ``s < STS_NUM``
-``lpi_all_clr_i``   ``CLR_VTG``               None, there is no tributary table yet
+``lpi_all_clr_i``   ``CLR_VTG``               None
 ==================  ========================  ================================================
+
+The same clears return the tributaries of the following table to their
+initial state, with the same timing and the same rule for a record that
+meets its clear.
+
+==================  ================================  ============================================
+Port                ``kind``                          Tributaries cleared
+==================  ================================  ============================================
+``hpi_all_clr_i``   ``CLR_STS3``, slot ``g``          Every tributary of slots ``g``, ``g + G`` and
+                                                      ``g + 2 G``, for ``g < G``
+``lpi_all_clr_i``   ``CLR_TUG3``, slot ``s``          ``s * 28`` to ``s * 28 + 27``, for
+                                                      ``s < STS_NUM``
+``lpi_all_clr_i``   ``CLR_VTG``, slot ``s``, group    ``s * 28 + 4 k`` to ``s * 28 + 4 k + 3``,
+                    ``k``                             for ``s < STS_NUM`` and ``k < 7``
+==================  ================================  ============================================
 
 A clear on the inputs in cycle *n* is applied in cycle *n* + 1, as a record is.
 It clears ``present``, the defect vector, the age and the stored provisioning,
@@ -189,7 +228,43 @@ PLM                      on            on              off
 LOP-C is reported by the path monitor as LOP, and the loss of concatenation
 of a member reaches the group path as SRV, so both give AIS-P.
 
-4.3 Elastic store output
+4.3 Low-order outputs
+---------------------
+
+``dcpm_lpm_tu3_ais_o[p]`` is the AIS-P action of path ``p`` (section 4.2)
+for ``p < STS_NUM``. The low-order path monitor uses it while path ``p`` is
+the VC-3 of a TU-3, whose pointer defects arrive in that path's record. Bits
+``STS_NUM`` to 191 are 0. A record or a clear on the input in cycle *n*
+shows in cycle *n* + 3.
+
+``dcpm_lpm_ais_o[l]`` answers the lookup of tributary
+``lpm_dcpm_ais_trib_i[l]`` exactly ``BACK_LAT`` (2) cycles later with the
+AIS action stored for it (section 4.4). A lookup of a tributary that is not
+below ``T`` or not in lane ``l`` answers 0. A record or a clear on the input
+in cycle *m* acts on a lookup made in cycle *m* + 1 or later. A tributary
+with AIS is therefore replaced within a few cycles of its record, far
+inside the 500 us (SONET) and 1 ms (SDH) allowed for low-order paths.
+
+4.4 Tributary table
+-------------------
+
+Every tributary entry holds an AIS action, a defect class and a pending REI
+bit, all 0 after reset and after a clear. An accepted record replaces the
+AIS action and the defect class, and adds to the pending REI as section 11
+gives. The AIS action is set as for a path (section 4.2), from the record's
+``DEF_LP_*`` bits and ``prov`` and the ``sdh`` bit of the cycle in which
+the record is applied, with ``DEF_LP_AIS``, ``DEF_LP_LOP``, ``DEF_LP_SRV``
+and ``DEF_LP_INIT`` in the first row. LOM of the high-order path reaches a
+tributary as SRV. The class is that of the table in section 11.2. A change
+of ``sdh`` acts on a tributary at its next record.
+
+The AIS action and the class (3 bits) and the pending REI (1 bit) are held
+in two flop arrays per lane, of ``T / 4`` entries each (1,344 in the
+default build, 336 in the 48-slot build). Both stay below 4,096 bits per
+lane, so they are flops with their own read ports, and every lane takes one
+record, one AIS lookup and one back-reporting lookup in every cycle.
+
+4.5 Elastic store output
 ------------------------
 
 ``dcpm_es_ais_o[s]`` is the OR of the line AIS action, the AIS-P action of path
@@ -515,6 +590,93 @@ the inputs in one cycle
 Clear and age expiry in one cycle      The clear wins
 =====================================  ==============================================
 
+11 Back-reporting
+=================
+
+11.1 REI counts
+---------------
+
+REI is kept as a pending count per channel. Every received block adds its
+error count to the count of its channel, the count saturates at the maximum
+of the transmitted field, and a transmitted field sends the count and
+clears it. The channels are listed in the following table.
+
+=================  ===============================  =============================  ============================
+Channel            Record that adds                 Increment                      Saturates at
+=================  ===============================  =============================  ============================
+Line (REI-L)       MS record with ``bip_valid``     ``bip_err`` (B2 violations)    ``tx_dcpm_line_rei_max_i``
+Path (REI-P)       HP record of a PT path with      ``bip_err`` (B3 violations)    8
+                   ``bip_valid``
+Tributary (REI-V)  LP record of a PT tributary      1 when ``bip_err`` is not 0    1
+                   with ``bip_valid``
+=================  ===============================  =============================  ============================
+
+A record of a NIM path or tributary adds nothing. A record dropped by a
+clear adds nothing, and a clear sets the count of every channel it hits
+to 0. The path counts (4 bits) and the tributary counts (1 bit) are flop
+arrays per lane.
+
+``dcpm_tx_line_rei_o`` shows the line count. A take
+(``tx_dcpm_line_take_i`` high in cycle *n*) sends the value shown in cycle
+*n*, and the count shown in cycle *n* + 1 holds only what was added in cycle
+*n*. An MS record on the input in cycle *m* adds to the count shown from
+cycle *m* + 2, so a record of cycle *n* - 1 meets the take and is kept. The
+count is set to ``tx_dcpm_line_rei_max_i`` in the cycle after it is found
+above it, which also covers a lowered maximum.
+
+A path or tributary lookup on ``tx_dcpm_path_req_i[l]`` or
+``tx_dcpm_trib_req_i[l]`` is answered on the response port of its lane
+exactly ``BACK_LAT`` (2) cycles after the request. A request in cycle *n*
+answers with the count after every record on the inputs up to cycle
+*n* - 1. A record of cycle *n* or later is not in that answer. A request
+with ``take`` set clears the count it answers with, and a record of cycle
+*n* then starts the new count. A request without ``take`` changes nothing.
+A path request on lane ``l`` must name a path below ``P`` with ``p mod 4``
+equal to ``l``, and a tributary request a tributary of lane ``l`` below
+``T``. Any other request is answered with every field 0 and has no effect.
+
+11.2 RDI and ERDI levels
+------------------------
+
+RDI and ERDI are raw levels. The transmit generator holds the RDI minimum.
+A path that is not present, a NIM path or tributary and a cleared
+tributary send no RDI and the ERDI code ``001``. The defects of a PT channel
+fall into the classes of the following table, taken from the
+consequent-action rows of both "Path" sections of the SDH/SONET comparison
+table.
+
+==============  ==============================================  ==========
+Class           High-order path or tributary defects            ERDI code
+==============  ==============================================  ==========
+Server          Line AIS action (paths only), AIS, LOP, SRV,    ``101``
+                INIT
+Connectivity    UNEQ, TIM                                       ``110``
+Payload         PLM                                             ``010``
+None            None of the above                               ``001``
+==============  ==============================================  ==========
+
+The ERDI code is that of the first class that applies, in the order of the
+table. ``rdi`` is set in SDH for the server and connectivity classes, and
+in SONET for the server class only. VC-AIS and PDI give no RDI, and ``rfi``
+is always 0. ``dcpm_tx_line_rdi_o`` is the line AIS action of section 4.1.
+
+11.3 Timing
+-----------
+
+The delays from an input to the back-reporting outputs are given in the
+following table. A record acts on a lookup made in the given cycle or
+later.
+
+=====================================  ==============================================
+Input in cycle *m*                     Seen by
+=====================================  ==============================================
+RS or MS record                        ``dcpm_tx_line_rdi_o`` from cycle *m* + 4
+MS record                              ``dcpm_tx_line_rei_o`` from cycle *m* + 2
+HP record or clear, REI                Path lookup in cycle *m* + 1
+HP record or clear, RDI and ERDI       Path lookup in cycle *m* + 2
+LP record or clear, every field        Tributary lookup in cycle *m* + 1
+=====================================  ==============================================
+
 10 Reset
 ========
 
@@ -528,7 +690,7 @@ nothing to the counts, and counter reads return 0. The host block answers
 every access with PSLVERR during the sweep. The unit's own window answers
 every request after reset like any other.
 
-11 Verification
+12 Verification
 ===============
 
 The unit testbench ``dv/unit/dcpm`` drives records directly and compares the
@@ -564,5 +726,3 @@ table two cycles later unless a clear of its path met it, that every cleared
 path is back at its initial state two cycles after the clear, the window
 handshake and the protection event range. Every count table carries its own
 checker (common blocks specification, section 8.7).
-The low-order records and the back-reporting of RDI, ERDI and REI towards the
-transmit generator are not built yet.
