@@ -60,6 +60,8 @@ rtl/dcpm/fzo_dcpm_line.sv
 rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
+rtl/dcpm/fzo_dcpm_back.sv
+rtl/dcpm/fzo_dcpm_trib.sv
 rtl/dcpm/fzo_dcpm.sv
 rtl/tx/fzo_tx_hpoh.sv
 rtl/tx/fzo_tx_toh.sv

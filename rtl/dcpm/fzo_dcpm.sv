@@ -108,21 +108,9 @@ module fzo_dcpm
     end
   end
 
-  // Low-order records are not processed yet, and the other global bits and
-  // byte strobes have no use here
+  // The other global bits and byte strobes have no use here
   logic unused_inputs;
-  assign unused_inputs = ^{lpm_dcpm_event_i, lpm_dcpm_ais_trib_i, tx_dcpm_line_take_i,
-                           tx_dcpm_line_rei_max_i, tx_dcpm_path_req_i, tx_dcpm_trib_req_i,
-                           cfg_glob_i.sec_ext, cfg_glob_i.lo_en,
-                           cfg_glob_i.dcc_en, win_req_i.wstrb};
-
-  // Low-order actions and back-reporting are not built yet
-  assign dcpm_lpm_ais_o = '0;
-  assign dcpm_lpm_tu3_ais_o = '0;
-  assign dcpm_tx_line_rei_o = '0;
-  assign dcpm_tx_line_rdi_o = 1'b0;
-  assign dcpm_tx_path_rsp_o = '0;
-  assign dcpm_tx_trib_rsp_o = '0;
+  assign unused_inputs = ^{cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en, win_req_i.wstrb};
 
   // ===========================================================================
   // Host window, stage 1: take the request
@@ -445,6 +433,8 @@ module fzo_dcpm
   logic [LANE_NUM-1:0][   PM_W-1:0]           second_count;
   logic [PATH_NUM-1:0]                        path_sd;
   logic [PATH_NUM-1:0]                        path_clear;
+  logic [PATH_NUM-1:0]                        path_ais;
+  logic [PATH_NUM-1:0][        1:0]           path_class;
   logic [LANE_NUM-1:0]                        path_inc_valid;
   logic [LANE_NUM-1:0][ENTRY_W-1:0]           path_inc_entry;
   logic [LANE_NUM-1:0][        3:0][PM_W-1:0] path_inc_amount;
@@ -481,6 +471,8 @@ module fzo_dcpm
       .path_sf_o         (path_sf),
       .path_sd_o         (path_sd),
       .path_clear_o      (path_clear),
+      .path_ais_o        (path_ais),
+      .path_class_o      (path_class),
       .path_leaf_o       (path_leaf),
       .pm_inc_valid_o    (path_inc_valid),
       .pm_inc_entry_o    (path_inc_entry),
@@ -488,6 +480,52 @@ module fzo_dcpm
       .ds_inc_valid_o    (ds_inc_valid),
       .ds_inc_entry_o    (ds_inc_entry),
       .ds_inc_amount_o   (ds_inc_amount)
+  );
+
+  // ===========================================================================
+  // Low-order actions and back-reporting
+  // ===========================================================================
+
+  always_comb begin
+    dcpm_lpm_tu3_ais_o              = '0;
+    dcpm_lpm_tu3_ais_o[STS_NUM-1:0] = path_ais[STS_NUM-1:0];
+  end
+
+  logic unused_group_ais;
+  assign unused_group_ais = ^path_ais[PATH_NUM-1:STS_NUM];
+
+  fzo_dcpm_back #(
+      .STS_NUM(STS_NUM)
+  ) u_back (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sdh_i                 (sdh),
+      .soh_dcpm_event_i      (soh_dcpm_event_i),
+      .hpm_dcpm_event_i      (hpm_dcpm_event_i),
+      .path_clear_i          (path_clear),
+      .path_class_i          (path_class),
+      .line_ais_i            (line_ais),
+      .dcpm_tx_line_rei_o    (dcpm_tx_line_rei_o),
+      .dcpm_tx_line_rdi_o    (dcpm_tx_line_rdi_o),
+      .tx_dcpm_line_take_i   (tx_dcpm_line_take_i),
+      .tx_dcpm_line_rei_max_i(tx_dcpm_line_rei_max_i),
+      .tx_dcpm_path_req_i    (tx_dcpm_path_req_i),
+      .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o)
+  );
+
+  fzo_dcpm_trib #(
+      .STS_NUM(STS_NUM)
+  ) u_trib (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sdh_i              (sdh),
+      .lpm_dcpm_event_i   (lpm_dcpm_event_i),
+      .hpi_all_clr_i      (hpi_all_clr_i),
+      .lpi_all_clr_i      (lpi_all_clr_i),
+      .lpm_dcpm_ais_trib_i(lpm_dcpm_ais_trib_i),
+      .dcpm_lpm_ais_o     (dcpm_lpm_ais_o),
+      .tx_dcpm_trib_req_i (tx_dcpm_trib_req_i),
+      .dcpm_tx_trib_rsp_o (dcpm_tx_trib_rsp_o)
   );
 
   // ===========================================================================

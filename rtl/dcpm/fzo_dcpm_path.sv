@@ -44,6 +44,8 @@ module fzo_dcpm_path
     output logic [PATH_NUM-1:0]       path_sf_o,
     output logic [PATH_NUM-1:0]       path_sd_o,
     output logic [PATH_NUM-1:0]       path_clear_o,
+    output logic [PATH_NUM-1:0]       path_ais_o,
+    output logic [PATH_NUM-1:0][ 1:0] path_class_o,
     output logic [LEAF_NUM-1:0][31:0] path_leaf_o,
 
     // one-second counts, per lane
@@ -118,6 +120,19 @@ module fzo_dcpm_path
     logic sdh_only;
     sdh_only = defect[DEF_HP_UNEQ] | defect[DEF_HP_TIM] | (nim & defect[DEF_HP_VCAIS]);
     return defect[DEF_HP_AIS] | defect[DEF_HP_LOP] | defect[DEF_HP_SRV] | (sdh & sdh_only);
+  endfunction
+
+  // Back-reporting class, coded as in fzo_dcpm_back
+  function automatic logic [1:0] back_class(logic [KEEP_W-1:0] defect, logic line_ais);
+    if (line_ais || defect[DEF_HP_AIS] || defect[DEF_HP_LOP] || defect[DEF_HP_SRV] ||
+        defect[DEF_HP_INIT]) begin
+      return 2'd2;
+    end else if (defect[DEF_HP_UNEQ] || defect[DEF_HP_TIM]) begin
+      return 2'd3;
+    end else if (defect[DEF_HP_PLM]) begin
+      return 2'd1;
+    end
+    return 2'd0;
   endfunction
 
   function automatic logic far_defect(logic [KEEP_W-1:0] defect);
@@ -235,6 +250,7 @@ module fzo_dcpm_path
   logic      [PATH_NUM-1:0]             sticky_far_q;
   fzo_prov_t [PATH_NUM-1:0]             prov_q;
   logic      [PATH_NUM-1:0]             ais_q;
+  logic      [PATH_NUM-1:0][       1:0] class_q;
   logic      [PATH_NUM-1:0]             sf_q;
   logic      [PATH_NUM-1:0]             sd_q;
   logic      [PATH_NUM-1:0]             near_q;
@@ -306,13 +322,15 @@ module fzo_dcpm_path
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ais_q[p]  <= 1'b0;
-        sf_q[p]   <= 1'b0;
-        sd_q[p]   <= 1'b0;
-        near_q[p] <= 1'b0;
-        far_q[p]  <= 1'b0;
+        ais_q[p]   <= 1'b0;
+        class_q[p] <= 2'd0;
+        sf_q[p]    <= 1'b0;
+        sd_q[p]    <= 1'b0;
+        near_q[p]  <= 1'b0;
+        far_q[p]   <= 1'b0;
       end else begin
         ais_q[p] <= present_q[p] && ais_action(defect_q[p], prov_q[p], sdh_i);
+        class_q[p] <= (present_q[p] && !prov_q[p].nim) ? back_class(defect_q[p], line_ais_i) : 2'd0;
         sf_q[p] <= sf_d;
         sd_q[p] <= sd_d;
         near_q[p] <= present_q[p] && (line_ais_i || near_defect(defect_q[p], prov_q[p].nim, sdh_i));
@@ -378,8 +396,10 @@ module fzo_dcpm_path
     end
   end
 
-  assign path_sf_o = sf_q;
-  assign path_sd_o = sd_q;
+  assign path_sf_o    = sf_q;
+  assign path_ais_o   = ais_q;
+  assign path_class_o = class_q;
+  assign path_sd_o    = sd_q;
 
   // ===========================================================================
   // Interrupt leaves

@@ -8,6 +8,8 @@ rtl/dcpm/fzo_dcpm_line.sv
 rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
+rtl/dcpm/fzo_dcpm_back.sv
+rtl/dcpm/fzo_dcpm_trib.sv
 rtl/dcpm/fzo_dcpm.sv
 dv/chk/fzo_cnt_table_chk.sv
 dv/chk/fzo_dcpm_chk.sv

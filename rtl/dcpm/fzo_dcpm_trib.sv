@@ -1,0 +1,282 @@
+// =============================================================================
+// fzo_dcpm_trib.sv : tributary actions and back-reporting table
+// =============================================================================
+
+module fzo_dcpm_trib
+  import fzo_pkg::*;
+#(
+    parameter  int unsigned STS_NUM    = 192,
+    localparam int unsigned TRIB_NUM   = STS_NUM * TRIB_PER_STS,
+    localparam int unsigned SLOT_NUM   = STS_NUM / LANE_NUM,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOT_NUM)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sdh_i,
+
+    input fzo_event_t [LANE_NUM-1:0] lpm_dcpm_event_i,
+    input fzo_clr_t                  hpi_all_clr_i,
+    input fzo_clr_t                  lpi_all_clr_i,
+
+    // AIS lookups of the low-order path monitor
+    input  fzo_trib_t [LANE_NUM-1:0] lpm_dcpm_ais_trib_i,
+    output logic      [LANE_NUM-1:0] dcpm_lpm_ais_o,
+
+    // back-reporting lookups of the transmit generators
+    input  fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_trib_req_i,
+    output fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp_o
+);
+
+  localparam int unsigned MEMBER_W = 5;
+  localparam int unsigned GROUP_NUM = STS_NUM / 3;
+  localparam int unsigned KEEP_W = DEF_LP_INIT + 1;
+
+  // Tributary number divided by 112 (four slots of 28) as a multiply by the
+  // rounded-up reciprocal 2^18 / 112. The result is exact for every number
+  // below 5,376, and larger numbers are rejected by the range check.
+  localparam int unsigned RECIP = 2341;
+  localparam int unsigned RECIP_SHIFT = 18;
+  localparam int unsigned PRODUCT_W = TRIB_W + 12;
+
+  localparam logic [1:0] CLASS_NONE = 2'd0;
+  localparam logic [1:0] CLASS_PAYLOAD = 2'd1;
+  localparam logic [1:0] CLASS_SERVER = 2'd2;
+  localparam logic [1:0] CLASS_CONN = 2'd3;
+
+  typedef struct packed {
+    logic                  ok;
+    logic [SLOT_IDX_W-1:0] slot_idx;
+    logic [MEMBER_W-1:0]   member;
+  } locate_t;
+
+  typedef struct packed {
+    logic       ais;
+    logic [1:0] class_code;
+  } act_t;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  // Lane entry of a tributary: slot_idx is slot div 4, member is chan mod 28
+  function automatic locate_t locate(fzo_trib_t chan, int unsigned lane);
+    locate_t                 result;
+    logic    [PRODUCT_W-1:0] product;
+    logic    [          6:0] quad;
+    logic    [          6:0] rest;
+    product = PRODUCT_W'(chan) * PRODUCT_W'(RECIP);
+    quad = 7'(product >> RECIP_SHIFT);
+    rest = 7'(chan) - 7'(quad * 7'd112);
+    result.ok = (32'(chan) < TRIB_NUM) && (32'(rest) >= 28 * lane) && (32'(rest) < 28 * lane + 28);
+    result.slot_idx = SLOT_IDX_W'(quad);
+    result.member = MEMBER_W'(rest - 7'(28 * lane));
+    return result;
+  endfunction
+
+  function automatic logic ais_enable(fzo_ais_mode_e mode, logic default_on);
+    case (mode)
+      AIS_MODE_NEVER:  return 1'b0;
+      AIS_MODE_ALWAYS: return 1'b1;
+      default:         return default_on;
+    endcase
+  endfunction
+
+  function automatic act_t action(logic [KEEP_W-1:0] defect, fzo_prov_t prov, logic sdh);
+    act_t result;
+    logic server;
+    logic terminated;
+    server = defect[DEF_LP_AIS] | defect[DEF_LP_LOP] | defect[DEF_LP_SRV] | defect[DEF_LP_INIT];
+    terminated = (defect[DEF_LP_TIM] & ais_enable(prov.tim_ais, sdh)) |
+        (defect[DEF_LP_UNEQ] & ais_enable(prov.uneq_ais, sdh)) |
+        (defect[DEF_LP_PLM] & ais_enable(prov.plm_ais, 1'b1));
+    result.ais = server | (!prov.nim & terminated);
+    if (prov.nim) begin
+      result.class_code = CLASS_NONE;
+    end else if (server) begin
+      result.class_code = CLASS_SERVER;
+    end else if (defect[DEF_LP_UNEQ] || defect[DEF_LP_TIM]) begin
+      result.class_code = CLASS_CONN;
+    end else if (defect[DEF_LP_PLM]) begin
+      result.class_code = CLASS_PAYLOAD;
+    end else begin
+      result.class_code = CLASS_NONE;
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Channel clears
+  // ===========================================================================
+
+  fzo_clr_t hpi_clr_q1;
+  fzo_clr_t lpi_clr_q1;
+  logic     sts3_hit;
+  logic     tug3_hit;
+  logic     vtg_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hpi_clr_q1 <= '0;
+      lpi_clr_q1 <= '0;
+    end else begin
+      hpi_clr_q1 <= hpi_all_clr_i;
+      lpi_clr_q1 <= lpi_all_clr_i;
+    end
+  end
+
+  assign sts3_hit = hpi_clr_q1.valid && (hpi_clr_q1.kind == CLR_STS3) &&
+      (32'(hpi_clr_q1.slot) < GROUP_NUM);
+  assign tug3_hit = lpi_clr_q1.valid && (lpi_clr_q1.kind == CLR_TUG3) &&
+      (32'(lpi_clr_q1.slot) < STS_NUM);
+  assign vtg_hit = lpi_clr_q1.valid && (lpi_clr_q1.kind == CLR_VTG) &&
+      (32'(lpi_clr_q1.slot) < STS_NUM) && (lpi_clr_q1.group < 3'd7);
+
+  logic unused_hpi_group;
+  assign unused_hpi_group = ^hpi_clr_q1.group;
+
+  // ===========================================================================
+  // Lane tables
+  // ===========================================================================
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+    // verilator lint_off UNUSEDSIGNAL
+    fzo_event_t                                     event_in;
+    // verilator lint_on UNUSEDSIGNAL
+
+    locate_t                                        rec_where;
+    logic                                           rec_valid_q1;
+    locate_t                                        rec_where_q1;
+    act_t                                           rec_act_q1;
+    logic                                           rec_rei_q1;
+    locate_t                                        ais_where_q1;
+    locate_t                                        req_where;
+    logic                                           req_valid_q1;
+    logic                                           req_take_q1;
+    locate_t                                        req_where_q1;
+    logic                                           ais_q2;
+    fzo_back_rsp_t                                  rsp_d;
+    fzo_back_rsp_t                                  rsp_q2;
+
+    act_t          [SLOT_NUM-1:0][TRIB_PER_STS-1:0] act_q;
+    logic          [SLOT_NUM-1:0][TRIB_PER_STS-1:0] rei_q;
+    logic          [SLOT_NUM-1:0]                   slot_clear;
+    logic          [SLOT_NUM-1:0][  VT_GRP_NUM-1:0] group_clear;
+
+    // The range check is folded into the valid bits
+    logic                                           unused_where_ok;
+    assign unused_where_ok = rec_where_q1.ok ^ req_where_q1.ok;
+
+    assign event_in        = lpm_dcpm_event_i[l];
+    assign rec_where       = locate(event_in.chan, l);
+    assign req_where       = locate(tx_dcpm_trib_req_i[l].chan, l);
+
+    // record intake
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rec_valid_q1 <= 1'b0;
+        rec_where_q1 <= '0;
+        rec_act_q1   <= '0;
+        rec_rei_q1   <= 1'b0;
+      end else begin
+        rec_valid_q1 <= event_in.valid && (event_in.layer == LAYER_LP) && rec_where.ok;
+        rec_where_q1 <= rec_where;
+        rec_act_q1   <= action(event_in.defect[KEEP_W-1:0], event_in.prov, sdh_i);
+        rec_rei_q1   <= !event_in.prov.nim && event_in.bip_valid && (event_in.bip_err != '0);
+      end
+    end
+
+    // lookup intake
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ais_where_q1 <= '0;
+        req_valid_q1 <= 1'b0;
+        req_take_q1  <= 1'b0;
+        req_where_q1 <= '0;
+      end else begin
+        ais_where_q1 <= locate(lpm_dcpm_ais_trib_i[l], l);
+        req_valid_q1 <= tx_dcpm_trib_req_i[l].valid && req_where.ok;
+        req_take_q1  <= tx_dcpm_trib_req_i[l].take;
+        req_where_q1 <= req_where;
+      end
+    end
+
+    // clears of this lane's slots
+    always_comb begin
+      for (int unsigned q = 0; q < SLOT_NUM; q++) begin
+        slot_clear[q] = tug3_hit && (32'(lpi_clr_q1.slot) == 4 * q + l);
+        for (int unsigned m = 0; m < 3; m++) begin
+          if (sts3_hit && (32'(hpi_clr_q1.slot) + m * GROUP_NUM == 4 * q + l)) begin
+            slot_clear[q] = 1'b1;
+          end
+        end
+        for (int unsigned k = 0; k < VT_GRP_NUM; k++) begin
+          group_clear[q][k] = vtg_hit && (32'(lpi_clr_q1.slot) == 4 * q + l) &&
+              (32'(lpi_clr_q1.group) == k);
+        end
+      end
+    end
+
+    // table entries
+    for (genvar q = 0; q < SLOT_NUM; q++) begin : g_slot
+      for (genvar m = 0; m < TRIB_PER_STS; m++) begin : g_member
+        logic cleared;
+        logic rec_hit;
+        logic take_hit;
+
+        assign cleared = slot_clear[q] || group_clear[q][m/4];
+        assign rec_hit = rec_valid_q1 && (32'(rec_where_q1.slot_idx) == q) &&
+            (32'(rec_where_q1.member) == m);
+        assign take_hit = req_valid_q1 && req_take_q1 && (32'(req_where_q1.slot_idx) == q) &&
+            (32'(req_where_q1.member) == m);
+
+        // A clear wins over a record or a take in the same cycle
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            act_q[q][m] <= '0;
+          end else if (cleared || rec_hit) begin
+            act_q[q][m] <= cleared ? '0 : rec_act_q1;
+          end
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            rei_q[q][m] <= 1'b0;
+          end else if (cleared || rec_hit || take_hit) begin
+            rei_q[q][m] <= !cleared && ((rei_q[q][m] && !take_hit) || (rec_hit && rec_rei_q1));
+          end
+        end
+      end
+    end
+
+    // answers
+    always_comb begin
+      rsp_d = '0;
+      if (req_valid_q1) begin
+        rsp_d.rei = 4'(rei_q[req_where_q1.slot_idx][req_where_q1.member]);
+        case (act_q[req_where_q1.slot_idx][req_where_q1.member].class_code)
+          CLASS_PAYLOAD: rsp_d.erdi = 3'b010;
+          CLASS_SERVER:  rsp_d.erdi = 3'b101;
+          CLASS_CONN:    rsp_d.erdi = 3'b110;
+          default:       rsp_d.erdi = 3'b001;
+        endcase
+        rsp_d.rdi = (act_q[req_where_q1.slot_idx][req_where_q1.member].class_code ==
+                     CLASS_SERVER) || (sdh_i && (act_q[req_where_q1.slot_idx][req_where_q1.member]
+                     .class_code == CLASS_CONN));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ais_q2 <= 1'b0;
+        rsp_q2 <= '0;
+      end else begin
+        ais_q2 <= ais_where_q1.ok && act_q[ais_where_q1.slot_idx][ais_where_q1.member].ais;
+        rsp_q2 <= rsp_d;
+      end
+    end
+
+    assign dcpm_lpm_ais_o[l]     = ais_q2;
+    assign dcpm_tx_trib_rsp_o[l] = rsp_q2;
+  end
+
+endmodule
