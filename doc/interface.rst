@@ -276,6 +276,11 @@ Host read of an accepted J1 trace and the       The read returns the trace accep
 acceptance of a new trace in the same cycle     new one.
 Interrupt change bit set in the cycle of its    The bit stays set, so no change is lost.
 write-one-to-clear
+REI increment and a take of the same channel    The take sends and clears the count of the records before it.
+in one cycle                                    The increment is kept for the next field (correlator
+                                                specification, section 11.1).
+Channel clear and a take or a record of the     The clear wins. The count is 0 and the record adds nothing.
+same channel in one cycle
 Low-order SLOT write and the boundary byte of   A write acknowledged before the byte reaches the unit is
 its slot                                        applied there. Otherwise the new value is applied at the
                                                 next boundary byte of the slot.

@@ -20,8 +20,10 @@ Low-order path monitor                 No low-order event records, PSLVERR
 Transmit overhead generator            ``line_tx_valid`` low, ``line_tx_data`` zero, no
                                        ``add_req`` use, no ``dcc_add_req`` or ``ow_add_req``,
                                        PSLVERR
-Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
-                                       transmit specification
+Correlator tributary defect table,     No tributary status, change bits, interrupt leaves,
+counts and degradation                 one-second counts, defect seconds, justification
+                                       counts, dEXC, dDEG, SF or SD
+RFI-V back-reporting                   ``rfi`` is 0 in every tributary answer
 =====================================  ======================================================
 
 2. Weaknesses found and left
@@ -62,6 +64,15 @@ the design against its specification, or by reasoning, and are not fixed yet.
        wrapper has no reset. Registering ``rd_ready_o`` needs the scrub
        address a cycle early, which changes the port timing of every unit,
        and the wrapper reset needs a new port on ``fzo_ram_sp``.
+   * - Correlator
+     - A tributary keeps its last AIS action, class and pending REI until its
+       next record or a clear. Unlike the paths, tributaries are not aged out,
+       so the low-order path monitor's scrub must keep sending them.
+   * - Correlator
+     - The tributary AIS and class bits and pending REI are flop arrays per
+       lane (4,032 and 1,344 bits in the default build), below the 4,096-bit
+       limit, instead of SRAM. The tributary defect vectors and counts, which
+       need SRAM and the lane banking, are not built.
    * - Section monitor
      - The K2 channel-mismatch part of failure of protocol is not checked,
        because it needs the transmitted K1.

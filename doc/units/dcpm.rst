@@ -719,7 +719,25 @@ ds                Defect seconds of RS, MS and a path, every path defect in both
                   standards and modes
 clear (192)       STS-3 group, TUG-3 and VT group clears, a record meeting its clear,
                   a record after it, SDH dDEG restarted by a clear
+back_line         REI-L increments, takes, an increment meeting a take, saturation at
+                  255, 1,536 and a lowered maximum, RDI-L timing for every line AIS
+                  cause
+back_path         Random path records, lookups and clears on every lane in both
+                  standards, takes meeting records of the same path, REI-P
+                  saturation, RDI and ERDI classes, TU-3 AIS, line AIS as server
+trib_actions      Random tributary records, AIS and back-reporting lookups on every
+                  lane in both standards, records and lookups of other lanes and out
+                  of range, VT group, TUG-3 and STS-3 group clears
+trib_full (192)   Four records a cycle for 1,344 cycles in both standards, a lookup
+                  with or without take on every lane in every cycle, then every
+                  tributary read back and taken
 ================  ====================================================================
+
+The back-reporting tests compare every lookup answer and ``dcpm_lpm_ais_o``
+in every cycle with a model written from sections 4.4 and 11. The checker
+also asserts that REI-L never exceeds the maximum of the cycle before, that
+no answer is given without a request and that REI-P and REI-V stay within
+their fields.
 
 The checker ``fzo_dcpm_chk`` asserts that every accepted record is in its
 table two cycles later unless a clear of its path met it, that every cleared

@@ -9,19 +9,25 @@ module fzo_dcpm_chk
     localparam int unsigned PATH_NUM = STS_NUM * 4 / 3,
     localparam int unsigned KEEP_W   = DEF_HP_INIT + 1
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input fzo_event_t                                  soh_dcpm_event_i,
-    input fzo_event_t   [    LANE_NUM-1:0]             hpm_dcpm_event_i,
-    input fzo_clr_t                                    hpi_all_clr_i,
-    input fzo_clr_t                                    lpi_all_clr_i,
-    input logic         [    PATH_NUM-1:0][KEEP_W-1:0] path_defect_q,
-    input logic         [    PATH_NUM-1:0]             path_present_q,
-    input logic         [DEF_RS_TIM_AIS:0]             rs_defect_q,
-    input logic         [    DEF_MS_FOP:0]             ms_defect_q,
-    input fzo_win_req_t                                win_req_i,
-    input fzo_win_rsp_t                                win_rsp_o,
-    input fzo_prot_t                                   dcpm_prot_o
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input fzo_event_t                                   soh_dcpm_event_i,
+    input fzo_event_t    [    LANE_NUM-1:0]             hpm_dcpm_event_i,
+    input fzo_clr_t                                     hpi_all_clr_i,
+    input fzo_clr_t                                     lpi_all_clr_i,
+    input logic          [    PATH_NUM-1:0][KEEP_W-1:0] path_defect_q,
+    input logic          [    PATH_NUM-1:0]             path_present_q,
+    input logic          [DEF_RS_TIM_AIS:0]             rs_defect_q,
+    input logic          [    DEF_MS_FOP:0]             ms_defect_q,
+    input fzo_win_req_t                                 win_req_i,
+    input fzo_win_rsp_t                                 win_rsp_o,
+    input fzo_prot_t                                    dcpm_prot_o,
+    input logic          [      REIL_W-1:0]             dcpm_tx_line_rei_o,
+    input logic          [      REIL_W-1:0]             tx_dcpm_line_rei_max_i,
+    input fzo_back_req_t [    LANE_NUM-1:0]             tx_dcpm_path_req_i,
+    input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_path_rsp_o,
+    input fzo_back_req_t [    LANE_NUM-1:0]             tx_dcpm_trib_req_i,
+    input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_trib_rsp_o
 );
 
   // ===========================================================================
@@ -191,22 +197,85 @@ module fzo_dcpm_chk
        (dcpm_prot_o.chan == '0)))
   else $error("protection event names no channel");
 
+  // ===========================================================================
+  // Back-reporting
+  // ===========================================================================
+
+  logic [REIL_W-1:0] line_rei_max_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_rei_max_q1 <= '0;
+    end else begin
+      line_rei_max_q1 <= tx_dcpm_line_rei_max_i;
+    end
+  end
+
+  line_rei_within_max :
+  assert property (@(posedge clk) disable iff (!rst_n) dcpm_tx_line_rei_o <= line_rei_max_q1)
+  else $error("REI-L count above its maximum");
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_back
+    logic path_req_q1;
+    logic path_req_q2;
+    logic trib_req_q1;
+    logic trib_req_q2;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        path_req_q1 <= 1'b0;
+        path_req_q2 <= 1'b0;
+        trib_req_q1 <= 1'b0;
+        trib_req_q2 <= 1'b0;
+      end else begin
+        path_req_q1 <= tx_dcpm_path_req_i[l].valid;
+        path_req_q2 <= path_req_q1;
+        trib_req_q1 <= tx_dcpm_trib_req_i[l].valid;
+        trib_req_q2 <= trib_req_q1;
+      end
+    end
+
+    path_answer_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (dcpm_tx_path_rsp_o[l] != '0) |-> path_req_q2)
+    else $error("path answer on lane %0d without a request", l);
+
+    trib_answer_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (dcpm_tx_trib_rsp_o[l] != '0) |-> trib_req_q2)
+    else $error("tributary answer on lane %0d without a request", l);
+
+    path_rei_within_field :
+    assert property (@(posedge clk) disable iff (!rst_n) dcpm_tx_path_rsp_o[l].rei <= 4'd8)
+    else $error("REI-P count above 8 on lane %0d", l);
+
+    trib_rei_within_field :
+    assert property (@(posedge clk) disable iff (!rst_n) dcpm_tx_trib_rsp_o[l].rei <= 4'd1)
+    else $error("REI-V count above 1 on lane %0d", l);
+  end
+
 endmodule
 
 bind fzo_dcpm fzo_dcpm_chk #(
     .STS_NUM(STS_NUM)
 ) u_fzo_dcpm_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .soh_dcpm_event_i(soh_dcpm_event_i),
-    .hpm_dcpm_event_i(hpm_dcpm_event_i),
-    .hpi_all_clr_i   (hpi_all_clr_i),
-    .lpi_all_clr_i   (lpi_all_clr_i),
-    .path_defect_q   (u_path.defect_q),
-    .path_present_q  (u_path.present_q),
-    .rs_defect_q     (u_line.rs_defect_q),
-    .ms_defect_q     (u_line.ms_defect_q),
-    .win_req_i       (win_req_i),
-    .win_rsp_o       (win_rsp_o),
-    .dcpm_prot_o     (dcpm_prot_o)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .soh_dcpm_event_i      (soh_dcpm_event_i),
+    .hpm_dcpm_event_i      (hpm_dcpm_event_i),
+    .hpi_all_clr_i         (hpi_all_clr_i),
+    .lpi_all_clr_i         (lpi_all_clr_i),
+    .path_defect_q         (u_path.defect_q),
+    .path_present_q        (u_path.present_q),
+    .rs_defect_q           (u_line.rs_defect_q),
+    .ms_defect_q           (u_line.ms_defect_q),
+    .win_req_i             (win_req_i),
+    .win_rsp_o             (win_rsp_o),
+    .dcpm_prot_o           (dcpm_prot_o),
+    .dcpm_tx_line_rei_o    (dcpm_tx_line_rei_o),
+    .tx_dcpm_line_rei_max_i(tx_dcpm_line_rei_max_i),
+    .tx_dcpm_path_req_i    (tx_dcpm_path_req_i),
+    .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o),
+    .tx_dcpm_trib_req_i    (tx_dcpm_trib_req_i),
+    .dcpm_tx_trib_rsp_o    (dcpm_tx_trib_rsp_o)
 );

@@ -60,28 +60,52 @@ module tb_dcpm;
   logic                         init_busy;
   logic                         irq;
 
+  // low-order and back-reporting ports
+  fzo_trib_t     [LANE_NUM-1:0] lpm_ais_trib;
+  logic          [LANE_NUM-1:0] lpm_ais;
+  logic          [ STS_MAX-1:0] tu3_ais;
+  logic          [  REIL_W-1:0] line_rei;
+  logic                         line_rdi;
+  logic                         line_take;
+  logic          [  REIL_W-1:0] line_rei_max;
+  fzo_back_req_t [LANE_NUM-1:0] path_req;
+  fzo_back_rsp_t [LANE_NUM-1:0] path_rsp;
+  fzo_back_req_t [LANE_NUM-1:0] trib_req;
+  fzo_back_rsp_t [LANE_NUM-1:0] trib_rsp;
+
   always #5 clk = ~clk;
 
   fzo_dcpm #(
       .STS_NUM(STS_NUM)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_glob_i      (cfg_glob),
-      .tick_i          (tick),
-      .hpi_all_clr_i   (hpi_clr),
-      .lpi_all_clr_i   (lpi_clr),
-      .soh_dcpm_event_i(soh_ev),
-      .hpm_dcpm_event_i(hpm_ev),
-      .lpm_dcpm_event_i(lpm_ev),
-      .dcpm_es_ais_o   (es_ais),
-      .dcpm_prot_o     (prot),
-      .dcpm_line_sf_o  (line_sf),
-      .dcpm_line_sd_o  (line_sd),
-      .win_req_i       (win_req),
-      .win_rsp_o       (win_rsp),
-      .init_busy_o     (init_busy),
-      .irq_o           (irq)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_glob_i            (cfg_glob),
+      .tick_i                (tick),
+      .hpi_all_clr_i         (hpi_clr),
+      .lpi_all_clr_i         (lpi_clr),
+      .soh_dcpm_event_i      (soh_ev),
+      .hpm_dcpm_event_i      (hpm_ev),
+      .lpm_dcpm_event_i      (lpm_ev),
+      .dcpm_es_ais_o         (es_ais),
+      .lpm_dcpm_ais_trib_i   (lpm_ais_trib),
+      .dcpm_lpm_ais_o        (lpm_ais),
+      .dcpm_lpm_tu3_ais_o    (tu3_ais),
+      .dcpm_tx_line_rei_o    (line_rei),
+      .dcpm_tx_line_rdi_o    (line_rdi),
+      .tx_dcpm_line_take_i   (line_take),
+      .tx_dcpm_line_rei_max_i(line_rei_max),
+      .tx_dcpm_path_req_i    (path_req),
+      .dcpm_tx_path_rsp_o    (path_rsp),
+      .tx_dcpm_trib_req_i    (trib_req),
+      .dcpm_tx_trib_rsp_o    (trib_rsp),
+      .dcpm_prot_o           (prot),
+      .dcpm_line_sf_o        (line_sf),
+      .dcpm_line_sd_o        (line_sd),
+      .win_req_i             (win_req),
+      .win_rsp_o             (win_rsp),
+      .init_busy_o           (init_busy),
+      .irq_o                 (irq)
   );
 
   // ===========================================================================
@@ -1342,6 +1366,493 @@ module tb_dcpm;
   endtask
 
   // ===========================================================================
+  // Back-reporting and tributary model
+  // ===========================================================================
+
+  localparam int unsigned TRIB_NUM = STS_NUM * 28;
+  localparam int unsigned LANE_TRIBS = TRIB_NUM / LANE_NUM;
+  localparam int unsigned CLS_NONE = 0;
+  localparam int unsigned CLS_PAYLOAD = 1;
+  localparam int unsigned CLS_SERVER = 2;
+  localparam int unsigned CLS_CONN = 3;
+
+  logic                m_t_ais       [TRIB_NUM];
+  int unsigned         m_t_class     [TRIB_NUM];
+  logic                m_t_rei       [TRIB_NUM];
+  logic          [6:0] m_t_prov      [TRIB_NUM];
+  int unsigned         m_p_rei       [PATH_NUM];
+  int unsigned         m_p_class_seen[PATH_NUM];
+
+  fzo_back_rsp_t       exp_path_q    [LANE_NUM];
+  fzo_back_rsp_t       exp_trib_q    [LANE_NUM];
+  logic                exp_ais_q     [LANE_NUM];
+  int unsigned         back_checks;
+
+  // Lane of a tributary is the lane of its slot
+  function automatic int unsigned trib_lane(int unsigned t);
+    return (t / 28) % LANE_NUM;
+  endfunction
+
+  // Tributary at entry e of lane l, entries in slot order
+  function automatic int unsigned lane_trib(int unsigned l, int unsigned e);
+    return ((e / 28) * LANE_NUM + l) * 28 + e % 28;
+  endfunction
+
+  function automatic int unsigned m_class(logic [KEEP_W-1:0] d, logic nim, logic server_extra);
+    if (nim) return CLS_NONE;
+    if (server_extra | d[DEF_LP_AIS] | d[DEF_LP_LOP] | d[DEF_LP_SRV] | d[DEF_LP_INIT])
+      return CLS_SERVER;
+    if (d[DEF_LP_UNEQ] | d[DEF_LP_TIM]) return CLS_CONN;
+    if (d[DEF_LP_PLM]) return CLS_PAYLOAD;
+    return CLS_NONE;
+  endfunction
+
+  function automatic int unsigned m_path_class(int unsigned p);
+    if (!m_present[p]) return CLS_NONE;
+    return m_class(m_def[p], m_prov[p][0], m_line_ais());
+  endfunction
+
+  function automatic fzo_back_rsp_t m_level(int unsigned cls, int unsigned rei);
+    fzo_back_rsp_t r;
+    r     = '0;
+    r.rei = 4'(rei);
+    r.rdi = (cls == CLS_SERVER) || (m_sdh && cls == CLS_CONN);
+    case (cls)
+      CLS_SERVER:  r.erdi = 3'b101;
+      CLS_CONN:    r.erdi = 3'b110;
+      CLS_PAYLOAD: r.erdi = 3'b010;
+      default:     r.erdi = 3'b001;
+    endcase
+    return r;
+  endfunction
+
+  function automatic logic m_trib_ais_of(logic [KEEP_W-1:0] d, logic [6:0] c);
+    logic term;
+    term = (d[DEF_LP_TIM] & mode_on(c[2:1], m_sdh)) | (d[DEF_LP_UNEQ] & mode_on(c[4:3], m_sdh)) |
+        (d[DEF_LP_PLM] & mode_on(c[6:5], 1'b1));
+    return d[DEF_LP_AIS] | d[DEF_LP_LOP] | d[DEF_LP_SRV] | d[DEF_LP_INIT] | (!c[0] & term);
+  endfunction
+
+  function automatic fzo_event_t make_lp(int unsigned t, logic [KEEP_W-1:0] d, int unsigned err);
+    fzo_event_t e;
+    e           = '0;
+    e.valid     = 1'b1;
+    e.layer     = LAYER_LP;
+    e.chan      = CHAN_W'(t);
+    e.prov      = fzo_prov_t'(m_t_prov[t]);
+    e.defect    = DEF_W'(d);
+    e.bip_valid = 1'b1;
+    e.bip_err   = CNT_W'(err);
+    return e;
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] random_defect();
+    if ($urandom_range(3) != 0) return '0;
+    if ($urandom_range(3) == 0) return KEEP_W'($urandom());
+    return KEEP_W'(1) << $urandom_range(KEEP_W - 1);
+  endfunction
+
+  task automatic model_back_reset();
+    for (int unsigned t = 0; t < TRIB_NUM; t++) begin
+      m_t_ais[t]   = 1'b0;
+      m_t_class[t] = CLS_NONE;
+      m_t_rei[t]   = 1'b0;
+      m_t_prov[t]  = '0;
+    end
+    for (int unsigned p = 0; p < PATH_NUM; p++) begin
+      m_p_rei[p]        = 0;
+      m_p_class_seen[p] = CLS_NONE;
+    end
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      exp_path_q[l] = '0;
+      exp_trib_q[l] = '0;
+      exp_ais_q[l]  = 1'b0;
+    end
+    back_checks = 0;
+  endtask
+
+  task automatic model_trib_clear(int unsigned t);
+    m_t_ais[t]   = 1'b0;
+    m_t_class[t] = CLS_NONE;
+    m_t_rei[t]   = 1'b0;
+  endtask
+
+  task automatic model_path_clear(int unsigned p);
+    m_present[p] = 1'b0;
+    m_def[p]     = '0;
+    m_prov[p]    = '0;
+    m_p_rei[p]   = 0;
+  endtask
+
+  // One bench cycle with the current inputs. Lookup answers are predicted
+  // from the model before this cycle's takes, records and clears, and the
+  // answers of the previous cycle's lookups are compared after the edge.
+  task automatic back_step();
+    fzo_back_rsp_t exp_path[LANE_NUM];
+    fzo_back_rsp_t exp_trib[LANE_NUM];
+    logic          exp_ais [LANE_NUM];
+    int unsigned   t;
+    int unsigned   p;
+    int unsigned   g;
+
+    // answers
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      exp_path[l] = '0;
+      p           = int'(path_req[l].chan);
+      if (path_req[l].valid && p < PATH_NUM && p % LANE_NUM == l)
+        exp_path[l] = m_level(m_p_class_seen[p], m_p_rei[p]);
+      exp_trib[l] = '0;
+      t           = int'(trib_req[l].chan);
+      if (trib_req[l].valid && t < TRIB_NUM && trib_lane(t) == l)
+        exp_trib[l] = m_level(m_t_class[t], int'(m_t_rei[t]));
+      t          = int'(lpm_ais_trib[l]);
+      exp_ais[l] = (t < TRIB_NUM && trib_lane(t) == l) ? m_t_ais[t] : 1'b0;
+    end
+
+    // path levels reach a lookup one cycle later than the counts
+    for (int unsigned q = 0; q < PATH_NUM; q++) m_p_class_seen[q] = m_path_class(q);
+
+    // takes
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      p = int'(path_req[l].chan);
+      if (path_req[l].valid && path_req[l].take && p < PATH_NUM && p % LANE_NUM == l)
+        m_p_rei[p] = 0;
+      t = int'(trib_req[l].chan);
+      if (trib_req[l].valid && trib_req[l].take && t < TRIB_NUM && trib_lane(t) == l)
+        m_t_rei[t] = 1'b0;
+    end
+
+    // records
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      p = int'(hpm_ev[l].chan);
+      if (hpm_ev[l].valid && hpm_ev[l].layer == LAYER_HP && p < PATH_NUM && p % LANE_NUM == l) begin
+        m_prov[p] = 7'(hpm_ev[l].prov);
+        model_hp(hpm_ev[l]);
+        if (!hpm_ev[l].prov.nim && hpm_ev[l].bip_valid)
+          m_p_rei[p] = (m_p_rei[p] + int'(hpm_ev[l].bip_err) > 8) ? 8 :
+              m_p_rei[p] + int'(hpm_ev[l].bip_err);
+      end
+      t = int'(lpm_ev[l].chan);
+      if (lpm_ev[l].valid && lpm_ev[l].layer == LAYER_LP && t < TRIB_NUM && trib_lane(t) == l) begin
+        m_t_ais[t]   = m_trib_ais_of(lpm_ev[l].defect[KEEP_W-1:0], 7'(lpm_ev[l].prov));
+        m_t_class[t] = m_class(lpm_ev[l].defect[KEEP_W-1:0], lpm_ev[l].prov.nim, 1'b0);
+        if (!lpm_ev[l].prov.nim && lpm_ev[l].bip_valid && lpm_ev[l].bip_err != 0) m_t_rei[t] = 1'b1;
+      end
+    end
+
+    // clears win over records of the same cycle
+    if (hpi_clr.valid && hpi_clr.kind == CLR_STS3 && hpi_clr.slot < GROUP_NUM) begin
+      g = int'(hpi_clr.slot);
+      for (int unsigned m = 0; m < 3; m++) begin
+        model_path_clear(g + m * GROUP_NUM);
+        for (int unsigned k = 0; k < 28; k++) model_trib_clear((g + m * GROUP_NUM) * 28 + k);
+      end
+      model_path_clear(STS_NUM + g);
+    end
+    if (lpi_clr.valid && lpi_clr.kind == CLR_TUG3 && lpi_clr.slot < STS_NUM) begin
+      model_path_clear(int'(lpi_clr.slot));
+      for (int unsigned k = 0; k < 28; k++) model_trib_clear(int'(lpi_clr.slot) * 28 + k);
+    end
+    if (lpi_clr.valid && lpi_clr.kind == CLR_VTG && lpi_clr.slot < STS_NUM && lpi_clr.group < 7)
+    begin
+      for (int unsigned k = 0; k < 4; k++)
+      model_trib_clear(int'(lpi_clr.slot) * 28 + int'(lpi_clr.group) * 4 + k);
+    end
+
+    step();
+
+    // answers of the previous cycle's lookups
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      if (path_rsp[l] !== exp_path_q[l])
+        fail($sformatf("lane %0d path answer %h expected %h", l, path_rsp[l], exp_path_q[l]));
+      if (trib_rsp[l] !== exp_trib_q[l])
+        fail($sformatf("lane %0d tributary answer %h expected %h", l, trib_rsp[l], exp_trib_q[l]));
+      if (lpm_ais[l] !== exp_ais_q[l])
+        fail($sformatf("lane %0d tributary AIS %b expected %b", l, lpm_ais[l], exp_ais_q[l]));
+      exp_path_q[l] = exp_path[l];
+      exp_trib_q[l] = exp_trib[l];
+      exp_ais_q[l]  = exp_ais[l];
+    end
+    back_checks++;
+  endtask
+
+  task automatic back_idle(int unsigned cycles);
+    clear_inputs();
+    lpm_ev       = '0;
+    path_req     = '0;
+    trib_req     = '0;
+    lpm_ais_trib = '0;
+    repeat (cycles) back_step();
+  endtask
+
+  function automatic fzo_back_req_t random_req(int unsigned chan);
+    fzo_back_req_t r;
+    r.valid = $urandom_range(4) != 0;
+    r.take  = $urandom_range(1);
+    r.chan  = CHAN_W'(chan);
+    return r;
+  endfunction
+
+  // Random tributary of lane l, now and then one of another lane or out of range
+  function automatic int unsigned random_trib(int unsigned l);
+    int unsigned pick;
+    pick = $urandom_range(15);
+    if (pick == 0) return TRIB_NUM + $urandom_range(100);
+    if (pick == 1) return $urandom_range(TRIB_NUM - 1);
+    return lane_trib(l, $urandom_range(LANE_TRIBS - 1));
+  endfunction
+
+  function automatic int unsigned random_path(int unsigned l);
+    if ($urandom_range(15) == 0) return $urandom_range(PATH_NUM + 20);
+    return $urandom_range(PATH_NUM / LANE_NUM - 1) * LANE_NUM + l;
+  endfunction
+
+  // Line REI count, take and saturation, and RDI-L timing
+  task automatic test_back_line();
+    int unsigned        m_rei;
+    int unsigned        m_add;
+    int unsigned        max_now;
+    int unsigned        sum;
+    int unsigned        took;
+    logic        [12:0] err;
+    m_rei   = 0;
+    m_add   = 0;
+    took    = 0;
+    max_now = 255;
+    for (int unsigned i = 0; i < 4000; i++) begin
+      if (line_rei !== REIL_W'(m_rei)) fail($sformatf("REI-L %0d expected %0d", line_rei, m_rei));
+
+      // inputs of this cycle
+      clear_inputs();
+      if (i % 1000 == 500) max_now = 1536;
+      if (i % 1000 == 0) max_now = 255;
+      if (i == 3500) max_now = 40;
+      line_rei_max = REIL_W'(max_now);
+      err          = (i % 700 < 350) ? 13'($urandom_range(1, 700)) : 13'($urandom_range(3));
+      if ($urandom_range(2) != 0) begin
+        soh_ev           = make_line(1'b1, '0);
+        soh_ev.bip_valid = $urandom_range(5) != 0;
+        soh_ev.bip_err   = err;
+        if ($urandom_range(7) == 0) soh_ev.layer = LAYER_RS;
+      end
+      line_take = $urandom_range(3) == 0;
+      if (line_take && m_add != 0) took++;
+
+      // shown count of the next cycle
+      sum = (line_take ? 0 : m_rei) + m_add;
+      m_rei = (sum > max_now) ? max_now : sum;
+      m_add = (soh_ev.valid && soh_ev.layer == LAYER_MS && soh_ev.bip_valid) ?
+          int'(soh_ev.bip_err) : 0;
+      step();
+    end
+    if (took == 0) fail("no take met an increment");
+    clear_inputs();
+    line_take = 1'b0;
+
+    // RDI-L follows the line AIS action four cycles after the record
+    for (int unsigned round = 0; round < 8; round++) begin
+      logic       old_rdi;
+      logic       ms;
+      logic [4:0] def;
+      ms  = (round == 4) || (round == 5);
+      def = '0;
+      case (round)
+        0:       def = 5'(1 << DEF_RS_LOS);
+        2:       def = 5'((1 << DEF_RS_TIM) | (1 << DEF_RS_TIM_AIS));
+        4:       def = 5'(1 << DEF_MS_AIS);
+        6:       def = 5'(1 << DEF_RS_TIM);
+        default: ;
+      endcase
+      old_rdi = m_line_ais();
+      soh_ev  = make_line(ms, def);
+      if (ms) m_ms = def[2:0];
+      else m_rs = def;
+      step();
+      soh_ev = '0;
+      repeat (2) step();
+      if (line_rdi !== old_rdi)
+        fail($sformatf("RDI-L changed before four cycles, round %0d", round));
+      step();
+      if (line_rdi !== m_line_ais())
+        fail($sformatf("RDI-L %b expected %b", line_rdi, m_line_ais()));
+    end
+    if (m_line_ais()) fail("bench: line AIS left set");
+    $display("FIGURE dcpm_back_line_takes_met %0d", took);
+  endtask
+
+  // Path REI counts, RDI and ERDI levels and the TU-3 AIS outputs
+  task automatic test_back_path();
+    int unsigned p;
+    model_back_reset();
+    for (int unsigned round = 0; round < 4; round++) begin
+      m_sdh        = round[0];
+      cfg_glob.sdh = m_sdh;
+      back_idle(4);
+      for (int unsigned i = 0; i < 3000; i++) begin
+        clear_inputs();
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          hpm_ev[l] = '0;
+          if ($urandom_range(2) != 0) begin
+            p = random_path(l);
+            if (p < PATH_NUM) hpm_ev[l] = make_hp(p, random_defect());
+            else hpm_ev[l] = make_hp(l, random_defect());
+            hpm_ev[l].chan      = CHAN_W'(p);
+            hpm_ev[l].bip_valid = $urandom_range(5) != 0;
+            hpm_ev[l].bip_err   = CNT_W'($urandom_range(3) == 0 ? $urandom_range(13) : 0);
+            if (round > 0 && $urandom_range(5) == 0) hpm_ev[l].prov = fzo_prov_t'(7'($urandom()));
+          end
+          path_req[l] = random_req(random_path(l));
+          // a lookup of the path whose record is on the same lane now
+          if ($urandom_range(5) == 0) path_req[l].chan = hpm_ev[l].chan;
+        end
+        if ($urandom_range(200) == 0) begin
+          lpi_clr.valid = 1'b1;
+          lpi_clr.kind  = CLR_TUG3;
+          lpi_clr.slot  = SLOT_W'($urandom_range(STS_NUM - 1));
+        end
+        if ($urandom_range(300) == 0) begin
+          hpi_clr.valid = 1'b1;
+          hpi_clr.kind  = CLR_STS3;
+          hpi_clr.slot  = SLOT_W'($urandom_range(GROUP_NUM - 1));
+        end
+        back_step();
+      end
+      back_idle(4);
+      for (int unsigned s = 0; s < STS_NUM; s++) begin
+        if (tu3_ais[s] !== m_path_ais(s)) fail($sformatf("TU-3 AIS of path %0d", s));
+      end
+      if (tu3_ais[STS_MAX-1:STS_NUM] !== '0) fail("TU-3 AIS above STS_NUM");
+    end
+
+    // line AIS makes every present PT path a server defect
+    m_rs   = 5'(1 << DEF_RS_LOF);
+    soh_ev = make_line(1'b0, m_rs);
+    step();
+    back_idle(6);
+    for (int unsigned base = 0; base < PATH_NUM; base += LANE_NUM) begin
+      for (int unsigned l = 0; l < LANE_NUM; l++)
+      path_req[l] = '{valid: 1'b1, take: 1'b1, chan: CHAN_W'(base + l)};
+      back_step();
+    end
+    back_idle(3);
+    $display("FIGURE dcpm_back_path_checks %0d", back_checks);
+  endtask
+
+  // Tributary AIS, RDI, ERDI and REI with random records, lookups and clears
+  task automatic test_trib_actions();
+    int unsigned t;
+    model_back_reset();
+    for (int unsigned round = 0; round < 4; round++) begin
+      m_sdh        = round[0];
+      cfg_glob.sdh = m_sdh;
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : 7'($urandom());
+      back_idle(2);
+      for (int unsigned i = 0; i < 4000; i++) begin
+        clear_inputs();
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          lpm_ev[l] = '0;
+          if ($urandom_range(3) != 0) begin
+            t = random_trib(l);
+            lpm_ev[l] = make_lp(
+                t < TRIB_NUM ? t : 0,
+                random_defect(),
+                ($urandom_range(
+                    3
+                ) == 0) ? $urandom_range(
+                    1, 2) : 0
+            );
+            lpm_ev[l].chan = CHAN_W'(t);
+            if ($urandom_range(9) == 0) lpm_ev[l].layer = LAYER_HP;
+          end
+          trib_req[l]     = random_req(random_trib(l));
+          lpm_ais_trib[l] = TRIB_W'(random_trib(l));
+          if ($urandom_range(4) == 0) begin
+            trib_req[l].chan = lpm_ev[l].chan;
+            lpm_ais_trib[l]  = TRIB_W'(lpm_ev[l].chan);
+          end
+        end
+        case ($urandom_range(
+            150
+        ))
+          0: begin
+            lpi_clr.valid = 1'b1;
+            lpi_clr.kind  = CLR_VTG;
+            lpi_clr.slot  = SLOT_W'(int'(lpm_ev[0].chan) / 28);
+            lpi_clr.group = 3'($urandom_range(7));
+          end
+          1: begin
+            lpi_clr.valid = 1'b1;
+            lpi_clr.kind  = CLR_TUG3;
+            lpi_clr.slot  = SLOT_W'($urandom_range(STS_NUM - 1));
+          end
+          2: begin
+            hpi_clr.valid = 1'b1;
+            hpi_clr.kind  = CLR_STS3;
+            hpi_clr.slot  = SLOT_W'($urandom_range(GROUP_NUM - 1));
+          end
+          default: ;
+        endcase
+        back_step();
+      end
+      back_idle(3);
+    end
+    $display("FIGURE dcpm_trib_checks %0d", back_checks);
+  endtask
+
+  // Four records a cycle, one per lane, for every tributary in slot order,
+  // with a lookup on every lane in every cycle, then every count read back
+  task automatic test_trib_full();
+    int unsigned errors;
+    int unsigned sent;
+    model_back_reset();
+    errors = 0;
+    sent   = 0;
+    for (int unsigned round = 0; round < 2; round++) begin
+      m_sdh        = round[0];
+      cfg_glob.sdh = m_sdh;
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = 7'($urandom()) & 7'h7E;
+      for (int unsigned e = 0; e < LANE_TRIBS; e++) begin
+        clear_inputs();
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          int unsigned t;
+          int unsigned err;
+          t   = lane_trib(l, e);
+          err = ($urandom_range(3) == 0) ? $urandom_range(1, 2) : 0;
+          if (err != 0) errors++;
+          lpm_ev[l] = make_lp(t, random_defect(), err);
+          sent++;
+          case ($urandom_range(
+              3
+          ))
+            0:       trib_req[l] = random_req(t);
+            1:       trib_req[l] = random_req(lane_trib(l, (e == 0) ? 0 : e - 1));
+            default: trib_req[l] = random_req(lane_trib(l, $urandom_range(LANE_TRIBS - 1)));
+          endcase
+          lpm_ais_trib[l] = TRIB_W'(lane_trib(l, (e == 0) ? 0 : e - 1));
+        end
+        back_step();
+      end
+      back_idle(3);
+    end
+
+    // every tributary's count and levels, then taken
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      for (int unsigned e = 0; e < LANE_TRIBS; e++) begin
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          trib_req[l]       = '0;
+          trib_req[l].valid = 1'b1;
+          trib_req[l].take  = pass[0];
+          trib_req[l].chan  = CHAN_W'(lane_trib(l, e));
+          lpm_ais_trib[l]   = TRIB_W'(lane_trib(l, e));
+        end
+        back_step();
+      end
+    end
+    back_idle(3);
+    $display("FIGURE dcpm_trib_full_records %0d errored %0d checks %0d", sent, errors, back_checks);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1349,30 +1860,39 @@ module tb_dcpm;
     if (!$value$plusargs("test=%s", test)) test = "actions";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    watchdog = 400000;
-    cycle    = 0;
-    cfg_glob = '0;
-    lpm_ev   = '0;
-    win_req  = '0;
+    watchdog     = 400000;
+    cycle        = 0;
+    cfg_glob     = '0;
+    lpm_ev       = '0;
+    win_req      = '0;
+    lpm_ais_trib = '0;
+    line_take    = 1'b0;
+    line_rei_max = REIL_W'(255);
+    path_req     = '0;
+    trib_req     = '0;
     clear_inputs();
     m_sdh = 1'b0;
     do_reset();
     wait_init(1'b1);
     case (test)
-      "actions":    test_actions();
-      "ais_timing": test_ais_timing();
-      "burst":      test_burst();
-      "irq":        test_irq();
-      "sfsd":       test_sfsd();
-      "pm_swap":    test_pm_swap();
-      "aging":      test_aging();
-      "reset":      test_reset();
-      "regs":       test_regs();
-      "ber":        test_ber();
-      "degm":       test_degm();
-      "ds":         test_ds();
-      "clear":      test_clear();
-      default:      fail({"unknown test ", test});
+      "actions":      test_actions();
+      "ais_timing":   test_ais_timing();
+      "burst":        test_burst();
+      "irq":          test_irq();
+      "sfsd":         test_sfsd();
+      "pm_swap":      test_pm_swap();
+      "aging":        test_aging();
+      "reset":        test_reset();
+      "regs":         test_regs();
+      "ber":          test_ber();
+      "degm":         test_degm();
+      "ds":           test_ds();
+      "clear":        test_clear();
+      "back_line":    test_back_line();
+      "back_path":    test_back_path();
+      "trib_actions": test_trib_actions();
+      "trib_full":    test_trib_full();
+      default:        fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");
     $finish;
