@@ -239,8 +239,10 @@ requirements in the same way. The findings are given in the following table.
      - high
      - Per-channel correlator tables are split by lane and banked like the
        lane memories, one read-modify-write per lane per valid cycle.
-     - Not covered yet. Planned: full line of VT1.5 with equal pointers at a
-       BER of 1e-3, every tributary's defects and counts against the model.
+     - Correlator side: ``dcpm_trib_full`` and ``dcpm_trib_full_192`` send four
+       records a cycle for 1,344 cycles and check every tributary's actions,
+       REI and one-second counts against the model. The top-level full line of
+       VT1.5 is not covered yet.
    * - T3
      - REI pending counts report errors that never happened. A VT1.5 block
        with both BIP-2 bits wrong adds two and sends REI-V twice. With M1-only
@@ -251,8 +253,11 @@ requirements in the same way. The findings are given in the following table.
      - Each received block adds its count (one per errored block for V5), each
        transmitted field sends the pending count and clears it, and the count
        saturates at the field maximum.
-     - Not built yet (transmit direction). Planned: REI-V and REI-L at a high
-       error rate and after the errors stop, line 20 ppm fast and slow.
+     - Correlator side built and covered by ``dcpm_back_line``,
+       ``dcpm_back_path`` and ``dcpm_trib_actions`` (increments, takes, a take
+       meeting an increment, saturation). The transmit direction is not built
+       yet. Planned: REI-V and REI-L at a high error rate and after the errors
+       stop, line 20 ppm fast and slow.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the

@@ -20,9 +20,8 @@ Low-order path monitor                 No low-order event records, PSLVERR
 Transmit overhead generator            ``line_tx_valid`` low, ``line_tx_data`` zero, no
                                        ``add_req`` use, no ``dcc_add_req`` or ``ow_add_req``,
                                        PSLVERR
-Correlator tributary defect table,     No tributary status, change bits, interrupt leaves,
-counts and degradation                 one-second counts, defect seconds, justification
-                                       counts, dEXC, dDEG, SF or SD
+Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
+and degradation                        dEXC, dDEG, SF or SD
 RFI-V back-reporting                   ``rfi`` is 0 in every tributary answer
 =====================================  ======================================================
 
@@ -72,7 +71,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The tributary AIS and class bits and pending REI are flop arrays per
        lane (4,032 and 1,344 bits in the default build), below the 4,096-bit
        limit, instead of SRAM. The tributary defect vectors and counts, which
-       need SRAM and the lane banking, are not built.
+       need SRAM and the lane banking, are not built. The tributary count tables
+       are in RAM through ``fzo_cnt_table``.
    * - Section monitor
      - The K2 channel-mismatch part of failure of protocol is not checked,
        because it needs the transmitted K1.

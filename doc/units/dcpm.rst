@@ -23,10 +23,10 @@ record. The provisioning of a path (PT or NIM and the AIS choices) arrives in
 every record, and the unit keeps no provisioning register of its own.
 
 Each tributary keeps its AIS action, its defect class and its pending REI in
-a tributary table (section 4.4). The tributary defect vectors with their
-status and change bits, the tributary one-second counts and defect seconds,
-the tributary dEXC and dDEG, tributary SF and SD and the tributary leaves of
-the interrupt tree are not built in this release.
+a tributary table (section 4.4), and its one-second counts and defect seconds
+in count tables (section 8). The tributary defect vectors with their status
+and change bits, the tributary dEXC and dDEG, tributary SF and SD and the
+tributary leaves of the interrupt tree are not built in this release.
 
 SONET or SDH rules follow the ``sdh`` bit of the global configuration. The
 rules follow the "Regenerator Section", "Multiplex Section", "Administrative
@@ -438,9 +438,10 @@ record adds one errored block when the count is not zero, and with ``sdh``
 Counter     Content
 ==========  ===============================================================
 NE          Near-end errored blocks (SDH) or BIP violations (SONET)
-FE          Far-end errored blocks (SDH) or REI violations (SONET), MS and path
-PJI         Path only, the sum of ``pj_inc`` (PPJC-Det)
-PJD         Path only, the sum of ``pj_dec`` (NPJC-Det)
+FE          Far-end errored blocks (SDH) or REI violations (SONET), MS, path and
+            tributary
+PJI         Path and tributary, the sum of ``pj_inc`` (PPJC-Det)
+PJD         Path and tributary, the sum of ``pj_dec`` (NPJC-Det)
 NDS         Near-end defect second, one bit
 FDS         Far-end defect second, one bit
 OFS         RS only, second with OOF or LOF (OFS, SEFS), one bit
@@ -455,6 +456,10 @@ RS             LOS, LOF, and TIM in SDH                              none
 MS             LOS, LOF, TIM with ``DEF_RS_TIM_AIS``, AIS-L          RDI-L
 Path, SONET    Line AIS action, AIS, LOP, SRV                        RDI, RDIS, RDIC
 Path, SDH      Also UNEQ and TIM, and VC-AIS when NIM                RDI, RDIS, RDIC
+Tributary,     AIS, LOP, SRV                                         RDI, RDIS, RDIC
+SONET
+Tributary,     Also UNEQ and TIM, and VC-AIS when NIM                RDI, RDIS, RDIC
+SDH
 =============  ====================================================  ===========================
 
 RS and MS defect seconds are taken from the records, which arrive in every
@@ -465,6 +470,11 @@ counts when the stored vector meets the condition, or when an accepted
 record did since the previous visit, so a defect shorter than the sweep
 period is counted too. The visit of path ``p`` counts in the second during
 which it is made, at most ``P`` cycles after the defect.
+
+Tributary counts and defect seconds are taken from every accepted tributary
+record, a scrub record included. The low-order path monitor sends a record
+of every tributary in every multiframe, also under AIS, LOP and LOM, so no
+sweep is needed.
 
 8.2 Second boundary
 -------------------
@@ -485,6 +495,9 @@ seconds
 Line counts         1      2             NE, FE, 16 bits each (entry 0 RS, 1 MS)
 Line defect         1      2             NDS, FDS, OFS, one bit each
 seconds
+Tributary counts    4      ``T / 4``     NE, FE, PJI, PJD, 16 bits each
+Tributary defect    4      ``T / 4``     NDS, FDS, one bit each
+seconds
 ==================  =====  ============  ===========================================
 
 Path ``p`` lives in lane ``p mod 4`` at entry ``p div 4``. A count table gives
@@ -492,7 +505,9 @@ every entry without an increment in a second a zero for it only when the
 second leaves each lane ``P / 4`` cycles without an increment (common blocks
 specification, section 8.3). The records of one frame take at most a few
 hundred cycles, so any second of the internal timing or of ``pm_1s`` longer
-than a frame meets the rule.
+than a frame meets the rule. A tributary lives at the lane entry given in
+section 3.1, and the tributary records of one multiframe leave far more than
+``T / 4`` idle cycles in each lane.
 
 9 Host window
 =============
@@ -530,6 +545,9 @@ Offset                      Name         Access  Content
 2000h + 4 ``p``             PATH_PM0     RO      NE in bits 15:0, FE in bits 31:16
 2000h + 4 ``p`` + 1         PATH_PM1     RO      PJI in bits 15:0, PJD in bits 31:16
 2000h + 4 ``p`` + 2         PATH_PM2     RO      NDS bit 0, FDS bit 1
+20000h + 4 ``t``            TRIB_PM0     RO      NE in bits 15:0, FE in bits 31:16
+20000h + 4 ``t`` + 1        TRIB_PM1     RO      PJI in bits 15:0, PJD in bits 31:16
+20000h + 4 ``t`` + 2        TRIB_PM2     RO      NDS bit 0, FDS bit 1
 ==========================  ===========  ======  ==================================
 
 ``p`` runs from 0 to ``P - 1`` and ``g`` from 0 to ``P / 32 - 1``. A read of
@@ -537,7 +555,9 @@ RS_PM0, MS_PM0 or PATH_PM0 takes every counter of the channel in one cycle
 into a holding copy (one copy for the paths, one for RS and MS), and a read
 of PM1 or PM2 returns the copy taken by the latest PM0 read. Software reads
 PM0 first, so the words of one channel always belong to one second.
-PATH_PM3 (offset 4 ``p`` + 3) reads 0. Unused bits read 0.
+PATH_PM3 (offset 4 ``p`` + 3) reads 0. TRIB_PM0 to TRIB_PM2 of tributary
+``t`` below ``T`` work as the path words, with a holding copy of their own,
+and TRIB_PM3 reads 0. Unused bits read 0.
 
 9.2 Path status
 ---------------
@@ -690,6 +710,11 @@ nothing to the counts, and counter reads return 0. The host block answers
 every access with PSLVERR during the sweep. The unit's own window answers
 every request after reset like any other.
 
+The tributary count tables sweep for ``T / 4`` cycles after reset (336 in
+the 48-slot build, 1,344 in the default build). This sweep is not shown on
+``init_busy_o``, so the host block's wait after reset stays short. Until it
+ends, tributary records add nothing to the counts and TRIB_PM reads return 0.
+
 12 Verification
 ===============
 
@@ -728,9 +753,13 @@ back_path         Random path records, lookups and clears on every lane in both
 trib_actions      Random tributary records, AIS and back-reporting lookups on every
                   lane in both standards, records and lookups of other lanes and out
                   of range, VT group, TUG-3 and STS-3 group clears
+trib_pm (192)     Tributary counts and defect seconds of every tributary (every
+                  seventh in the default build) after random records in both
+                  standards, PM0 reads taken at offsets 0 to 4 around the tick,
+                  TRIB_PM3 and the end of the table
 trib_full (192)   Four records a cycle for 1,344 cycles in both standards, a lookup
                   with or without take on every lane in every cycle, then every
-                  tributary read back and taken
+                  tributary read back and taken and every one-second count read
 ================  ====================================================================
 
 The back-reporting tests compare every lookup answer and ``dcpm_lpm_ais_o``

@@ -16,12 +16,13 @@
 `endif
 
 module fzo_cnt_table_chk #(
-    parameter  int unsigned LANE_NUM = 4,
-    parameter  int unsigned DEPTH    = 64,
-    parameter  int unsigned CNT_NUM  = 4,
-    parameter  int unsigned CNT_W    = 16,
-    localparam int unsigned AW       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned ROOM_W   = $clog2(DEPTH + 1)
+    parameter  int unsigned LANE_NUM   = 4,
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned CNT_NUM    = 4,
+    parameter  int unsigned CNT_W      = 16,
+    localparam int unsigned AW         = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned ROOM_W     = $clog2(DEPTH + 1),
+    localparam int unsigned SHADOW_MAX = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,89 +81,94 @@ module fzo_cnt_table_chk #(
 
   // Each lane keeps the counts of the running second and of the second
   // before, with a flag per entry for any increment taken in it.
-  for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
-    counts_t [ DEPTH-1:0] running_q;
-    counts_t [ DEPTH-1:0] previous_q;
-    logic    [ DEPTH-1:0] running_used_q;
-    logic    [ DEPTH-1:0] previous_used_q;
-    logic                 inc_take;
-    logic                 rd_check_q;
-    counts_t              rd_expect_q;
-    logic                 rd_expect_used_q;
-    logic    [ROOM_W-1:0] room_q;
+  // Tables deeper than SHADOW_MAX entries skip the shadow model, because its
+  // per-entry loop makes the simulation build take tens of minutes. Their
+  // counts are compared with a bench model instead.
+  if (DEPTH <= SHADOW_MAX) begin : g_shadow
+    for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
+      counts_t [ DEPTH-1:0] running_q;
+      counts_t [ DEPTH-1:0] previous_q;
+      logic    [ DEPTH-1:0] running_used_q;
+      logic    [ DEPTH-1:0] previous_used_q;
+      logic                 inc_take;
+      logic                 rd_check_q;
+      counts_t              rd_expect_q;
+      logic                 rd_expect_used_q;
+      logic    [ROOM_W-1:0] room_q;
 
-    assign inc_take = inc_valid_i[l] && (32'(inc_entry_i[l]) < DEPTH) && !init_busy_o;
+      assign inc_take = inc_valid_i[l] && (32'(inc_entry_i[l]) < DEPTH) && !init_busy_o;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        running_q       <= '0;
-        previous_q      <= '0;
-        running_used_q  <= '0;
-        previous_used_q <= '0;
-      end else begin
-        for (int e = 0; e < DEPTH; e++) begin
-          counts_t now;
-          logic    used;
-          now  = running_q[e];
-          used = running_used_q[e];
-          if (inc_take && (32'(inc_entry_i[l]) == e)) begin
-            now  = add_sat(now, inc_amount_i[l]);
-            used = 1'b1;
-          end
-          if (swap_i) begin
-            previous_q[e]      <= now;
-            previous_used_q[e] <= used;
-            running_q[e]       <= '0;
-            running_used_q[e]  <= 1'b0;
-          end else begin
-            running_q[e]      <= now;
-            running_used_q[e] <= used;
-          end
-        end
-      end
-    end
-
-    // A read returns the second before the running one, as it stands in the
-    // read cycle
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_check_q       <= 1'b0;
-        rd_expect_q      <= '0;
-        rd_expect_used_q <= 1'b0;
-      end else begin
-        rd_check_q <= rd_en_i[l];
-        if (rd_en_i[l]) begin
-          if (32'(rd_entry_i[l]) < DEPTH) begin
-            rd_expect_q      <= previous_q[rd_entry_i[l]];
-            rd_expect_used_q <= previous_used_q[rd_entry_i[l]];
-          end else begin
-            rd_expect_q      <= '0;
-            rd_expect_used_q <= 1'b0;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          running_q       <= '0;
+          previous_q      <= '0;
+          running_used_q  <= '0;
+          previous_used_q <= '0;
+        end else begin
+          for (int e = 0; e < DEPTH; e++) begin
+            counts_t now;
+            logic    used;
+            now  = running_q[e];
+            used = running_used_q[e];
+            if (inc_take && (32'(inc_entry_i[l]) == e)) begin
+              now  = add_sat(now, inc_amount_i[l]);
+              used = 1'b1;
+            end
+            if (swap_i) begin
+              previous_q[e]      <= now;
+              previous_used_q[e] <= used;
+              running_q[e]       <= '0;
+              running_used_q[e]  <= 1'b0;
+            end else begin
+              running_q[e]      <= now;
+              running_used_q[e] <= used;
+            end
           end
         end
       end
-    end
 
-    `FZO_CT_CHECK(check_second_count, !rst_n || !rd_check_q || (rd_data_o[l] == rd_expect_q))
-
-    `FZO_CT_CHECK(check_idle_reads_zero,
-                  !rst_n || !rd_check_q || rd_expect_used_q || (rd_data_o[l] == '0))
-
-    // Idle cycles of the lane since the last swap, saturating at DEPTH
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        room_q <= '0;
-      end else if (swap_i) begin
-        room_q <= '0;
-      end else if (!inc_take && !init_busy_o && (32'(room_q) < DEPTH)) begin
-        room_q <= room_q + 1'b1;
+      // A read returns the second before the running one, as it stands in the
+      // read cycle
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_check_q       <= 1'b0;
+          rd_expect_q      <= '0;
+          rd_expect_used_q <= 1'b0;
+        end else begin
+          rd_check_q <= rd_en_i[l];
+          if (rd_en_i[l]) begin
+            if (32'(rd_entry_i[l]) < DEPTH) begin
+              rd_expect_q      <= previous_q[rd_entry_i[l]];
+              rd_expect_used_q <= previous_used_q[rd_entry_i[l]];
+            end else begin
+              rd_expect_q      <= '0;
+              rd_expect_used_q <= 1'b0;
+            end
+          end
+        end
       end
-    end
 
-    // The sweep needs DEPTH idle cycles to visit every entry once. The proof
-    // assumes that much room in every second. Simulation checks the counts
-    // directly instead, so a bench may run shorter seconds.
-    `FZO_CT_RULE(rule_sweep_room, !rst_n || !swap_i || (32'(room_q) >= DEPTH))
+      `FZO_CT_CHECK(check_second_count, !rst_n || !rd_check_q || (rd_data_o[l] == rd_expect_q))
+
+      `FZO_CT_CHECK(check_idle_reads_zero,
+                    !rst_n || !rd_check_q || rd_expect_used_q || (rd_data_o[l] == '0))
+
+      // Idle cycles of the lane since the last swap, saturating at DEPTH
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          room_q <= '0;
+        end else if (swap_i) begin
+          room_q <= '0;
+        end else if (!inc_take && !init_busy_o && (32'(room_q) < DEPTH)) begin
+          room_q <= room_q + 1'b1;
+        end
+      end
+
+      // The sweep needs DEPTH idle cycles to visit every entry once. The proof
+      // assumes that much room in every second. Simulation checks the counts
+      // directly instead, so a bench may run shorter seconds.
+      `FZO_CT_RULE(rule_sweep_room, !rst_n || !swap_i || (32'(room_q) >= DEPTH))
+    end
   end
 
 endmodule

@@ -46,6 +46,7 @@ module fzo_dcpm
 );
 
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
+  localparam int unsigned TRIB_NUM = STS_NUM * TRIB_PER_STS;
   localparam int unsigned LEAF_NUM = PATH_NUM / 32;
   localparam int unsigned LEAF_IDX_W = $clog2(LEAF_NUM);
   localparam int unsigned ENTRY_W = $clog2(PATH_NUM / LANE_NUM);
@@ -90,7 +91,10 @@ module fzo_dcpm
     TGT_PM1    = 4'd6,
     TGT_PM2    = 4'd7,
     TGT_LINE0  = 4'd8,
-    TGT_LINE1  = 4'd9
+    TGT_LINE1  = 4'd9,
+    TGT_TPM0   = 4'd10,
+    TGT_TPM1   = 4'd11,
+    TGT_TPM2   = 4'd12
   } target_e;
 
   logic sdh;
@@ -239,6 +243,22 @@ module fzo_dcpm
       end
       default:       target = TGT_ERROR;
     endcase
+
+    // Tributary counts fill the upper half of the window
+    if (addr_q1[17]) begin
+      direct = '0;
+      if (32'(addr_q1[16:2]) >= TRIB_NUM) begin
+        target = TGT_ERROR;
+      end else if (addr_q1[1:0] == 2'd0) begin
+        target = TGT_TPM0;
+      end else if (addr_q1[1:0] == 2'd1) begin
+        target = TGT_TPM1;
+      end else if (addr_q1[1:0] == 2'd2) begin
+        target = TGT_TPM2;
+      end else begin
+        target = TGT_DIRECT;
+      end
+    end
   end
 
   // writes
@@ -309,6 +329,10 @@ module fzo_dcpm
   logic      [       3:2][PM_W-1:0] path_copy_q;
   logic      [       1:0]           path_ds_copy_q;
   logic      [       2:0]           line_ds_copy_q;
+  logic      [       3:0][PM_W-1:0] trib_count;
+  logic      [       1:0]           trib_ds;
+  logic      [       3:2][PM_W-1:0] trib_copy_q;
+  logic      [       1:0]           trib_ds_copy_q;
   fzo_data_t                        rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,6 +359,9 @@ module fzo_dcpm
       TGT_PM2:    rdata = 32'(path_ds_copy_q);
       TGT_LINE0:  rdata = {line_count[1], line_count[0]};
       TGT_LINE1:  rdata = 32'(line_ds_copy_q);
+      TGT_TPM0:   rdata = {trib_count[1], trib_count[0]};
+      TGT_TPM1:   rdata = {trib_copy_q[3], trib_copy_q[2]};
+      TGT_TPM2:   rdata = 32'(trib_ds_copy_q);
       default:    rdata = '0;
     endcase
   end
@@ -345,6 +372,8 @@ module fzo_dcpm
       path_copy_q    <= '0;
       path_ds_copy_q <= '0;
       line_ds_copy_q <= '0;
+      trib_copy_q    <= '0;
+      trib_ds_copy_q <= '0;
     end else if (valid_q2 && !write_q2) begin
       if (target_q2 == TGT_PM0) begin
         path_copy_q    <= path_count[3:2];
@@ -352,6 +381,10 @@ module fzo_dcpm
       end
       if (target_q2 == TGT_LINE0) begin
         line_ds_copy_q <= line_ds;
+      end
+      if (target_q2 == TGT_TPM0) begin
+        trib_copy_q    <= trib_count[3:2];
+        trib_ds_copy_q <= trib_ds;
       end
     end
   end
@@ -513,12 +546,26 @@ module fzo_dcpm
       .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o)
   );
 
+  logic trib_init;
+  logic unused_trib_init;
+
+  // The tributary tables sweep longer than the path tables after reset and
+  // are left out of init_busy_o, so the host block's wait is not lengthened.
+  assign unused_trib_init = trib_init;
+
   fzo_dcpm_trib #(
       .STS_NUM(STS_NUM)
   ) u_trib (
       .clk                (clk),
       .rst_n              (rst_n),
       .sdh_i              (sdh),
+      .swap_i             (swap_q),
+      .host_take_i        (take && win_req_i.addr[17]),
+      .host_trib_i        (win_req_i.addr[TRIB_W+1:2]),
+      .host_rd_i          (valid_q1 && !write_q1 && (target == TGT_TPM0)),
+      .trib_host_count_o  (trib_count),
+      .trib_host_ds_o     (trib_ds),
+      .init_busy_o        (trib_init),
       .lpm_dcpm_event_i   (lpm_dcpm_event_i),
       .hpi_all_clr_i      (hpi_all_clr_i),
       .lpi_all_clr_i      (lpi_all_clr_i),

@@ -8,11 +8,13 @@ module fzo_dcpm_trib
     parameter  int unsigned STS_NUM    = 192,
     localparam int unsigned TRIB_NUM   = STS_NUM * TRIB_PER_STS,
     localparam int unsigned SLOT_NUM   = STS_NUM / LANE_NUM,
-    localparam int unsigned SLOT_IDX_W = $clog2(SLOT_NUM)
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOT_NUM),
+    localparam int unsigned PM_W       = 16
 ) (
     input logic clk,
     input logic rst_n,
     input logic sdh_i,
+    input logic swap_i,
 
     input fzo_event_t [LANE_NUM-1:0] lpm_dcpm_event_i,
     input fzo_clr_t                  hpi_all_clr_i,
@@ -24,10 +26,21 @@ module fzo_dcpm_trib
 
     // back-reporting lookups of the transmit generators
     input  fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_trib_req_i,
-    output fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp_o
+    output fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp_o,
+
+    // host count reads: tributary with the request, read one cycle later,
+    // data in the cycle after the read
+    input  logic                      host_take_i,
+    input  fzo_trib_t                 host_trib_i,
+    input  logic                      host_rd_i,
+    output logic      [3:0][PM_W-1:0] trib_host_count_o,
+    output logic      [1:0]           trib_host_ds_o,
+    output logic                      init_busy_o
 );
 
   localparam int unsigned MEMBER_W = 5;
+  localparam int unsigned ENTRY_NUM = SLOT_NUM * TRIB_PER_STS;
+  localparam int unsigned ENTRY_W = $clog2(ENTRY_NUM);
   localparam int unsigned GROUP_NUM = STS_NUM / 3;
   localparam int unsigned KEEP_W = DEF_LP_INIT + 1;
 
@@ -71,6 +84,33 @@ module fzo_dcpm_trib
     result.slot_idx = SLOT_IDX_W'(quad);
     result.member = MEMBER_W'(rest - 7'(28 * lane));
     return result;
+  endfunction
+
+  // Lane and lane entry of any tributary number below TRIB_NUM
+  function automatic logic [LANE_W+ENTRY_W-1:0] locate_host(fzo_trib_t chan);
+    logic [PRODUCT_W-1:0] product;
+    logic [          6:0] quad;
+    logic [          6:0] rest;
+    logic [   LANE_W-1:0] lane;
+    product = PRODUCT_W'(chan) * PRODUCT_W'(RECIP);
+    quad    = 7'(product >> RECIP_SHIFT);
+    rest    = 7'(chan) - 7'(quad * 7'd112);
+    if (rest >= 7'd84) lane = 2'd3;
+    else if (rest >= 7'd56) lane = 2'd2;
+    else if (rest >= 7'd28) lane = 2'd1;
+    else lane = 2'd0;
+    return {lane, ENTRY_W'(quad) * ENTRY_W'(TRIB_PER_STS) + ENTRY_W'(rest - 7'(lane) * 7'd28)};
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_of(logic [SLOT_IDX_W-1:0] slot_idx,
+                                                  logic [MEMBER_W-1:0] member);
+    return ENTRY_W'(slot_idx) * ENTRY_W'(TRIB_PER_STS) + ENTRY_W'(member);
+  endfunction
+
+  function automatic logic near_defect(logic [KEEP_W-1:0] defect, logic nim, logic sdh);
+    logic sdh_only;
+    sdh_only = defect[DEF_LP_UNEQ] | defect[DEF_LP_TIM] | (nim & defect[DEF_LP_VCAIS]);
+    return defect[DEF_LP_AIS] | defect[DEF_LP_LOP] | defect[DEF_LP_SRV] | (sdh & sdh_only);
   endfunction
 
   function automatic logic ais_enable(fzo_ais_mode_e mode, logic default_on);
@@ -138,6 +178,18 @@ module fzo_dcpm_trib
   // Lane tables
   // ===========================================================================
 
+  logic [LANE_NUM-1:0]                        inc_valid;
+  logic [LANE_NUM-1:0][ENTRY_W-1:0]           inc_entry;
+  logic [LANE_NUM-1:0][        3:0][PM_W-1:0] inc_count;
+  logic [LANE_NUM-1:0]                        ds_valid;
+  logic [LANE_NUM-1:0][        1:0][     0:0] ds_amount;
+  logic [LANE_NUM-1:0][ENTRY_W-1:0]           host_entry;
+  logic [LANE_NUM-1:0][        3:0][PM_W-1:0] lane_count;
+  logic [LANE_NUM-1:0][        1:0][     0:0] lane_ds;
+  logic [  LANE_W-1:0]                        host_lane_q1;
+  logic [ ENTRY_W-1:0]                        host_entry_q1;
+  logic [  LANE_W-1:0]                        host_lane_q2;
+
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     // verilator lint_off UNUSEDSIGNAL
     fzo_event_t                                     event_in;
@@ -184,6 +236,34 @@ module fzo_dcpm_trib
         rec_rei_q1   <= !event_in.prov.nim && event_in.bip_valid && (event_in.bip_err != '0);
       end
     end
+
+    // count intake
+    logic [3:0][PM_W-1:0] count_q1;
+    logic [1:0]           ds_q1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q1 <= '0;
+        ds_q1    <= '0;
+      end else begin
+        count_q1[0] <= !event_in.bip_valid ? '0 :
+            (sdh_i ? PM_W'(event_in.bip_err != '0) : PM_W'(event_in.bip_err));
+        count_q1[1] <= !event_in.rei_valid ? '0 :
+            (sdh_i ? PM_W'(event_in.rei != '0) : PM_W'(event_in.rei));
+        count_q1[2] <= PM_W'(event_in.pj_inc);
+        count_q1[3] <= PM_W'(event_in.pj_dec);
+        ds_q1[0] <= near_defect(event_in.defect[KEEP_W-1:0], event_in.prov.nim, sdh_i);
+        ds_q1[1] <= event_in.defect[DEF_LP_RDI] | event_in.defect[DEF_LP_RDIS] |
+            event_in.defect[DEF_LP_RDIC];
+      end
+    end
+
+    assign inc_valid[l]  = rec_valid_q1;
+    assign inc_entry[l]  = entry_of(rec_where_q1.slot_idx, rec_where_q1.member);
+    assign inc_count[l]  = count_q1;
+    assign ds_valid[l]   = rec_valid_q1 && (ds_q1 != '0);
+    assign ds_amount[l]  = ds_q1;
+    assign host_entry[l] = host_entry_q1;
 
     // lookup intake
     always_ff @(posedge clk or negedge rst_n) begin
@@ -278,5 +358,71 @@ module fzo_dcpm_trib
     assign dcpm_lpm_ais_o[l]     = ais_q2;
     assign dcpm_tx_trib_rsp_o[l] = rsp_q2;
   end
+
+  // ===========================================================================
+  // One-second counts
+  // ===========================================================================
+
+  logic count_init;
+  logic ds_init;
+
+  fzo_cnt_table #(
+      .LANE_NUM(LANE_NUM),
+      .DEPTH   (ENTRY_NUM),
+      .CNT_NUM (4),
+      .CNT_W   (PM_W)
+  ) u_count_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .swap_i      (swap_i),
+      .inc_valid_i (inc_valid),
+      .inc_entry_i (inc_entry),
+      .inc_amount_i(inc_count),
+      .rd_en_i     ({LANE_NUM{host_rd_i}}),
+      .rd_entry_i  (host_entry),
+      .rd_data_o   (lane_count),
+      .init_busy_o (count_init)
+  );
+
+  fzo_cnt_table #(
+      .LANE_NUM(LANE_NUM),
+      .DEPTH   (ENTRY_NUM),
+      .CNT_NUM (2),
+      .CNT_W   (1)
+  ) u_ds_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .swap_i      (swap_i),
+      .inc_valid_i (ds_valid),
+      .inc_entry_i (inc_entry),
+      .inc_amount_i(ds_amount),
+      .rd_en_i     ({LANE_NUM{host_rd_i}}),
+      .rd_entry_i  (host_entry),
+      .rd_data_o   (lane_ds),
+      .init_busy_o (ds_init)
+  );
+
+  assign init_busy_o = count_init || ds_init;
+
+  // host read address, located at the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_lane_q1  <= '0;
+      host_entry_q1 <= '0;
+    end else if (host_take_i) begin
+      {host_lane_q1, host_entry_q1} <= locate_host(host_trib_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_lane_q2 <= '0;
+    end else if (host_rd_i) begin
+      host_lane_q2 <= host_lane_q1;
+    end
+  end
+
+  assign trib_host_count_o = lane_count[host_lane_q2];
+  assign trib_host_ds_o    = lane_ds[host_lane_q2];
 
 endmodule

@@ -37,6 +37,7 @@ module tb_dcpm;
   localparam int unsigned GROUP_NUM = STS_NUM / 3;
   localparam int unsigned INIT_CYCLES = PATH_NUM / LANE_NUM;
   localparam int unsigned A_PM = 'h2000;
+  localparam int unsigned A_TPM = 'h20000;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -130,6 +131,7 @@ module tb_dcpm;
   logic                     m_line_fds[       2];
   logic                     m_line_ofs[       2];
 
+  logic                     err_flag;
   int unsigned              cycle;
   int unsigned              seed;
   int unsigned              watchdog;
@@ -1381,6 +1383,11 @@ module tb_dcpm;
   logic                m_t_rei       [TRIB_NUM];
   logic          [6:0] m_t_prov      [TRIB_NUM];
   int unsigned         m_p_rei       [PATH_NUM];
+  // tributary counts of the running second and of the last one ended
+  int unsigned         m_t_cnt       [TRIB_NUM] [4];
+  logic          [1:0] m_t_ds        [TRIB_NUM];
+  int unsigned         m_t_last_cnt  [TRIB_NUM] [4];
+  logic          [1:0] m_t_last_ds   [TRIB_NUM];
   int unsigned         m_p_class_seen[PATH_NUM];
 
   fzo_back_rsp_t       exp_path_q    [LANE_NUM];
@@ -1454,10 +1461,16 @@ module tb_dcpm;
 
   task automatic model_back_reset();
     for (int unsigned t = 0; t < TRIB_NUM; t++) begin
-      m_t_ais[t]   = 1'b0;
-      m_t_class[t] = CLS_NONE;
-      m_t_rei[t]   = 1'b0;
-      m_t_prov[t]  = '0;
+      m_t_ais[t]     = 1'b0;
+      m_t_class[t]   = CLS_NONE;
+      m_t_rei[t]     = 1'b0;
+      m_t_prov[t]    = '0;
+      m_t_ds[t]      = '0;
+      m_t_last_ds[t] = '0;
+      for (int unsigned c = 0; c < 4; c++) begin
+        m_t_cnt[t][c]      = 0;
+        m_t_last_cnt[t][c] = 0;
+      end
     end
     for (int unsigned p = 0; p < PATH_NUM; p++) begin
       m_p_rei[p]        = 0;
@@ -1469,6 +1482,23 @@ module tb_dcpm;
       exp_ais_q[l]  = 1'b0;
     end
     back_checks = 0;
+  endtask
+
+  // Counts of one accepted tributary record (sections 8.1 and 11)
+  task automatic model_trib_counts(fzo_event_t e);
+    int unsigned              t;
+    logic        [KEEP_W-1:0] d;
+    t = int'(e.chan);
+    d = e.defect[KEEP_W-1:0];
+    if (e.bip_valid)
+      m_t_cnt[t][0] = sat16(m_t_cnt[t][0] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
+    if (e.rei_valid)
+      m_t_cnt[t][1] = sat16(m_t_cnt[t][1] + (m_sdh ? int'(e.rei != 0) : int'(e.rei)));
+    m_t_cnt[t][2] = sat16(m_t_cnt[t][2] + int'(e.pj_inc));
+    m_t_cnt[t][3] = sat16(m_t_cnt[t][3] + int'(e.pj_dec));
+    m_t_ds[t][0] |= d[DEF_LP_AIS] | d[DEF_LP_LOP] | d[DEF_LP_SRV] |
+        (m_sdh & (d[DEF_LP_UNEQ] | d[DEF_LP_TIM] | (e.prov.nim & d[DEF_LP_VCAIS])));
+    m_t_ds[t][1] |= d[DEF_LP_RDI] | d[DEF_LP_RDIS] | d[DEF_LP_RDIC];
   endtask
 
   task automatic model_trib_clear(int unsigned t);
@@ -1537,6 +1567,17 @@ module tb_dcpm;
         m_t_ais[t]   = m_trib_ais_of(lpm_ev[l].defect[KEEP_W-1:0], 7'(lpm_ev[l].prov));
         m_t_class[t] = m_class(lpm_ev[l].defect[KEEP_W-1:0], lpm_ev[l].prov.nim, 1'b0);
         if (!lpm_ev[l].prov.nim && lpm_ev[l].bip_valid && lpm_ev[l].bip_err != 0) m_t_rei[t] = 1'b1;
+        model_trib_counts(lpm_ev[l]);
+      end
+    end
+
+    // a record in the tick cycle counts in the second that ends
+    if (tick.sec) begin
+      for (int unsigned u = 0; u < TRIB_NUM; u++) begin
+        m_t_last_cnt[u] = m_t_cnt[u];
+        m_t_last_ds[u]  = m_t_ds[u];
+        m_t_ds[u]       = '0;
+        for (int unsigned c = 0; c < 4; c++) m_t_cnt[u][c] = 0;
       end
     end
 
@@ -1807,6 +1848,8 @@ module tb_dcpm;
     model_back_reset();
     errors = 0;
     sent   = 0;
+    // the tributary count tables sweep after reset
+    back_idle(LANE_TRIBS + 8);
     for (int unsigned round = 0; round < 2; round++) begin
       m_sdh        = round[0];
       cfg_glob.sdh = m_sdh;
@@ -1849,7 +1892,143 @@ module tb_dcpm;
       end
     end
     back_idle(3);
+
+    // every tributary's one-second counts
+    back_idle(LANE_TRIBS + 2);
+    clear_inputs();
+    tick.sec = 1'b1;
+    back_step();
+    back_idle(4);
+    for (int unsigned t = 0; t < TRIB_NUM; t++) check_trib_pm(t);
     $display("FIGURE dcpm_trib_full_records %0d errored %0d checks %0d", sent, errors, back_checks);
+  endtask
+
+  // Reads every word of a tributary's last second and compares with the model
+  task automatic check_trib_pm(int unsigned t);
+    logic [31:0] rdata;
+    host_read(A_TPM + 4 * t, rdata);
+    if (rdata !== {16'(m_t_last_cnt[t][1]), 16'(m_t_last_cnt[t][0])})
+      fail($sformatf(
+           "tributary %0d PM0 %h expected FE %0d NE %0d",
+           t,
+           rdata,
+           m_t_last_cnt[t][1],
+           m_t_last_cnt[t][0]
+           ));
+    host_read(A_TPM + 4 * t + 1, rdata);
+    if (rdata !== {16'(m_t_last_cnt[t][3]), 16'(m_t_last_cnt[t][2])})
+      fail($sformatf(
+           "tributary %0d PM1 %h expected PJD %0d PJI %0d",
+           t,
+           rdata,
+           m_t_last_cnt[t][3],
+           m_t_last_cnt[t][2]
+           ));
+    host_read(A_TPM + 4 * t + 2, rdata);
+    if (rdata !== 32'(m_t_last_ds[t]))
+      fail($sformatf("tributary %0d PM2 %h expected %h", t, rdata, m_t_last_ds[t]));
+  endtask
+
+  // A random tributary record with counts, justifications and defects
+  function automatic fzo_event_t random_lp_record(int unsigned t);
+    fzo_event_t e;
+    e           = make_lp(t, random_defect(), ($urandom_range(3) == 0) ? $urandom_range(1, 2) : 0);
+    e.bip_valid = $urandom_range(7) != 0;
+    if (!e.bip_valid) e.bip_err = '0;
+    e.rei_valid = e.bip_valid;
+    e.rei       = e.rei_valid ? CNT_W'($urandom_range(3) == 0) : '0;
+    e.pj_inc    = 2'($urandom_range(5) == 0);
+    e.pj_dec    = 2'($urandom_range(5) == 0);
+    e.scrub     = $urandom_range(9) == 0;
+    return e;
+  endfunction
+
+  // Tributary one-second counts and defect seconds, and PM0 reads taken
+  // around the second boundary
+  task automatic test_trib_pm();
+    logic        [31:0] rdata;
+    int unsigned        t;
+    int unsigned        offset;
+    int unsigned        prev_ne;
+    int unsigned        older_ne;
+    int unsigned        expect_ne;
+    model_back_reset();
+    for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = 7'($urandom());
+    // the tributary tables sweep after reset
+    back_idle(LANE_TRIBS + 8);
+    for (int unsigned round = 0; round < 4; round++) begin
+      m_sdh        = round[0];
+      cfg_glob.sdh = m_sdh;
+      for (int unsigned i = 0; i < 2000; i++) begin
+        clear_inputs();
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          lpm_ev[l] = '0;
+          if ($urandom_range(2) != 0)
+            lpm_ev[l] = random_lp_record(lane_trib(l, $urandom_range(LANE_TRIBS - 1)));
+        end
+        back_step();
+      end
+      // every lane idle for a table length before the second ends
+      back_idle(LANE_TRIBS + 2);
+      clear_inputs();
+      for (int unsigned l = 0; l < LANE_NUM; l++) lpm_ev[l] = random_lp_record(lane_trib(l, 0));
+      tick.sec = 1'b1;
+      back_step();
+      back_idle(4);
+      for (int unsigned u = 0; u < TRIB_NUM; u += (STS_NUM == 48) ? 1 : 7) check_trib_pm(u);
+      back_idle(LANE_TRIBS + 2);
+    end
+
+    // a PM0 read taken in a cycle around the tick
+    m_sdh        = 1'b0;
+    cfg_glob.sdh = 1'b0;
+    t            = lane_trib(1, $urandom_range(LANE_TRIBS - 1));
+    prev_ne      = m_t_last_cnt[t][0];
+    for (int unsigned round = 0; round < 16; round++) begin
+      fzo_event_t e;
+      for (int unsigned k = 0; k < 5; k++) begin
+        clear_inputs();
+        e         = make_lp(t, '0, 1 + $urandom_range(7));
+        lpm_ev[1] = e;
+        model_trib_counts(e);
+        step();
+        lpm_ev = '0;
+        repeat (3) step();
+      end
+      // the record in the tick cycle counts in the ending second
+      clear_inputs();
+      e         = make_lp(t, '0, 5);
+      lpm_ev[1] = e;
+      model_trib_counts(e);
+      older_ne      = prev_ne;
+      prev_ne       = m_t_cnt[t][0];
+      m_t_cnt[t][0] = 0;
+      offset        = $urandom_range(4);
+      fork
+        begin
+          tick.sec = 1'b1;
+          step();
+          tick.sec = 1'b0;
+          lpm_ev   = '0;
+          clear_inputs();
+        end
+        begin
+          repeat (offset) step();
+          host_read(A_TPM + 4 * t, rdata);
+        end
+      join
+      expect_ne = (offset == 0) ? older_ne : prev_ne;
+      if (rdata[15:0] !== 16'(expect_ne))
+        fail(
+            $sformatf(
+            "tributary PM read at offset %0d gave %0d, expected %0d", offset, rdata[15:0], expect_ne
+            ));
+      repeat (LANE_TRIBS + 2) step();
+    end
+    host(1'b0, A_TPM + 4 * TRIB_NUM, '0, rdata, err_flag);
+    if (!err_flag) fail("tributary count beyond the table without err");
+    host_read(A_TPM + 4 * t + 3, rdata);
+    if (rdata !== '0) fail("tributary PM3 not zero");
   endtask
 
   // ===========================================================================
@@ -1892,6 +2071,7 @@ module tb_dcpm;
       "back_path":    test_back_path();
       "trib_actions": test_trib_actions();
       "trib_full":    test_trib_full();
+      "trib_pm":      test_trib_pm();
       default:        fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");
