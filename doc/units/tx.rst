@@ -74,7 +74,7 @@ answered with every field 0 and has no effect.
 
 RDI and ERDI are raw levels derived from the stored defect vector of the
 channel. The transmit generator holds each RDI for the minimum duration of
-section 2.2. A channel that is not present (section 3.2 of the correlator
+section 2.3. A channel that is not present (section 3.2 of the correlator
 specification), or a NIM path or tributary, sends no RDI and the ERDI code
 ``001``. For a PT channel the defects fall into the classes of the
 following table, taken from the consequent-action rows of the SDH/SONET
