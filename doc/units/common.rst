@@ -604,8 +604,10 @@ the tiles of three.
 
 Every count table carries the bound checker ``fzo_cnt_table_chk`` when its
 file is compiled. It keeps a shadow copy of the running and the completed
-second of every entry, written from the ports alone. Its assertions are
-listed in the following table.
+second of every entry, written from the ports alone. The shadow copy, the
+two assertions on reads and the sweep-room rule are left out for a table of more than 128 entries per
+lane, because the simulation build then takes tens of minutes. Its assertions
+are listed in the following table.
 
 =========================  ===========================================================================
 Assertion                  Meaning

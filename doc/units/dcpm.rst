@@ -772,4 +772,6 @@ The checker ``fzo_dcpm_chk`` asserts that every accepted record is in its
 table two cycles later unless a clear of its path met it, that every cleared
 path is back at its initial state two cycles after the clear, the window
 handshake and the protection event range. Every count table carries its own
-checker (common blocks specification, section 8.7).
+checker (common blocks specification, section 8.7). Its shadow model is kept
+only for tables of up to 128 entries per lane, so the tributary count tables
+are checked against the bench model alone.
