@@ -1378,22 +1378,26 @@ module tb_dcpm;
   localparam int unsigned CLS_SERVER = 2;
   localparam int unsigned CLS_CONN = 3;
 
-  logic                m_t_ais       [TRIB_NUM];
-  int unsigned         m_t_class     [TRIB_NUM];
-  logic                m_t_rei       [TRIB_NUM];
-  logic          [6:0] m_t_prov      [TRIB_NUM];
-  int unsigned         m_p_rei       [PATH_NUM];
+  logic                m_t_ais        [TRIB_NUM];
+  int unsigned         m_t_class      [TRIB_NUM];
+  logic                m_t_rei        [TRIB_NUM];
+  logic          [6:0] m_t_prov       [TRIB_NUM];
+  int unsigned         m_p_rei        [PATH_NUM];
   // tributary counts of the running second and of the last one ended
-  int unsigned         m_t_cnt       [TRIB_NUM] [4];
-  logic          [1:0] m_t_ds        [TRIB_NUM];
-  int unsigned         m_t_last_cnt  [TRIB_NUM] [4];
-  logic          [1:0] m_t_last_ds   [TRIB_NUM];
-  int unsigned         m_p_class_seen[PATH_NUM];
+  int unsigned         m_t_cnt        [TRIB_NUM] [4];
+  logic          [1:0] m_t_ds         [TRIB_NUM];
+  int unsigned         m_t_last_cnt   [TRIB_NUM] [4];
+  logic          [1:0] m_t_last_ds    [TRIB_NUM];
+  int unsigned         m_p_class_seen [PATH_NUM];
 
-  fzo_back_rsp_t       exp_path_q    [LANE_NUM];
-  fzo_back_rsp_t       exp_trib_q    [LANE_NUM];
-  logic                exp_ais_q     [LANE_NUM];
+  fzo_back_rsp_t       exp_path       [LANE_NUM];
+  fzo_back_rsp_t       exp_trib       [LANE_NUM];
+  logic                exp_ais        [LANE_NUM];
+  fzo_back_rsp_t       exp_path_q     [LANE_NUM];
+  fzo_back_rsp_t       exp_trib_q     [LANE_NUM];
+  logic                exp_ais_q      [LANE_NUM];
   int unsigned         back_checks;
+  logic                back_on = 1'b0;
 
   // Lane of a tributary is the lane of its slot
   function automatic int unsigned trib_lane(int unsigned t);
@@ -1482,6 +1486,7 @@ module tb_dcpm;
       exp_ais_q[l]  = 1'b0;
     end
     back_checks = 0;
+    back_on     = 1'b1;
   endtask
 
   // Counts of one accepted tributary record (sections 8.1 and 11)
@@ -1517,13 +1522,10 @@ module tb_dcpm;
   // One bench cycle with the current inputs. Lookup answers are predicted
   // from the model before this cycle's takes, records and clears, and the
   // answers of the previous cycle's lookups are compared after the edge.
-  task automatic back_step();
-    fzo_back_rsp_t exp_path[LANE_NUM];
-    fzo_back_rsp_t exp_trib[LANE_NUM];
-    logic          exp_ais [LANE_NUM];
-    int unsigned   t;
-    int unsigned   p;
-    int unsigned   g;
+  task automatic back_model();
+    int unsigned t;
+    int unsigned p;
+    int unsigned g;
 
     // answers
     for (int unsigned l = 0; l < LANE_NUM; l++) begin
@@ -1600,21 +1602,36 @@ module tb_dcpm;
       model_trib_clear(int'(lpi_clr.slot) * 28 + int'(lpi_clr.group) * 4 + k);
     end
 
-    step();
+  endtask
 
-    // answers of the previous cycle's lookups
-    for (int unsigned l = 0; l < LANE_NUM; l++) begin
-      if (path_rsp[l] !== exp_path_q[l])
-        fail($sformatf("lane %0d path answer %h expected %h", l, path_rsp[l], exp_path_q[l]));
-      if (trib_rsp[l] !== exp_trib_q[l])
-        fail($sformatf("lane %0d tributary answer %h expected %h", l, trib_rsp[l], exp_trib_q[l]));
-      if (lpm_ais[l] !== exp_ais_q[l])
-        fail($sformatf("lane %0d tributary AIS %b expected %b", l, lpm_ais[l], exp_ais_q[l]));
-      exp_path_q[l] = exp_path[l];
-      exp_trib_q[l] = exp_trib[l];
-      exp_ais_q[l]  = exp_ais[l];
+  // The model runs in its own processes while back_on is set, so it is
+  // compiled once and not inlined at every bench step. It samples the inputs
+  // at the clock edge, as the DUT does, and compares the answers just after.
+  always @(posedge clk) begin
+    if (back_on) back_model();
+  end
+
+  always @(posedge clk) begin
+    if (back_on) begin
+      #1;
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        if (path_rsp[l] !== exp_path_q[l])
+          fail($sformatf("lane %0d path answer %h expected %h", l, path_rsp[l], exp_path_q[l]));
+        if (trib_rsp[l] !== exp_trib_q[l])
+          fail($sformatf("lane %0d tributary answer %h expected %h", l, trib_rsp[l], exp_trib_q[l]
+               ));
+        if (lpm_ais[l] !== exp_ais_q[l])
+          fail($sformatf("lane %0d tributary AIS %b expected %b", l, lpm_ais[l], exp_ais_q[l]));
+        exp_path_q[l] = exp_path[l];
+        exp_trib_q[l] = exp_trib[l];
+        exp_ais_q[l]  = exp_ais[l];
+      end
+      back_checks++;
     end
-    back_checks++;
+  end
+
+  task automatic back_step();
+    step();
   endtask
 
   task automatic back_idle(int unsigned cycles);
@@ -1979,7 +1996,9 @@ module tb_dcpm;
       back_idle(LANE_TRIBS + 2);
     end
 
-    // a PM0 read taken in a cycle around the tick
+    // a PM0 read taken in a cycle around the tick, with the model applied
+    // by hand
+    back_on      = 1'b0;
     m_sdh        = 1'b0;
     cfg_glob.sdh = 1'b0;
     t            = lane_trib(1, $urandom_range(LANE_TRIBS - 1));
