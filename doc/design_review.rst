@@ -250,8 +250,10 @@ requirements in the same way. The findings are given in the following table.
      - high
      - Per-channel correlator tables are split by lane and banked like the
        lane memories, one read-modify-write per lane per valid cycle.
-     - Not covered yet. Planned: full line of VT1.5 with equal pointers at a
-       BER of 1e-3, every tributary's defects and counts against the model.
+     - Correlator side: ``dcpm_trib_full`` and ``dcpm_trib_full_192`` send four
+       records a cycle for 1,344 cycles and check every tributary's actions,
+       REI and one-second counts against the model. The top-level full line of
+       VT1.5 is not covered yet.
    * - T3
      - REI pending counts report errors that never happened. A VT1.5 block
        with both BIP-2 bits wrong adds two and sends REI-V twice. With M1-only
@@ -264,9 +266,12 @@ requirements in the same way. The findings are given in the following table.
        saturates at the field maximum.
      - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` (REI-L and
        REI-P summed at the far end equal to the received B2 and B3 violations,
-       line 20 ppm fast and slow, nothing left after the errors stop), and at
-       unit level ``tx_toh_rei``, ``tx_toh_rei_m0m1_192`` and ``tx_lpg_rei``
-       (one REI-V per errored block). REI-V at the top level is not covered.
+       line 20 ppm fast and slow, nothing left after the errors stop), at unit
+       level ``tx_toh_rei``, ``tx_toh_rei_m0m1_192`` and ``tx_lpg_rei`` (one
+       REI-V per errored block), and on the correlator side ``dcpm_back_line``,
+       ``dcpm_back_path`` and ``dcpm_trib_actions`` (increments, takes, a take
+       meeting an increment, saturation). REI-V at the top level is not
+       covered.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the

@@ -22,8 +22,9 @@ Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass f
                                        bus unchanged
 Transmit low-order own pointer         A forced unequipped tributary whose source pointer
                                        fails is sent as AIS-V
-Back-reporting of RDI, ERDI and REI    No port from the correlator yet, rules fixed in the
-                                       transmit specification
+Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
+and degradation                        dEXC, dDEG, SF or SD
+RFI-V back-reporting                   ``rfi`` is 0 in every tributary answer
 =====================================  ======================================================
 
 2. Weaknesses found and left
@@ -64,6 +65,16 @@ the design against its specification, or by reasoning, and are not fixed yet.
        wrapper has no reset. Registering ``rd_ready_o`` needs the scrub
        address a cycle early, which changes the port timing of every unit,
        and the wrapper reset needs a new port on ``fzo_ram_sp``.
+   * - Correlator
+     - A tributary keeps its last AIS action, class and pending REI until its
+       next record or a clear. Unlike the paths, tributaries are not aged out,
+       so the low-order path monitor's scrub must keep sending them.
+   * - Correlator
+     - The tributary AIS and class bits and pending REI are flop arrays per
+       lane (4,032 and 1,344 bits in the default build), below the 4,096-bit
+       limit, instead of SRAM. The tributary defect vectors and counts, which
+       need SRAM and the lane banking, are not built. The tributary count tables
+       are in RAM through ``fzo_cnt_table``.
    * - Section monitor
      - The channel mismatch check is exercised only through the loopback of
        the transmit overhead stage's unit testbench. The section monitor's

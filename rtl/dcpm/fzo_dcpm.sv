@@ -46,6 +46,7 @@ module fzo_dcpm
 );
 
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
+  localparam int unsigned TRIB_NUM = STS_NUM * TRIB_PER_STS;
   localparam int unsigned LEAF_NUM = PATH_NUM / 32;
   localparam int unsigned LEAF_IDX_W = $clog2(LEAF_NUM);
   localparam int unsigned ENTRY_W = $clog2(PATH_NUM / LANE_NUM);
@@ -90,7 +91,10 @@ module fzo_dcpm
     TGT_PM1    = 4'd6,
     TGT_PM2    = 4'd7,
     TGT_LINE0  = 4'd8,
-    TGT_LINE1  = 4'd9
+    TGT_LINE1  = 4'd9,
+    TGT_TPM0   = 4'd10,
+    TGT_TPM1   = 4'd11,
+    TGT_TPM2   = 4'd12
   } target_e;
 
   logic sdh;
@@ -108,21 +112,9 @@ module fzo_dcpm
     end
   end
 
-  // Low-order records are not processed yet, and the other global bits and
-  // byte strobes have no use here
+  // The other global bits and byte strobes have no use here
   logic unused_inputs;
-  assign unused_inputs = ^{lpm_dcpm_event_i, lpm_dcpm_ais_trib_i, tx_dcpm_line_take_i,
-                           tx_dcpm_line_rei_max_i, tx_dcpm_path_req_i, tx_dcpm_trib_req_i,
-                           cfg_glob_i.sec_ext, cfg_glob_i.lo_en,
-                           cfg_glob_i.dcc_en, win_req_i.wstrb};
-
-  // Low-order actions and back-reporting are not built yet
-  assign dcpm_lpm_ais_o = '0;
-  assign dcpm_lpm_tu3_ais_o = '0;
-  assign dcpm_tx_line_rei_o = '0;
-  assign dcpm_tx_line_rdi_o = 1'b0;
-  assign dcpm_tx_path_rsp_o = '0;
-  assign dcpm_tx_trib_rsp_o = '0;
+  assign unused_inputs = ^{cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en, win_req_i.wstrb};
 
   // ===========================================================================
   // Host window, stage 1: take the request
@@ -251,6 +243,22 @@ module fzo_dcpm
       end
       default:       target = TGT_ERROR;
     endcase
+
+    // Tributary counts fill the upper half of the window
+    if (addr_q1[17]) begin
+      direct = '0;
+      if (32'(addr_q1[16:2]) >= TRIB_NUM) begin
+        target = TGT_ERROR;
+      end else if (addr_q1[1:0] == 2'd0) begin
+        target = TGT_TPM0;
+      end else if (addr_q1[1:0] == 2'd1) begin
+        target = TGT_TPM1;
+      end else if (addr_q1[1:0] == 2'd2) begin
+        target = TGT_TPM2;
+      end else begin
+        target = TGT_DIRECT;
+      end
+    end
   end
 
   // writes
@@ -321,6 +329,10 @@ module fzo_dcpm
   logic      [       3:2][PM_W-1:0] path_copy_q;
   logic      [       1:0]           path_ds_copy_q;
   logic      [       2:0]           line_ds_copy_q;
+  logic      [       3:0][PM_W-1:0] trib_count;
+  logic      [       1:0]           trib_ds;
+  logic      [       3:2][PM_W-1:0] trib_copy_q;
+  logic      [       1:0]           trib_ds_copy_q;
   fzo_data_t                        rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,6 +359,9 @@ module fzo_dcpm
       TGT_PM2:    rdata = 32'(path_ds_copy_q);
       TGT_LINE0:  rdata = {line_count[1], line_count[0]};
       TGT_LINE1:  rdata = 32'(line_ds_copy_q);
+      TGT_TPM0:   rdata = {trib_count[1], trib_count[0]};
+      TGT_TPM1:   rdata = {trib_copy_q[3], trib_copy_q[2]};
+      TGT_TPM2:   rdata = 32'(trib_ds_copy_q);
       default:    rdata = '0;
     endcase
   end
@@ -357,6 +372,8 @@ module fzo_dcpm
       path_copy_q    <= '0;
       path_ds_copy_q <= '0;
       line_ds_copy_q <= '0;
+      trib_copy_q    <= '0;
+      trib_ds_copy_q <= '0;
     end else if (valid_q2 && !write_q2) begin
       if (target_q2 == TGT_PM0) begin
         path_copy_q    <= path_count[3:2];
@@ -364,6 +381,10 @@ module fzo_dcpm
       end
       if (target_q2 == TGT_LINE0) begin
         line_ds_copy_q <= line_ds;
+      end
+      if (target_q2 == TGT_TPM0) begin
+        trib_copy_q    <= trib_count[3:2];
+        trib_ds_copy_q <= trib_ds;
       end
     end
   end
@@ -445,6 +466,8 @@ module fzo_dcpm
   logic [LANE_NUM-1:0][   PM_W-1:0]           second_count;
   logic [PATH_NUM-1:0]                        path_sd;
   logic [PATH_NUM-1:0]                        path_clear;
+  logic [PATH_NUM-1:0]                        path_ais;
+  logic [PATH_NUM-1:0][        1:0]           path_class;
   logic [LANE_NUM-1:0]                        path_inc_valid;
   logic [LANE_NUM-1:0][ENTRY_W-1:0]           path_inc_entry;
   logic [LANE_NUM-1:0][        3:0][PM_W-1:0] path_inc_amount;
@@ -481,6 +504,8 @@ module fzo_dcpm
       .path_sf_o         (path_sf),
       .path_sd_o         (path_sd),
       .path_clear_o      (path_clear),
+      .path_ais_o        (path_ais),
+      .path_class_o      (path_class),
       .path_leaf_o       (path_leaf),
       .pm_inc_valid_o    (path_inc_valid),
       .pm_inc_entry_o    (path_inc_entry),
@@ -488,6 +513,66 @@ module fzo_dcpm
       .ds_inc_valid_o    (ds_inc_valid),
       .ds_inc_entry_o    (ds_inc_entry),
       .ds_inc_amount_o   (ds_inc_amount)
+  );
+
+  // ===========================================================================
+  // Low-order actions and back-reporting
+  // ===========================================================================
+
+  always_comb begin
+    dcpm_lpm_tu3_ais_o              = '0;
+    dcpm_lpm_tu3_ais_o[STS_NUM-1:0] = path_ais[STS_NUM-1:0];
+  end
+
+  logic unused_group_ais;
+  assign unused_group_ais = ^path_ais[PATH_NUM-1:STS_NUM];
+
+  fzo_dcpm_back #(
+      .STS_NUM(STS_NUM)
+  ) u_back (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sdh_i                 (sdh),
+      .soh_dcpm_event_i      (soh_dcpm_event_i),
+      .hpm_dcpm_event_i      (hpm_dcpm_event_i),
+      .path_clear_i          (path_clear),
+      .path_class_i          (path_class),
+      .line_ais_i            (line_ais),
+      .dcpm_tx_line_rei_o    (dcpm_tx_line_rei_o),
+      .dcpm_tx_line_rdi_o    (dcpm_tx_line_rdi_o),
+      .tx_dcpm_line_take_i   (tx_dcpm_line_take_i),
+      .tx_dcpm_line_rei_max_i(tx_dcpm_line_rei_max_i),
+      .tx_dcpm_path_req_i    (tx_dcpm_path_req_i),
+      .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o)
+  );
+
+  logic trib_init;
+  logic unused_trib_init;
+
+  // The tributary tables sweep longer than the path tables after reset and
+  // are left out of init_busy_o, so the host block's wait is not lengthened.
+  assign unused_trib_init = trib_init;
+
+  fzo_dcpm_trib #(
+      .STS_NUM(STS_NUM)
+  ) u_trib (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sdh_i              (sdh),
+      .swap_i             (swap_q),
+      .host_take_i        (take && win_req_i.addr[17]),
+      .host_trib_i        (win_req_i.addr[TRIB_W+1:2]),
+      .host_rd_i          (valid_q1 && !write_q1 && (target == TGT_TPM0)),
+      .trib_host_count_o  (trib_count),
+      .trib_host_ds_o     (trib_ds),
+      .init_busy_o        (trib_init),
+      .lpm_dcpm_event_i   (lpm_dcpm_event_i),
+      .hpi_all_clr_i      (hpi_all_clr_i),
+      .lpi_all_clr_i      (lpi_all_clr_i),
+      .lpm_dcpm_ais_trib_i(lpm_dcpm_ais_trib_i),
+      .dcpm_lpm_ais_o     (dcpm_lpm_ais_o),
+      .tx_dcpm_trib_req_i (tx_dcpm_trib_req_i),
+      .dcpm_tx_trib_rsp_o (dcpm_tx_trib_rsp_o)
   );
 
   // ===========================================================================
