@@ -745,14 +745,17 @@ package fzo_tb_env_pkg;
       if (vif.drop_valid === 1'b1) drop_words++;
     endfunction
 
-    // Idle add-bus source: answers every request after a fixed latency
+    // Idle add-bus source: answers every request after a fixed latency, or
+    // none with add_silent set
+    bit add_silent;
+
     task automatic drive_add();
       bit pipe[$];
       repeat (add_latency) pipe.push_back(0);
       forever begin
         @(negedge vif.clk);
         pipe.push_back(vif.add_req === 1'b1);
-        vif.add_valid = pipe.pop_front();
+        vif.add_valid = pipe.pop_front() && !add_silent;
         vif.add_data  = '0;
         vif.add_spe   = '0;
         vif.add_j1    = '0;

@@ -1132,6 +1132,42 @@ package fzo_tb_tx_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Silent add bus: the missing-word count saturates and restarts on a write
+  // ---------------------------------------------------------------------------
+
+  class test_tx_add_silent extends fzo_tb_test;
+    function new(fzo_tb_env env);
+      super.new(env, "tx_add_silent");
+    endfunction
+
+    task run();
+      bit [31:0] rdata;
+      longint    words;
+      env.add_silent = 1;
+      bring_up();
+
+      // Every word requested after the sweep is missing, 81 in every 100
+      // cycles, so eight frames hold far more than the 16-bit maximum.
+      env.wait_cycles(8 * env.frame_cycles);
+      words = 8 * longint'(env.frame_cycles) * 81 / 100;
+      env.apb.read(U_TX, 'h003, rdata);
+      if (rdata != 32'h0000_FFFF)
+        defer($sformatf("ADD_MISS %0d after about %0d missing words, expected 65535", rdata,
+                        words));
+
+      // A write clears it, and one frame later it counts that frame's words
+      env.apb.write(U_TX, 'h003, 32'h0);
+      env.wait_cycles(env.frame_cycles);
+      env.apb.read(U_TX, 'h003, rdata);
+      if (rdata < env.frame_cycles * 81 / 100 - 200 || rdata > env.frame_cycles * 81 / 100 + 200)
+        defer($sformatf("ADD_MISS %0d one frame after the clear, expected about %0d", rdata,
+                        env.frame_cycles * 81 / 100));
+      $display("FIGURE top_tx_add_silent_missing_words %0d", words);
+      end_deferred();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Far end and add source against each other, no design output used
   // ---------------------------------------------------------------------------
 
@@ -1246,6 +1282,10 @@ package fzo_tb_tx_pkg;
       end
       "tx_reset": begin
         test_tx_reset t = new(env);
+        return t;
+      end
+      "tx_add_silent": begin
+        test_tx_add_silent t = new(env);
         return t;
       end
       default: return null;
