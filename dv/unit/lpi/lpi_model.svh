@@ -560,11 +560,20 @@ function automatic void trib_defects(int t, lp_rec_t r, bit vt, bit pend, int h,
   e.lo_srv_fail = srv;
 endfunction
 
+// POH row of a VC-3 byte at TU-3 position pos, counted from its J1
+function automatic void tu3_poh(int pos, int off, inout fzo_lane_mark_t e);
+  int from_j1 = (pos - off + TU3_SIZE) % TU3_SIZE;
+  if (from_j1 % 85 != 0) return;
+  e.lopoh   = 1;
+  e.poh_row = 4'(from_j1 / 85);
+endfunction
+
 function automatic void clear_lo_marks(inout fzo_lane_mark_t e);
   e.vbyte        = 0;
   e.vbyte_idx    = 0;
   e.vt_spe       = 0;
   e.lo_start     = 0;
+  e.lopoh        = 0;
   e.trib         = '0;
   e.lo_ptr_state = PTR_INIT;
   e.lo_inc       = 0;
@@ -621,17 +630,22 @@ function automatic fzo_lane_mark_t model_byte(int p, int r, int c, fzo_lane_mark
     // A record with a pending clear is marked as its reset value
     if (m_pend[t] || m_shown_pend[p]) rec = rec_init();
     trib_defects(t, rec, 0, m_pend[t] || m_shown_pend[p], h, in_mark, e);
+    e.path = fzo_path_t'(p);
     if (loc.kind == BK_TU3_PTR && loc.tu3_idx == 2) begin
-      e.lo_inc   = rec.inc;
-      e.lo_dec   = rec.dec;
-      e.lo_ndf   = rec.ndf_ev;
-      e.vt_spe   = rec.dec;
-      e.lo_start = rec.dec && rec.off == span - 1;
+      e.vbyte     = 1;
+      e.vbyte_idx = 2'd2;
+      e.lo_inc    = rec.inc;
+      e.lo_dec    = rec.dec;
+      e.lo_ndf    = rec.ndf_ev;
+      e.vt_spe    = rec.dec;
+      e.lo_start  = rec.dec && rec.off == span - 1;
+      if (rec.dec) tu3_poh(span - 1, rec.off, e);
     end
     if (loc.kind == BK_TU3) begin
       stuff      = rec.inc && loc.tu3_pos == 0;
       e.vt_spe   = !stuff;
       e.lo_start = !stuff && loc.tu3_pos == rec.off;
+      if (!stuff) tu3_poh(loc.tu3_pos, rec.off, e);
     end
     if (loc.kind == BK_TU3_PTR && loc.tu3_idx == 0) begin
       m_v1[t] = value;

@@ -174,6 +174,10 @@ module tb_lpi;
     if (got.lo_ndf != exp.lo_ndf) s = {s, $sformatf(" lo_ndf %0d/%0d", got.lo_ndf, exp.lo_ndf)};
     if (got.lo_srv_fail != exp.lo_srv_fail)
       s = {s, $sformatf(" lo_srv_fail %0d/%0d", got.lo_srv_fail, exp.lo_srv_fail)};
+    if (got.lopoh != exp.lopoh) s = {s, $sformatf(" lopoh %0d/%0d", got.lopoh, exp.lopoh)};
+    if (got.poh_row != exp.poh_row)
+      s = {s, $sformatf(" poh_row %0d/%0d", got.poh_row, exp.poh_row)};
+    if (got.path != exp.path) s = {s, $sformatf(" path %0d/%0d", got.path, exp.path)};
     if (s == "") s = " a mark of another unit";
     return s;
   endfunction
