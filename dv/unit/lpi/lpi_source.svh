@@ -186,6 +186,9 @@ function automatic void src_init(bit same_offsets);
       1:       src_off[t] = ptr_span(size) - 1;
       default: src_off[t] = rnd_range(0, ptr_span(size) - 1);
     endcase
+    // A decrement from 85k puts row 9-k of the VC-3 POH on H3, and k = 0
+    // makes the TU-3 cross the 764/0 wrap both ways.
+    if (k_tu3_poh && size == SZ_TU3) src_off[t] = 85 * ((t / TRIB_PER_STS) % GROUPS % 9);
     src_word[t] = ptr_norm(src_off[t], size);
   end
 endfunction

@@ -19,6 +19,7 @@ int    k_change_at;
 int    k_reset_at;
 int    k_side;
 int    k_ho_just;
+bit    k_tu3_poh;
 
 int    rnd_burst    [TRIB_MAX];
 int    rnd_kind     [TRIB_MAX];
@@ -307,6 +308,7 @@ task automatic run_test();
   if (!$value$plusargs("modes=%d", k_modes)) k_modes = 0;
   if (!$value$plusargs("side=%d", k_side)) k_side = 0;
   if (!$value$plusargs("hojust=%d", k_ho_just)) k_ho_just = 0;
+  if (!$value$plusargs("tu3poh=%d", k_tu3_poh)) k_tu3_poh = 0;
   k_return_at = -1;
   if (!$value$plusargs("sdh=%d", sdh)) sdh = 0;
   if (!$value$plusargs("vote=%d", vote8)) vote8 = 0;
@@ -469,6 +471,12 @@ task automatic final_checks();
   if (!model_only) regs_final();
   if (k_just && (test == "just" || test == "full") && resets_done == 0) check_just_counts();
   $display("FIGURE lpi_core_resets %0d", resets_done);
+  $display("FIGURE lpi_tu3_poh_marks %0d", poh_marks);
+  $display("FIGURE lpi_tu3_poh_on_h3 %0d", poh_h3_marks);
+  if (k_tu3_poh && poh_h3_rows != 9'h1FF)
+    $fatal(
+        1, "TEST FAILED: rows %b of the VC-3 POH met on a TU-3 H3, all nine expected", poh_h3_rows
+    );
   if (!model_only) begin
     check_clears();
     check_all_tribs();

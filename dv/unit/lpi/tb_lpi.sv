@@ -153,6 +153,9 @@ module tb_lpi;
   longint             events_seen;
   int                 quiet;
   int                 just_seen     [ TRIB_MAX];
+  longint             poh_marks;
+  longint             poh_h3_marks;
+  bit           [8:0] poh_h3_rows;
 
   function automatic string mark_diff(fzo_lane_mark_t got, fzo_lane_mark_t exp);
     string s = "";
@@ -235,6 +238,13 @@ module tb_lpi;
             events_seen += got.lo_inc + got.lo_dec + got.lo_ndf;
           end
           if (exp_lo[b] && (got.lo_inc || got.lo_dec)) just_seen[got.trib]++;
+          if (exp_lo[b] && exp_mark.lopoh) begin
+            poh_marks++;
+            if (exp_mark.vbyte) begin
+              poh_h3_marks++;
+              if (exp_mark.poh_row < 9) poh_h3_rows[exp_mark.poh_row] = 1'b1;
+            end
+          end
         end
         if (word_out.fs) out_frame++;
       end
@@ -281,6 +291,9 @@ module tb_lpi;
     vbytes_seen   = 0;
     starts_seen   = 0;
     events_seen   = 0;
+    poh_marks     = 0;
+    poh_h3_marks  = 0;
+    poh_h3_rows   = '0;
     in_mark_rnd   = 1000;
     cfg_glob      = '0;
     tick          = '0;
