@@ -132,12 +132,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        VT-structured slot yet, because the top-level model and line source do
        not build low-order structures.
    * - LO pointer
-     - The model of the unit testbench (``dv/unit/lpi``) predates the marks
-       of the VC-3 in a TU-3 (``lopoh``, ``poh_row``, ``path`` on every
-       TU-3 byte, ``vbyte`` with index 2 on the TU-3 H3). Every test that
-       provisions a TU-3 stops at its first TU-3 byte on those marks. A run
-       of the bench with the four marks added to its model passed all 32
-       tests, so the differences lie in those marks alone.
+     - The line source of the unit testbench drives ``poh_row`` as 0 on every
+       TU-3 byte, so the bench cannot tell whether the unit clears
+       ``poh_row`` on the TU-3 bytes that are not ``lopoh`` or passes it
+       unchanged. Its model passes it unchanged.
    * - LO pointer
      - ``mf_valid`` passes unchanged (0) on slots that are not VT-structured
        and with ``LO_EN = 0``, so the path monitor cannot read LOM from it
@@ -224,10 +222,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-The 27 tests of the low-order pointer unit testbench that provision a TU-3
-fail, as listed in ``dv/known_failing.txt``, because their model does not
-produce the VC-3 POH marks of a TU-3 (section 2). Every mismatch they report
-is on those marks.
+``dv/known_failing.txt`` lists no test. Every test of the low-order pointer
+unit testbench passes, the VC-3 POH marks of a TU-3 included.
 
 No top-level test fails. The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
