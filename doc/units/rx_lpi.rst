@@ -594,17 +594,17 @@ Test                         Build          Scenario                            
 
 The unit testbench (``dv/unit/lpi``) was written from this specification
 with its own model and checks every mark of every output byte 6 cycles after
-its input word, the posted clears, the registers and the TRIB reads. Its 33
-tests are listed in ``dv/unit/lpi/tests.list`` and cover every pointer event
-in both standards and every tributary size in mixed structures, both vote
-modes with set bit-error patterns, LOM while VT pointers move, a full lane of
-V2 bytes with TRIB reads and a structure change running, every tributary of
-the 48-slot build justifying at the highest rate with and without STS
-justifications, a core reset in mid-traffic and three random seeds. The five
-tests without a TU-3 pass. The 27 tests that provision a TU-3 fail at their
-first TU-3 byte, because the model does not yet produce the marks of section
-6.4, and are listed as known failing until it does. With those marks added
-to its model, the bench passed all 32 tests.
+its input word, including the VC-3 POH marks and ``path`` of every TU-3, as
+well as the posted clears, the registers and the TRIB reads. Its 33 tests are
+listed in ``dv/unit/lpi/tests.list`` and cover every pointer event in both
+standards and every tributary size in mixed structures, both vote modes with
+set bit-error patterns, LOM while VT pointers move, a full lane of V2 bytes
+with TRIB reads and a structure change running, every tributary of the
+48-slot build justifying at the highest rate with and without STS
+justifications, a core reset in mid-traffic and three random seeds. In
+``lpi_tu3_just_poh`` every TU-3 of a line of AU-4s justifies, and the H3 of
+its decrement frames carries each of the nine POH rows, the J1 included.
+Every test passes.
 
 The pointer rule is proved for one tributary with SymbiYosys
 (``dv/formal/lpi``, ``abc pdr``, unbounded, all four sizes and both vote
