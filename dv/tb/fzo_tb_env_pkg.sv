@@ -15,6 +15,7 @@ package fzo_tb_env_pkg;
   localparam bit [3:0] U_FRM = 4'd1;
   localparam bit [3:0] U_SOH = 4'd2;
   localparam bit [3:0] U_HPI = 4'd3;
+  localparam bit [3:0] U_LPI = 4'd4;
   localparam bit [3:0] U_HPM = 4'd5;
   localparam bit [3:0] U_ES = 4'd7;
   localparam bit [3:0] U_DCPM = 4'd8;
@@ -64,6 +65,15 @@ package fzo_tb_env_pkg;
   localparam int unsigned HPI_STATUS = 'h003;
   localparam int unsigned HPI_CONC = 'h040;
   localparam int unsigned HPI_SLOT = 'h1000;
+
+  // low-order pointer interpreter
+  localparam int unsigned LPI_CTRL = 'h000;
+  localparam int unsigned LPI_IRQ_CHG = 'h001;
+  localparam int unsigned LPI_STATUS = 'h003;
+  localparam int unsigned LPI_SLOT = 'h100;
+  localparam int unsigned LPI_ACTIVE = 'h200;
+  localparam int unsigned LPI_PATH = 'h300;
+  localparam int unsigned LPI_TRIB = 'h2000;
 
   // high-order path monitor
   localparam int unsigned HPM_IRQ_CHANGE = 'h000;
@@ -198,6 +208,8 @@ package fzo_tb_env_pkg;
   // Drop bus sink with the elastic-store invariants
   // ===========================================================================
 
+  typedef class fzo_tb_drop_lo;
+
   class fzo_tb_drop_head;
     fzo_tb_path  path;
     int unsigned head;
@@ -226,6 +238,8 @@ package fzo_tb_env_pkg;
     int unsigned lost;
     int unsigned duplicated;
     int unsigned mismatched;
+    // tributaries of a VT-structured STS-1
+    fzo_tb_drop_lo lo;
   endclass
 
   class fzo_tb_drop_sink;
@@ -263,7 +277,8 @@ package fzo_tb_env_pkg;
         d.spe_len              = SPE_POS * src.path[h].size;
         d.frames_since_adj     = 4;
         src.path[h].keep_bytes = 1;
-        head[h]                = d;
+        if (src.path[h].lo_vt && src.path[h].size == 1) d.lo = new(src.path[h]);
+        head[h] = d;
         foreach (src.path[h].slot[m]) head_of[src.path[h].slot[m]] = h;
       end
     endfunction
@@ -398,8 +413,12 @@ package fzo_tb_env_pkg;
           d.sync = 0;
           return;
         end
-        if (p.sent[at] != value && tally) d.mismatched++;
-        else if (p.sent[at] != value)
+        if (p.sent[at] != value && tally) begin
+          d.mismatched++;
+          if (d.mismatched == 1)
+            $display("DROP head %0d frame %0d word %0d: first wrong byte %0d is %02h, sent %02h",
+                     d.head, frames, word, d.pos, value, p.sent[at]);
+        end else if (p.sent[at] != value)
           flag($sformatf(
                "head %0d drop frame %0d word %0d: payload byte %0d is %02h, sent %02h",
                d.head,
@@ -416,7 +435,8 @@ package fzo_tb_env_pkg;
     endfunction
 
     // One drop word
-    function void sample (bit fs, bit [31:0] data, bit [3:0] spe, bit [3:0] j1, longint now);
+    function void sample (bit fs, bit [31:0] data, bit [3:0] spe, bit [3:0] j1, longint now,
+                          bit [3:0] v1 = '0);
       int unsigned row, col, wi;
       if (fs) begin
         framed = 1;
@@ -433,6 +453,7 @@ package fzo_tb_env_pkg;
         byte_t           value = data[31-8*b-:8];
         bit              is_spe = spe[3-b];
         bit              is_j1 = j1[3-b];
+        bit              is_v1 = v1[3-b];
         int unsigned     h = head_of[slot];
         fzo_tb_drop_head d;
         bit              expect_spe;
@@ -451,6 +472,11 @@ package fzo_tb_env_pkg;
         if (col < 3) expect_spe = (row == 3 && col == 2 && d.just < 0);
         else expect_spe = !(row == 3 && col == 3 && d.just > 0);
         if (d.ais) begin
+          if (is_v1) flag($sformatf("slot %0d has a V1 mark in AIS-P", slot));
+          if (d.lo != null) begin
+            d.lo.spe_byte = -1;
+            d.lo.phase    = -1;
+          end
           if (is_j1) flag($sformatf("slot %0d has a J1 mark in AIS-P", slot));
           if (((row == 3 && col > 0) || col >= 3) && value != 8'hFF)
             flag($sformatf("slot %0d byte %02h in AIS-P", slot, value));
@@ -468,11 +494,242 @@ package fzo_tb_env_pkg;
                d.just
                ));
         if (is_j1 && slot != h) flag($sformatf("J1 mark on member slot %0d", slot));
-        if (!is_spe) continue;
+        if (!is_spe) begin
+          if (is_v1) flag($sformatf("slot %0d V1 mark on a byte outside the SPE", slot));
+          continue;
+        end
+        if (d.lo != null) begin
+          d.lo.tally    = tally;
+          d.lo.checking = (frames > settle_frames + 4);
+          if (is_j1) d.lo.j1_seen();
+          d.lo.spe_in(value, is_v1);
+          if (d.lo.error != "") flag(d.lo.error);
+        end else if (is_v1) begin
+          flag($sformatf("slot %0d V1 mark on an STS without VT structure", slot));
+        end
         if (col == 2) q = 782;
         else q = ((row + 6) % 9) * 87 + col - 3;
         payload(d, value, is_j1 && slot == h, q, now);
       end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Drop bus sink for the tributaries of a VT-structured STS-1
+  // ===========================================================================
+
+  class fzo_tb_drop_trib;
+    fzo_tb_trib  src;
+    byte_t       v1;
+    int          ptr;
+    int          ptr_old;
+    int          just;
+    bit          sync;
+    byte_t       buf_q        [$];
+    longint      pos;
+    int unsigned bytes_checked;
+    int unsigned v5_checked;
+    int unsigned inc_seen;
+    int unsigned dec_seen;
+    int unsigned ndf_seen;
+    int unsigned lost;
+    int unsigned duplicated;
+    int unsigned mismatched;
+
+    function new(fzo_tb_trib src);
+      this.src       = src;
+      ptr            = -1;
+      src.keep_bytes = 1;
+    endfunction
+  endclass
+
+  class fzo_tb_drop_lo;
+    fzo_tb_path      path;
+    fzo_tb_drop_trib trib[int unsigned];
+    int              spe_byte;
+    int              phase;
+    int unsigned     v1_checked;
+    int unsigned     v1_faults;
+    string           error;
+    bit              tally;
+    bit              checking;
+
+    function new(fzo_tb_path path);
+      this.path = path;
+      spe_byte  = -1;
+      phase     = -1;
+      foreach (path.trib[k]) begin
+        fzo_tb_drop_trib t = new(path.trib[k]);
+        trib[k] = t;
+      end
+    endfunction
+
+    function void flag(string msg);
+      if (error == "") error = $sformatf("STS-1 %0d: %s", path.head, msg);
+    endfunction
+
+    // V1 and V2 as the drop bus carries them
+    function void pointer(fzo_tb_drop_trib t, byte_t v2);
+      bit [15:0] w = {t.v1, v2};
+      bit [ 9:0] value = w[9:0];
+      bit [ 9:0] diff;
+      t.just = 0;
+      if (w == AIS_WORD) begin
+        t.ptr  = -1;
+        t.sync = 0;
+        return;
+      end
+      if (w[15:12] == NDF_ON && value < t.src.range) begin
+        t.ptr     = value;
+        t.ptr_old = value;
+        t.sync    = 0;
+        t.ndf_seen++;
+        return;
+      end
+      if (w[15:12] != NDF_OFF) begin
+        flag($sformatf("tributary %0d pointer word %04h", t.src.index, w));
+        return;
+      end
+      if (t.ptr < 0) begin
+        if (value < t.src.range) t.ptr = value;
+        t.ptr_old = t.ptr;
+        return;
+      end
+      t.ptr_old = t.ptr;
+      diff      = value ^ 10'(t.ptr);
+      if (diff == 0) return;
+      if (diff == I_MASK) begin
+        t.just = 1;
+        t.ptr  = (t.ptr + 1) % t.src.range;
+        t.inc_seen++;
+      end else if (diff == D_MASK) begin
+        t.just = -1;
+        t.ptr  = (t.ptr + t.src.range - 1) % t.src.range;
+        t.dec_seen++;
+      end else begin
+        flag($sformatf("tributary %0d pointer %0d after %0d is no legal change", t.src.index,
+                       value, t.ptr));
+      end
+    endfunction
+
+    // One data byte of a tributary, compared with the bytes the source sent
+    function void data(fzo_tb_drop_trib t, byte_t value, bit v5);
+      fzo_tb_trib s = t.src;
+      if (v5) begin
+        t.v5_checked++;
+        if (t.sync) begin
+          bit     at_start = 0;
+          longint nearest = -1;
+          foreach (s.spe_start[i]) begin
+            if (s.spe_start[i] == t.pos) at_start = 1;
+            if (nearest < 0 || fzo_tb_drop_sink::abs_diff(s.spe_start[i], t.pos) <
+                fzo_tb_drop_sink::abs_diff(nearest, t.pos))
+              nearest = s.spe_start[i];
+          end
+          if (!at_start && tally && nearest >= 0) begin
+            if (nearest > t.pos) t.lost += int'(nearest - t.pos);
+            else t.duplicated += int'(t.pos - nearest);
+            t.pos = nearest;
+          end else if (!at_start) begin
+            flag($sformatf("tributary %0d V5 on byte %0d, which starts no VT SPE sent", s.index,
+                           t.pos));
+          end
+        end
+        if (!t.sync) t.buf_q.delete();
+      end
+      if (!t.sync) begin
+        if (v5 || t.buf_q.size() > 0) t.buf_q.push_back(value);
+        if (t.buf_q.size() == 8) begin
+          foreach (s.spe_start[i]) begin
+            longint at = s.spe_start[i] - s.sent_base;
+            bit     same = (at >= 0 && at + 8 <= s.sent.size());
+            for (int k = 0; k < 8 && same; k++) if (s.sent[at+k] != t.buf_q[k]) same = 0;
+            if (same) begin
+              t.sync = 1;
+              t.pos  = s.spe_start[i] + 8;
+              break;
+            end
+          end
+          if (!t.sync) flag($sformatf("tributary %0d VT SPE start matches none sent", s.index));
+          t.buf_q.delete();
+        end
+        return;
+      end
+      begin
+        longint at = t.pos - s.sent_base;
+        if (at < 0 || at >= s.sent.size()) begin
+          flag($sformatf("tributary %0d byte %0d outside the source window", s.index, t.pos));
+          t.sync = 0;
+          return;
+        end
+        if (s.sent[at] != value) begin
+          if (tally) begin
+            t.mismatched++;
+            if (t.mismatched == 1)
+              $display("DROP tributary %0d: first wrong byte %0d is %02h, sent %02h", s.index,
+                       t.pos, value, s.sent[at]);
+          end else
+            flag($sformatf("tributary %0d byte %0d is %02h, sent %02h", s.index, t.pos, value,
+                           s.sent[at]));
+        end
+        t.pos++;
+        t.bytes_checked++;
+      end
+    endfunction
+
+    // J1 of the STS-1 as the drop bus marks it
+    function void j1_seen();
+      spe_byte = 0;
+      if (phase >= 0) phase = (phase + 1) % 4;
+    endfunction
+
+    // One SPE byte of the STS-1 after its J1, with its V1 mark
+    function void spe_in(byte_t value, bit v1_mark);
+      int unsigned     r, c, v, n, pos;
+      int              key;
+      bit              v_byte;
+      fzo_tb_drop_trib t;
+      if (spe_byte < 0) begin
+        if (v1_mark) flag("V1 mark before the first J1");
+        return;
+      end
+      r = spe_byte / SPE_COLS;
+      c = spe_byte % SPE_COLS;
+      spe_byte++;
+      if (spe_byte >= int'(SPE_POS)) spe_byte = -1;
+      key    = path.col_trib[c];
+      v      = path.col_v[c];
+      v_byte = (key >= 0 && r == 0 && v == 0);
+      // The interpreter's multiframe is not aligned until the sink settles,
+      // so the phase is only learnt from the V1 marks until then.
+      if (!checking) begin
+        if (v1_mark && v_byte) phase = 0;
+        return;
+      end
+      if (phase < 0 && v1_mark && v_byte) phase = 0;
+      if (phase >= 0 && v1_mark != (v_byte && phase == 0)) begin
+        v1_faults++;
+        if (!tally)
+          flag($sformatf("V1 mark %0d on SPE row %0d column %0d of phase %0d", v1_mark, r, c,
+                         phase));
+      end
+      if (v_byte && phase == 0) v1_checked++;
+      if (key < 0 || phase < 0) return;
+      t = trib[key];
+      if (v_byte) begin
+        case (phase)
+          0: t.v1 = value;
+          1: pointer(t, value);
+          2: if (t.ptr >= 0 && t.just < 0) data(t, value, t.ptr == int'(t.src.size) - 1);
+          default: ;
+        endcase
+        return;
+      end
+      if (t.ptr < 0) return;
+      n   = t.src.width * r + v - 1;
+      pos = t.src.size * ((phase + 3) % 4) + n;
+      if (phase == 2 && n == 0 && t.just > 0) return;
+      data(t, value, int'(pos) == ((pos < t.src.size) ? t.ptr_old : t.ptr));
     endfunction
   endclass
 
@@ -863,7 +1120,7 @@ package fzo_tb_env_pkg;
 
     function void drop_sample();
       if (vif.drop_valid !== 1'b1) return;
-      sink.sample(vif.drop_fs, vif.drop_data, vif.drop_spe, vif.drop_j1, vif.cycle);
+      sink.sample(vif.drop_fs, vif.drop_data, vif.drop_spe, vif.drop_j1, vif.cycle, vif.drop_v1);
       if (sink.error != "") fail({"drop bus: ", sink.error});
     endfunction
 

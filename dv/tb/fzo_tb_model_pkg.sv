@@ -1085,4 +1085,255 @@ package fzo_tb_model_pkg;
     endfunction
   endclass
 
+  // ===========================================================================
+  // Low-order pointer interpreter, one H4 machine per STS-1 and one pointer
+  // machine per tributary
+  // ===========================================================================
+
+  class fzo_tb_mf_model;
+    bit          run;
+    bit          im;
+    bit          lom;
+    int unsigned seq;
+    int unsigned oom;
+    int          prev_h4;
+    int unsigned cur_phase;
+    int unsigned next_phase;
+    bit          im_row0;
+
+    function new();
+      prev_h4 = -1;
+    endfunction
+
+    function bit [11:0] path_word();
+      return {4'(oom > 8 ? 8 : oom), 3'(seq > 4 ? 4 : seq), run, lom, im, 2'(cur_phase)};
+    endfunction
+  endclass
+
+  class fzo_tb_trib_model extends fzo_tb_slot_model;
+    int unsigned range;
+    byte_t       v1;
+    bit          v1_im;
+    bit          pend;
+
+    function new(int unsigned range);
+      super.new();
+      this.range = range;
+      pend       = 1;
+    endfunction
+  endclass
+
+  class fzo_tb_lpi_model;
+    bit               sdh;
+    bit               vote8;
+    fzo_tb_path       path        [int unsigned];
+    fzo_tb_mf_model   mf          [int unsigned];
+    fzo_tb_trib_model trib        [int unsigned];
+    // frame in which each tributary entered its current state
+    int unsigned      changed_at  [int unsigned];
+    int unsigned      frame_now;
+
+    function void add(fzo_tb_path p);
+      fzo_tb_mf_model m = new();
+      path[p.head] = p;
+      mf[p.head]   = m;
+      p.lo_log_on  = 1;
+      foreach (p.trib[k]) begin
+        fzo_tb_trib_model t = new(p.trib[k].range);
+        trib[p.trib[k].index] = t;
+      end
+    endfunction
+
+    function ptr_ind_e ind(fzo_tb_trib_model m, byte_t v1, byte_t v2);
+      bit          [3:0] n = v1[7:4];
+      bit          [9:0] value = {v1[1:0], v2};
+      bit                ndf_on = fzo_tb_hpi_model::ones10({6'b0, n ^ 4'b1001}) <= 1;
+      bit                ndf_off = fzo_tb_hpi_model::ones10({6'b0, n ^ 4'b0110}) <= 1;
+      bit          [9:0] diff = value ^ 10'(m.offset);
+      int unsigned       i_inv = fzo_tb_hpi_model::ones10(diff & I_MASK);
+      int unsigned       d_inv = fzo_tb_hpi_model::ones10(diff & D_MASK);
+      bit                inc_vote;
+      bit                dec_vote;
+      if (vote8) begin
+        inc_vote = (i_inv + (5 - d_inv)) >= 8;
+        dec_vote = (d_inv + (5 - i_inv)) >= 8;
+      end else begin
+        inc_vote = i_inv >= 3 && d_inv <= 2;
+        dec_vote = d_inv >= 3 && i_inv <= 2;
+      end
+      if (v1 == 8'hFF && v2 == 8'hFF) return IND_AIS;
+      if (ndf_on && value < m.range) return IND_NDF;
+      if (m.state == P_NORM && ndf_off && value == m.offset) return IND_NORM;
+      if (m.state == P_NORM && ndf_off && inc_vote) return IND_INC;
+      if (m.state == P_NORM && ndf_off && dec_vote) return IND_DEC;
+      if (ndf_off && value < m.range) return IND_NEW;
+      return IND_INV;
+    endfunction
+
+    // One interpreted V1/V2, the head rules of the high-order interpreter
+    // over the tributary's own offset range
+    function void step(fzo_tb_trib_model m, byte_t v1, byte_t v2);
+      ptr_ind_e    i = ind(m, v1, v2);
+      int unsigned value = {v1[1:0], v2};
+      ptr_state_e  prior = m.state;
+      m.ais_seen = (i == IND_AIS);
+      m.ais_cnt  = (i == IND_AIS) ? m.ais_cnt + 1 : 0;
+      m.inv_cnt  = (i == IND_INV || (i == IND_NEW && m.state == P_NORM)) ? m.inv_cnt + 1 : 0;
+      m.ndf_cnt  = (i == IND_NDF) ? m.ndf_cnt + 1 : 0;
+      if (i == IND_NEW) begin
+        if (m.new_cnt > 0 && value == m.new_cand) m.new_cnt++;
+        else begin
+          m.new_cnt  = 1;
+          m.new_cand = value;
+        end
+      end else m.new_cnt = 0;
+
+      case (m.state)
+        P_NORM: begin
+          if (i == IND_INC) begin
+            m.offset = (m.offset + 1) % m.range;
+            m.inc_count++;
+          end else if (i == IND_DEC) begin
+            m.offset = (m.offset + m.range - 1) % m.range;
+            m.dec_count++;
+          end else if (i == IND_NDF) begin
+            if (m.ndf_cnt >= 8) m.enter(P_LOP);
+            else begin
+              m.offset  = value;
+              m.inv_cnt = 0;
+              m.new_cnt = 0;
+              m.ndf_count++;
+            end
+          end else if (i == IND_NEW && m.new_cnt >= 3) begin
+            m.offset  = value;
+            m.inv_cnt = 0;
+            m.new_cnt = 0;
+            m.ndf_cnt = 0;
+          end else if (m.inv_cnt >= 8) m.enter(P_LOP);
+          else if (m.ais_cnt >= 3) m.enter(P_AIS);
+        end
+        P_AIS: begin
+          if (i == IND_NDF) begin
+            m.offset = value;
+            m.enter(P_NORM);
+            m.inv_cnt = 0;
+            m.new_cnt = 0;
+            m.ndf_count++;
+          end else if (i == IND_NEW && m.new_cnt >= 3) begin
+            m.offset = value;
+            m.enter(P_NORM);
+            m.inv_cnt = 0;
+            m.new_cnt = 0;
+            m.ndf_cnt = 0;
+          end else if (m.inv_cnt >= 8) m.enter(P_LOP);
+        end
+        default: begin
+          if (i == IND_NEW && m.new_cnt >= 3) begin
+            m.offset = value;
+            m.enter(P_NORM);
+            m.inv_cnt = 0;
+            m.new_cnt = 0;
+            m.ndf_cnt = 0;
+          end else if (m.ais_cnt >= 3) m.enter(P_AIS);
+        end
+      endcase
+      if (m.ais_cnt >= 3 && m.state == P_AIS) m.ais_cnt = 3;
+      window(m, prior, i == IND_AIS, i != IND_AIS && i != IND_INV);
+    endfunction
+
+    function void window(fzo_tb_trib_model m, ptr_state_e prior, bit ais, bit valid);
+      if (sdh) return;
+      if (m.state != prior) begin
+        m.window    = 0;
+        m.valid_run = 0;
+        m.ais_run   = 0;
+        return;
+      end
+      if (m.state == P_LOP) return;
+      m.valid_run = valid ? m.valid_run + 1 : 0;
+      m.ais_run   = ais ? m.ais_run + 1 : 0;
+      if (m.valid_run >= 3 || m.ais_run >= 3) m.window = 0;
+      else m.window++;
+      if (m.window >= 8) begin
+        m.enter(P_LOP);
+        m.valid_run = 0;
+        m.ais_run   = 0;
+      end
+    endfunction
+
+    // Reset value written by a pending clear
+    function void clear_record(fzo_tb_trib_model m);
+      m.state     = P_LOP;
+      m.offset    = 0;
+      m.inc_count = 0;
+      m.dec_count = 0;
+      m.window    = 0;
+      m.valid_run = 0;
+      m.ais_run   = 0;
+      m.clear_runs();
+      m.pend = 0;
+    endfunction
+
+    function void h4(fzo_tb_mf_model m, byte_t value);
+      int unsigned v = value[1:0];
+      bit          in_seq = (m.prev_h4 >= 0 && v == (m.prev_h4 + 1) % 4);
+      m.seq     = in_seq ? m.seq + 1 : 1;
+      m.prev_h4 = v;
+      if (m.im) begin
+        if (!in_seq) begin
+          m.im  = 0;
+          m.oom = 1;
+        end
+      end else begin
+        m.oom++;
+        if (m.seq >= 4) begin
+          m.im  = 1;
+          m.lom = 0;
+          m.oom = 0;
+        end else if (m.oom >= 8) m.lom = 1;
+      end
+      m.next_phase = m.im ? v : (m.cur_phase + 1) % 4;
+    endfunction
+
+    // Every logged byte of the VT-structured STS-1s sent up to a frame
+    function void frame(int unsigned number);
+      fzo_tb_trib_model t;
+      ptr_state_e       prior_state;
+      frame_now = number;
+      foreach (path[h]) begin
+        fzo_tb_path     p = path[h];
+        fzo_tb_mf_model m = mf[h];
+        while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number)) begin
+          fzo_tb_lo_event e = p.lo_log.pop_front();
+          if (e.key == LO_EV_SPE) begin
+            if (!m.run) begin
+              m.run        = 1;
+              m.next_phase = 0;
+            end
+            m.cur_phase = m.next_phase;
+            m.im_row0   = m.im;
+          end else if (e.key == LO_EV_H4) begin
+            if (m.run) h4(m, e.value);
+          end else if (m.run) begin
+            t      = trib[TRIBS_PER_SLOT*h+e.key];
+            prior_state = t.state;
+            if (m.cur_phase == 0) begin
+              t.v1    = e.value;
+              t.v1_im = m.im;
+            end else if (m.cur_phase == 1) begin
+              if (t.pend) clear_record(t);
+              else if (m.im && t.v1_im) step(t, t.v1, e.value);
+            end
+            if (t.state != prior_state) changed_at[TRIBS_PER_SLOT*h+e.key] = number;
+          end
+        end
+      end
+    endfunction
+
+    function bit [31:0] trib_word(int unsigned index);
+      fzo_tb_trib_model t = trib[index];
+      return {8'(t.dec_count), 8'(t.inc_count), 2'b0, 1'b0, 3'(t.state), 10'(t.offset)};
+    endfunction
+  endclass
+
 endpackage

@@ -93,6 +93,209 @@ package fzo_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Low-order tributary
+  // ===========================================================================
+
+  localparam int unsigned VT_GROUPS = 7;
+  localparam int unsigned TRIBS_PER_SLOT = 28;
+
+  // Columns W and bytes N per frame of each tributary type (VT1.5, VT2, VT6)
+  function automatic int unsigned trib_width(int unsigned kind);
+    return (kind == 0) ? 3 : (kind == 1) ? 4 : 12;
+  endfunction
+
+  function automatic int unsigned trib_members(int unsigned kind);
+    return (kind == 0) ? 4 : (kind == 1) ? 3 : (kind == 2) ? 1 : 0;
+  endfunction
+
+  function automatic bit [1:0] trib_ss(int unsigned kind);
+    return (kind == 0) ? 2'b11 : (kind == 1) ? 2'b10 : 2'b00;
+  endfunction
+
+  // Odd bits and even bits of a BIP-8 folded into BIP-2
+  function automatic bit [1:0] bip2_of(byte_t bip);
+    return {bip[7] ^ bip[5] ^ bip[3] ^ bip[1], bip[6] ^ bip[4] ^ bip[2] ^ bip[0]};
+  endfunction
+
+  // Bytes of a VT-structured STS-1 logged for the low-order model, with the
+  // frame in which each is sent. The key is a tributary or one of these.
+  localparam int LO_EV_SPE = -2;
+  localparam int LO_EV_H4 = -1;
+
+  class fzo_tb_lo_event;
+    int    frame;
+    int    key;
+    byte_t value;
+  endclass
+
+  class fzo_tb_trib;
+    int unsigned index;
+    int unsigned kind;
+    int unsigned width;
+    int unsigned size;
+    int unsigned range;
+
+    // pointer and the plan for the next pointer frame
+    int unsigned ptr;
+    int unsigned ptr_old;
+    just_e       just_cur;
+    just_e       just_next;
+    int          ndf_cur;
+    int          ndf_next;
+    bit          new_next;
+    bit          ais;
+    bit          ais_cur;
+    bit          override_cur;
+    int          word_override;
+    bit   [15:0] word_cur;
+
+    // path overhead
+    bit   [ 2:0] label;
+    bit          rdi;
+    bit          rfi;
+    bit          rei;
+    byte_t       k4;
+    byte_t       z7;
+    byte_t       j2_trace [$];
+    int unsigned j2_index;
+    bit          bip_flip;
+    bit          unequipped;
+
+    byte_t       bip_prev;
+    byte_t       tail     [$];
+    int unsigned spe_num;
+
+    // VT SPE bytes as generated, kept for the drop-bus check
+    bit          keep_bytes;
+    byte_t       sent     [$];
+    longint      sent_base;
+    longint      spe_start[$];
+
+    function new(int unsigned index, int unsigned kind, int unsigned ptr);
+      this.index    = index;
+      this.kind     = kind;
+      width         = trib_width(kind);
+      size          = 9 * width - 1;
+      range         = 4 * size;
+      this.ptr      = ptr;
+      ptr_old       = ptr;
+      just_cur      = JUST_NONE;
+      just_next     = JUST_NONE;
+      ndf_next      = -1;
+      word_override = -1;
+      label         = 3'b010;
+      j2_trace.push_back(8'h00);
+    endfunction
+
+    // V1 and V2 of the next pointer frame, decided at the phase-0 SPE
+    function void plan_word();
+      ais_cur      = ais;
+      ndf_cur      = ais ? -1 : ndf_next;
+      override_cur = (word_override >= 0);
+      if (ais) begin
+        word_cur = AIS_WORD;
+        just_cur = JUST_NONE;
+      end else if (ndf_next >= 0) begin
+        // a new pointer without NDF moves the sent structure at once
+        word_cur = {new_next ? NDF_OFF : NDF_ON, trib_ss(kind), 10'(ndf_next)};
+        just_cur = JUST_NONE;
+      end else begin
+        bit [9:0] value = 10'(ptr);
+        if (just_next == JUST_INC) value ^= I_MASK;
+        if (just_next == JUST_DEC) value ^= D_MASK;
+        word_cur = {NDF_OFF, trib_ss(kind), value};
+        just_cur = just_next;
+      end
+      if (word_override >= 0) begin
+        word_cur = 16'(word_override);
+        just_cur = JUST_NONE;
+        ndf_cur  = -1;
+      end
+      just_next     = JUST_NONE;
+      ndf_next      = -1;
+      new_next      = 0;
+      word_override = -1;
+    endfunction
+
+    // Offsets of the pointer frame that starts at this V2
+    function void start_frame();
+      ptr_old = ptr;
+      if (ais_cur || override_cur) begin
+        // an overridden word leaves the sent structure where it was
+      end else if (ndf_cur >= 0) begin
+        ptr     = ndf_cur;
+        ptr_old = ptr;
+      end else if (just_cur == JUST_INC) begin
+        ptr = (ptr + 1) % range;
+      end else if (just_cur == JUST_DEC) begin
+        ptr = (ptr + range - 1) % range;
+      end
+    endfunction
+
+    function byte_t v5_byte();
+      return {bip2_of(bip_prev) ^ {bip_flip, 1'b0}, rei, rfi, label, rdi};
+    endfunction
+
+    function void make_spe();
+      byte_t spe[];
+      spe = new[range];
+      foreach (spe[i]) spe[i] = unequipped ? 8'h00 : byte_t'($urandom);
+      spe[0] = v5_byte();
+      spe[size] = j2_trace[j2_index];
+      j2_index = (j2_index + 1 == j2_trace.size()) ? 0 : j2_index + 1;
+      spe[2*size] = 8'h00;
+      spe[3*size] = k4;
+      spe[3*size+1] = z7;
+      bip_prev = bip8(spe, 0, spe.size());
+      bip_flip = 0;
+      tail.delete();
+      foreach (spe[i]) tail.push_back(spe[i]);
+      if (keep_bytes) spe_start.push_back(sent_base + sent.size());
+      spe_num++;
+    endfunction
+
+    // Next data byte at pointer-frame position pos under offset off
+    function byte_t data(int unsigned pos, int unsigned off);
+      byte_t value;
+      if (ais_cur) return 8'hFF;
+      if (pos == off) make_spe();
+      value = (tail.size() > 0) ? tail.pop_front() : 8'h00;
+      if (keep_bytes && spe_num > 0) begin
+        sent.push_back(value);
+        if (sent.size() > 4 * range) begin
+          sent.pop_front();
+          sent_base++;
+          while (spe_start.size() > 0 && spe_start[0] < sent_base) void'(spe_start.pop_front());
+        end
+      end
+      return value;
+    endfunction
+
+    // Byte of SPE row r and own column v in an SPE of multiframe phase ph
+    function byte_t next_byte(int unsigned phase, int unsigned r, int unsigned v);
+      int unsigned n, pos;
+      if (r == 0 && v == 0) begin
+        case (phase)
+          0: begin
+            plan_word();
+            return word_cur[15:8];
+          end
+          1: begin
+            start_frame();
+            return word_cur[7:0];
+          end
+          2: return (just_cur == JUST_DEC && !ais_cur) ? data(size - 1, ptr) : (ais_cur ? 8'hFF : 8'h00);
+          default: return ais_cur ? 8'hFF : 8'h00;
+        endcase
+      end
+      n   = width * r + v - 1;
+      pos = size * ((phase + 3) % 4) + n;
+      if (phase == 2 && n == 0 && just_cur == JUST_INC && !ais_cur) return 8'h00;
+      return data(pos, (pos < size) ? ptr_old : ptr);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Path description
   // ===========================================================================
 
@@ -132,6 +335,18 @@ package fzo_tb_pkg;
     longint      sent_base;
     longint      spe_start                      [$];
 
+    // VT structure of an STS-1, group type 3 for an unused group
+    bit          lo_vt;
+    int unsigned vt_type                        [VT_GROUPS];
+    fzo_tb_trib  trib[int unsigned];
+    int          col_trib                       [SPE_COLS];
+    int unsigned col_v                          [SPE_COLS];
+    int          h4_force;
+    bit          lo_log_on;
+    fzo_tb_lo_event lo_log                      [$];
+    int unsigned spe_frame;
+    int unsigned spe_j1;
+
     function new(int unsigned head, int unsigned size, int unsigned sts_num, int unsigned ptr);
       int unsigned stride;
       this.head     = head;
@@ -146,6 +361,7 @@ package fzo_tb_pkg;
       z3            = 8'h00;
       k3            = 8'h00;
       n1            = 8'h00;
+      h4_force      = -1;
       j1_trace.push_back(8'h00);
       // An STS-Nc of N = 3k takes k STS-3 groups of one lane, members in slot order.
       if (size == 1) begin
@@ -161,6 +377,74 @@ package fzo_tb_pkg;
         list.sort();
         foreach (list[i]) slot.push_back(list[i]);
       end
+    endfunction
+
+    // Seven VT groups of the given types. Tributary t starts at pointer
+    // ptr_base + 3*t within its range.
+    function void set_vt(const ref int unsigned types[VT_GROUPS], input int unsigned ptr_base);
+      byte_t trace[16];
+      lo_vt   = 1;
+      vt_type = types;
+      trib.delete();
+
+      // The first bytes of a VT-structured SPE repeat every multiframe, so a
+      // J1 trace of distinct bytes keeps the sink's SPE match unique.
+      make_trace16("ABCDEFGHIJKLMNO", trace);
+      j1_trace.delete();
+      foreach (trace[i]) j1_trace.push_back(trace[i]);
+      j1_index = 0;
+
+      for (int unsigned g = 0; g < VT_GROUPS; g++)
+      for (int unsigned m = 0; m < trib_members(types[g]); m++) begin
+        int unsigned key = 4 * g + m;
+        fzo_tb_trib  t = new(TRIBS_PER_SLOT * head + key, types[g], 0);
+        t.ptr     = (ptr_base + 3 * key) % t.range;
+        t.ptr_old = t.ptr;
+        trib[key] = t;
+      end
+      foreach (col_trib[c]) begin
+        int k = (c >= 1 && c <= 28) ? c - 1 : (c >= 30 && c <= 57) ? c - 2 :
+                (c >= 59) ? c - 3 : -1;
+        int unsigned g, j;
+        col_trib[c] = -1;
+        col_v[c]    = 0;
+        if (k < 0) continue;
+        g = k % 7;
+        j = k / 7;
+        case (types[g])
+          0: begin
+            col_trib[c] = 4 * g + j % 4;
+            col_v[c]    = j / 4;
+          end
+          1: begin
+            col_trib[c] = 4 * g + j % 3;
+            col_v[c]    = j / 3;
+          end
+          2: begin
+            col_trib[c] = 4 * g;
+            col_v[c]    = j;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // SLOT register word of the low-order pointer interpreter
+    function bit [31:0] slot_word();
+      bit [31:0] word = '0;
+      if (!lo_vt) return word;
+      word[1:0] = 2'd1;
+      for (int unsigned g = 0; g < VT_GROUPS; g++) word[2*g+2+:2] = 2'(vt_type[g]);
+      return word;
+    endfunction
+
+    function void log_lo(int key, byte_t value, int unsigned spe_byte);
+      int unsigned    k = spe_j1 + spe_byte;
+      fzo_tb_lo_event e = new();
+      e.frame = spe_frame + (k >= ROW3_POS) + (k >= SPE_POS + ROW3_POS);
+      e.key   = key;
+      e.value = value;
+      lo_log.push_back(e);
     endfunction
 
     function byte_t next_trace();
@@ -320,6 +604,7 @@ package fzo_tb_pkg;
         4:       return p.f2;
         5: begin
           byte_t h4 = {6'b111111, 2'(p.h4_count)};
+          if (p.h4_force >= 0) h4[1:0] = 2'(p.h4_force);
           p.h4_count++;
           return h4;
         end
@@ -334,14 +619,24 @@ package fzo_tb_pkg;
       int unsigned n = p.size;
       int unsigned row_len = SPE_COLS * n;
       int unsigned stuff_members = (n >= 3) ? n / 3 : 1;
+      // the H4 of the SPE before gives the multiframe phase
+      int unsigned phase = (p.h4_count + 3) % 4;
+      bit log = p.lo_vt && p.lo_log_on;
       spe = new[SPE_POS * n];
+      if (log) p.log_lo(LO_EV_SPE, 8'h00, 0);
       for (int unsigned r = 0; r < ROWS; r++) begin
         for (int unsigned c = 0; c < SPE_COLS; c++) begin
           for (int unsigned m = 0; m < n; m++) begin
             int unsigned i = r * row_len + c * n + m;
-            if (c == 0 && m == 0) spe[i] = poh_byte(p, r);
-            else if (p.unequipped) spe[i] = 8'h00;
+            if (c == 0 && m == 0) begin
+              spe[i] = poh_byte(p, r);
+              if (log && r == 5) p.log_lo(LO_EV_H4, spe[i], 5 * SPE_COLS);
+            end else if (p.unequipped) spe[i] = 8'h00;
             else if (n == 1 && (c == 29 || c == 58)) spe[i] = 8'h00;
+            else if (p.lo_vt && p.col_trib[c] >= 0) begin
+              spe[i] = p.trib[p.col_trib[c]].next_byte(phase, r, p.col_v[c]);
+              if (log && r == 0 && p.col_v[c] == 0) p.log_lo(p.col_trib[c], spe[i], c);
+            end
             else if (n > 3 && c == 0 && m < stuff_members) spe[i] = 8'h00;
             else spe[i] = byte_t'($urandom);
           end
@@ -419,6 +714,8 @@ package fzo_tb_pkg;
         if (k == j1) begin
           if (p.keep_bytes) p.spe_start.push_back(p.sent_base + p.sent.size());
           p.tail.delete();
+          p.spe_frame = rec.number;
+          p.spe_j1    = j1;
           make_spe(p, spe);
           foreach (spe[i]) p.tail.push_back(spe[i]);
         end

@@ -1035,6 +1035,233 @@ package fzo_tb_test_pkg;
   endclass
 
   // ===========================================================================
+  // Low-order layer
+  // ===========================================================================
+
+  // Every STS-1 carries 28 VT1.5 and justifies once every four frames, and
+  // every VT pointer moves. The sink follows each tributary by the VT pointers
+  // it sees on the drop bus and counts its bytes against the source.
+  class test_lo_fullline extends test_fullline;
+    int unsigned vt_every;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name     = "lo_fullline";
+      vt_every = 4;
+      void'($value$plusargs("vt_every=%d", vt_every));
+    endfunction
+
+    function void provision();
+      int unsigned types[VT_GROUPS] = '{default: 0};
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        fzo_tb_path p = env.src.add_path(s, 1, 100 + 2 * s);
+        p.set_vt(types, 20 + s % 8);
+      end
+    endfunction
+
+    task config_paths();
+      foreach (env.src.path[h]) env.apb.write(U_LPI, LPI_SLOT + h, env.src.path[h].slot_word());
+    endtask
+
+    // A tributary moves once in vt_every multiframes, odd members up and even
+    // members down, each STS-1 and group at its own phase.
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      super.frame_plan(src, number);
+      if (number < 6 || number % 4 != 0) return;
+      foreach (src.path[h]) begin
+        fzo_tb_path p = src.path[h];
+        foreach (p.trib[k]) begin
+          if ((number / 4 + h + k / 4) % vt_every != 0) continue;
+          p.trib[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
+        end
+      end
+    endfunction
+
+    task run();
+      start(1, 0);
+      env.sink.tally = 1;
+      hpi_slots      = '{0};
+      chk_frm        = 1;
+      poll_frames(0, frames);
+      report();
+      report_lo();
+    endtask
+
+    function void report_lo();
+      int unsigned bytes = 0;
+      int unsigned v5 = 0;
+      int unsigned adj = 0;
+      int unsigned lost = 0;
+      int unsigned duplicated = 0;
+      int unsigned mismatched = 0;
+      int unsigned v1 = 0;
+      int unsigned v1_faults = 0;
+      int unsigned tribs = 0;
+      int unsigned silent = 0;
+      foreach (env.sink.head[h]) begin
+        fzo_tb_drop_lo lo = env.sink.head[h].lo;
+        if (lo == null) continue;
+        v1 += lo.v1_checked;
+        v1_faults += lo.v1_faults;
+        foreach (lo.trib[k]) begin
+          fzo_tb_drop_trib t = lo.trib[k];
+          tribs++;
+          bytes += t.bytes_checked;
+          v5 += t.v5_checked;
+          adj += t.inc_seen + t.dec_seen;
+          lost += t.lost;
+          duplicated += t.duplicated;
+          mismatched += t.mismatched;
+          if (t.bytes_checked == 0) silent++;
+        end
+      end
+      $display("FIGURE top_%s_tributaries %0d", name, tribs);
+      $display("FIGURE top_%s_trib_bytes_checked %0d", name, bytes);
+      $display("FIGURE top_%s_trib_v5_checked %0d", name, v5);
+      $display("FIGURE top_%s_trib_adjustments %0d", name, adj);
+      $display("FIGURE top_%s_v1_marks_checked %0d", name, v1);
+      $display("FIGURE top_%s_v1_mark_faults %0d", name, v1_faults);
+      $display("FIGURE top_%s_trib_bytes_lost %0d", name, lost);
+      $display("FIGURE top_%s_trib_bytes_duplicated %0d", name, duplicated);
+      $display("FIGURE top_%s_trib_bytes_mismatched %0d", name, mismatched);
+      if (silent != 0) env.fail($sformatf("%0d tributaries had no byte checked", silent));
+      if (adj == 0) env.fail("no VT pointer adjustment reached the drop bus");
+      if (lost + duplicated + mismatched + v1_faults != 0)
+        env.fail($sformatf(
+                 "tributaries: %0d bytes lost, %0d duplicated, %0d wrong, %0d V1 marks misplaced",
+                 lost,
+                 duplicated,
+                 mismatched,
+                 v1_faults
+                 ));
+    endfunction
+  endclass
+
+  // VT pointer events on three STS-1s of mixed structure, compared with the
+  // model's tributary records and H4 machines in every frame. STS-1 2 loses
+  // its H4 multiframe while its VT pointers keep moving.
+  class test_lo_ptr extends fzo_tb_path_test;
+    fzo_tb_lpi_model lpi;
+    int unsigned     watch    [$];
+    int unsigned     first_check;
+    int unsigned     mismatches;
+    int unsigned     compared;
+
+    function new(fzo_tb_env env);
+      super.new(env, "lo_ptr");
+      lpi         = new();
+      first_check = 28;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      int unsigned vt2[VT_GROUPS] = '{default: 1};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 20);
+      p.set_vt(vt15, 10);
+      p = env.src.add_path(1, 1, 60);
+      p.set_vt(mixed, 30);
+      p = env.src.add_path(2, 1, 100);
+      p.set_vt(vt2, 5);
+      for (int unsigned s = 3; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      for (int unsigned s = 0; s < 3; s++) lpi.add(env.src.path[s]);
+      watch = '{1, 2, 3, 5, 6, 9, 28 + 0, 28 + 4, 28 + 8, 28 + 12, 56 + 0, 56 + 1, 56 + 2, 56 + 3};
+    endfunction
+
+    task config_paths();
+      for (int unsigned s = 0; s < 3; s++)
+      env.apb.write(U_LPI, LPI_SLOT + s, env.src.path[s].slot_word());
+    endtask
+
+    function fzo_tb_trib trib(int unsigned index);
+      return env.src.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      // justifications, a new pointer with NDF and one without
+      case (number)
+        28: begin
+          trib(1).just_next  = JUST_INC;
+          trib(2).just_next  = JUST_DEC;
+          trib(32).just_next = JUST_INC;
+          trib(36).just_next = JUST_DEC;
+        end
+        36: begin
+          trib(3).ndf_next  = (trib(3).ptr + 20) % trib(3).range;
+          trib(28).ndf_next = (trib(28).ptr + 7) % trib(28).range;
+          trib(28).new_next = 1;
+        end
+        44: trib(5).ais = 1;
+        64: begin
+          trib(5).ais      = 0;
+          trib(5).ndf_next = trib(5).ptr;
+        end
+        default: ;
+      endcase
+
+      // invalid pointers for nine multiframes, then normal ones again
+      if (number >= 44 && number < 80) trib(6).word_override = 16'h0000;
+
+      // H4 held at 0 for twelve frames while VT pointers keep moving
+      if (number >= 48 && number < 60) src.path[2].h4_force = 0;
+      else src.path[2].h4_force = -1;
+      if (number >= 40 && number < 72 && number % 8 == 0) begin
+        trib(56).just_next = JUST_INC;
+        trib(57).just_next = JUST_DEC;
+      end
+      if (number == 52) trib(58).ndf_next = 40;
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      bit [31:0] model_value;
+      lpi.frame(number);
+      if (number < first_check) return;
+      if (number == first_check)
+        foreach (lpi.trib[t])
+        if (lpi.trib[t].state != P_NORM)
+          env.fail($sformatf("model: tributary %0d not in NORM at frame %0d", t, number));
+      for (int unsigned s = 0; s < 3; s++) begin
+        env.apb.read(U_LPI, LPI_PATH + s, value);
+        model_value = 32'(lpi.mf[s].path_word());
+        // SEQ is compared only through IM and LOM
+        value[7:5]       = 0;
+        model_value[7:5] = 0;
+        compare($sformatf("frame %0d: PATH %0d", number, s), value, model_value);
+      end
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        compare($sformatf("frame %0d: TRIB %0d", number, t), value, lpi.trib_word(t));
+      end
+    endtask
+
+    function void compare(string where, bit [31:0] value, bit [31:0] model_value);
+      compared++;
+      if (env.verbose) $display("%s reads %08h, model %08h", where, value, model_value);
+      if (value == model_value) return;
+      mismatches++;
+      defer($sformatf("%s reads %08h, model %08h", where, value, model_value));
+    endfunction
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      foreach (lpi.trib[t]) begin
+        fzo_tb_trib_model m = lpi.trib[t];
+        if (env.verbose)
+          $display("model tributary %0d state %0d offset %0d inc %0d dec %0d", t, m.state,
+                   m.offset, m.inc_count, m.dec_count);
+      end
+      end_deferred();
+    endtask
+  endclass
+
+  // ===========================================================================
   // One-second BIP counts in the correlator
   // ===========================================================================
 
@@ -2157,6 +2384,14 @@ package fzo_tb_test_pkg;
       end
       "fullline": begin
         test_fullline t = new(env);
+        return t;
+      end
+      "lo_fullline": begin
+        test_lo_fullline t = new(env);
+        return t;
+      end
+      "lo_ptr": begin
+        test_lo_ptr t = new(env);
         return t;
       end
       "reset_core": begin
