@@ -1146,6 +1146,11 @@ package fzo_tb_test_pkg;
     int unsigned     first_check;
     int unsigned     mismatches;
     int unsigned     compared;
+    // frames in which the model held each condition
+    int unsigned     seen_ais;
+    int unsigned     seen_lop;
+    int unsigned     seen_lom;
+    int unsigned     seen_moves;
 
     function new(fzo_tb_env env);
       super.new(env, "lo_ptr");
@@ -1167,7 +1172,7 @@ package fzo_tb_test_pkg;
       for (int unsigned s = 3; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
       lpi.sdh = sdh;
       for (int unsigned s = 0; s < 3; s++) lpi.add(env.src.path[s]);
-      watch = '{1, 2, 3, 5, 6, 9, 28 + 0, 28 + 4, 28 + 8, 28 + 12, 56 + 0, 56 + 1, 56 + 2, 56 + 3};
+      watch = '{1, 2, 3, 5, 6, 9, 28 + 0, 28 + 4, 28 + 8, 28 + 12, 56 + 0, 56 + 1, 56 + 2, 56 + 4};
     endfunction
 
     task config_paths();
@@ -1236,6 +1241,9 @@ package fzo_tb_test_pkg;
         env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
         compare($sformatf("frame %0d: TRIB %0d", number, t), value, lpi.trib_word(t));
       end
+      if (lpi.trib[5].state == P_AIS) seen_ais++;
+      if (lpi.trib[6].state == P_LOP) seen_lop++;
+      if (lpi.mf[2].lom) seen_lom++;
     endtask
 
     function void compare(string where, bit [31:0] value, bit [31:0] model_value);
@@ -1251,12 +1259,12 @@ package fzo_tb_test_pkg;
       poll_frames(0, frames);
       $display("FIGURE top_%s_words_compared %0d", name, compared);
       $display("FIGURE top_%s_mismatches %0d", name, mismatches);
-      foreach (lpi.trib[t]) begin
-        fzo_tb_trib_model m = lpi.trib[t];
-        if (env.verbose)
-          $display("model tributary %0d state %0d offset %0d inc %0d dec %0d", t, m.state,
-                   m.offset, m.inc_count, m.dec_count);
-      end
+      foreach (lpi.trib[t]) seen_moves += lpi.trib[t].inc_count + lpi.trib[t].dec_count;
+      $display("FIGURE top_%s_model_frames_ais_lop_lom %0d %0d %0d", name, seen_ais, seen_lop,
+               seen_lom);
+      $display("FIGURE top_%s_model_moves %0d", name, seen_moves);
+      if (seen_ais == 0 || seen_lop == 0 || seen_lom == 0 || seen_moves == 0)
+        defer("the plan did not bring the model through AIS-V, LOP-V, LOM and justifications");
       end_deferred();
     endtask
   endclass
