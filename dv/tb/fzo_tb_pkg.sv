@@ -155,7 +155,8 @@ package fzo_tb_pkg;
     bit          rfi;
     bit          rei;
     byte_t       k4;
-    byte_t       z7;
+    byte_t       k4_bit1  [$];
+    int unsigned k4_index;
     byte_t       j2_trace [$];
     int unsigned j2_index;
     bit          bip_flip;
@@ -164,6 +165,10 @@ package fzo_tb_pkg;
     byte_t       bip_prev;
     byte_t       tail     [$];
     int unsigned spe_num;
+
+    // marks of the last byte made, as the low-order interpreter gives them
+    bit          last_spe;
+    bit          last_start;
 
     // VT SPE bytes as generated, kept for the drop-bus check
     bit          keep_bytes;
@@ -245,7 +250,11 @@ package fzo_tb_pkg;
       j2_index = (j2_index + 1 == j2_trace.size()) ? 0 : j2_index + 1;
       spe[2*size] = 8'h00;
       spe[3*size] = k4;
-      spe[3*size+1] = z7;
+      // K4 bit 1 carries the extended label frame when a sequence is given
+      if (k4_bit1.size() > 0) begin
+        spe[3*size][7] = k4_bit1[k4_index][0];
+        k4_index       = (k4_index + 1 == k4_bit1.size()) ? 0 : k4_index + 1;
+      end
       bip_prev = bip8(spe, 0, spe.size());
       bip_flip = 0;
       tail.delete();
@@ -258,6 +267,8 @@ package fzo_tb_pkg;
     function byte_t data(int unsigned pos, int unsigned off);
       byte_t value;
       if (ais_cur) return 8'hFF;
+      last_spe   = 1;
+      last_start = (pos == off);
       if (pos == off) make_spe();
       value = (tail.size() > 0) ? tail.pop_front() : 8'h00;
       if (keep_bytes && spe_num > 0) begin
@@ -274,6 +285,8 @@ package fzo_tb_pkg;
     // Byte of SPE row r and own column v in an SPE of multiframe phase ph
     function byte_t next_byte(int unsigned phase, int unsigned r, int unsigned v);
       int unsigned n, pos;
+      last_spe   = 0;
+      last_start = 0;
       if (r == 0 && v == 0) begin
         case (phase)
           0: begin
