@@ -103,9 +103,12 @@ module tb_lpm
   // Host window
   // ===========================================================================
 
+  semaphore win_lock = new(1);
+
   task automatic win_access(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit err);
     int unsigned waited = 0;
+    win_lock.get();
     @(negedge clk);
     win_req.req   = 1;
     win_req.write = write;
@@ -121,6 +124,7 @@ module tb_lpm
     if (!win_rsp.ack) fail($sformatf("window access %05h not answered", addr));
     @(negedge clk);
     win_req.req = 0;
+    win_lock.put();
   endtask
 
   task automatic cfg_write(int unsigned t);
@@ -135,12 +139,15 @@ module tb_lpm
                  rdata, err);
   endtask
 
-  // A status read is compared with the model before and after it
+  // The model applies a byte when it enters the unit and the design up to
+  // RECORD_LAT cycles later, so a read is compared with the model as it stood
+  // a few cycles before the request and as it stands at the answer.
   task automatic check_status(int unsigned t);
     bit [31:0] rdata;
     bit        err;
     bit [31:0] before_read = model.rec_of(t).status();
     int unsigned a = 32 * (t / 28) + t % 28;
+    repeat (RECORD_LAT + 2) @(negedge clk);
     win_access(0, 'h4000 + a, 0, rdata, err);
     status_checked++;
     if (err) fail($sformatf("status of tributary %0d answered with err", t));
@@ -153,8 +160,10 @@ module tb_lpm
     bit [31:0] rdata;
     bit        err;
     int unsigned a = 32 * (t / 28) + t % 28;
+    int unsigned before_read = model.rec_of(t).crc_errors;
+    repeat (RECORD_LAT + 2) @(negedge clk);
     win_access(0, 'h6000 + a, 0, rdata, err);
-    if (rdata != 32'(model.rec_of(t).crc_errors))
+    if (rdata != 32'(before_read) && rdata != 32'(model.rec_of(t).crc_errors))
       fail($sformatf("J2 CRC count of tributary %0d reads %0d, model %0d", t, rdata,
                      model.rec_of(t).crc_errors));
   endtask
@@ -244,9 +253,10 @@ module tb_lpm
   endtask
 
   // Output checks at every negedge, after the inputs of the cycle are driven
+  always @(posedge clk) if (rst_n) cycle++;
+
   always @(negedge clk) begin
     if (rst_n) begin
-      cycle++;
 
       // AIS lookup answered BACK_LAT cycles after the lookup
       for (int l = 0; l < LANE_NUM; l++) begin
