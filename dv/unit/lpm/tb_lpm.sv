@@ -483,6 +483,21 @@ module tb_lpm
     lpi_clr = '0;
   endtask
 
+  // The model must have reached the states each test is written for
+  function automatic void plan_reached();
+    bit ok = 1;
+    case (test_name)
+      "label": ok = model.rec_of(1).plm && model.rec_of(112).uneq &&
+                    (sdh ? model.rec_of(113).vcais : model.rec_of(113).plm);
+      "j2": ok = model.rec_of(0).j2_ok && !model.rec_of(0).tim && model.rec_of(1).tim &&
+                 model.rec_of(2).crc_errors > 0 && model.rec_of(113).j2_ok;
+      "ext": ok = model.rec_of(0).ext_ok && !model.rec_of(0).plm && model.rec_of(1).plm;
+      "erdi": ok = model.rec_of(1).rdic_bit() && model.rec_of(2).rdip_bit();
+      default: ;
+    endcase
+    if (!ok) fail("the model did not reach the states the test is written for");
+  endfunction
+
   // Host traffic: status reads of the watched tributaries, or of random ones
   // in a full lane
   task automatic host_loop();
@@ -538,6 +553,7 @@ module tb_lpm
     $display("FIGURE lpm_%s_bip_counted %0d", test_name, bip_counted);
     foreach (watch[i]) $display("model tributary %0d status %08h", watch[i], model.rec_of(watch[i]).status());
     if (records_checked == 0 || status_checked == 0) fail("nothing was checked");
+    plan_reached();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
