@@ -29,8 +29,10 @@ finding whose covering test does not exist yet says so.
      - The stream and the FIFO carry the high-order J1 and the low-order start
        as separate marks. Only the high-order J1 drives the pointer generator,
        and ``drop_j1`` marks it alone.
-     - ``es_lo_marks`` (elastic store unit test). The full-line case with
-       VT-structured payload at the top level is not built yet.
+     - ``es_lo_marks`` (elastic store unit test), ``top_lo_fullline_noloss``
+       and ``top_lo_fullline_48`` (28 VT1.5 in every STS-1: V1 marks on the
+       V1 bytes only, no NDF after settling, every tributary byte out equals
+       in). AU-4s with TU-3s at the top level are not built yet.
    * - R2
      - Transmit pointers taken from add-bus marks. A VT decrement shows on V3
        two frames after V1/V2 were sent, and an STS justification shows well
@@ -68,8 +70,11 @@ finding whose covering test does not exist yet says so.
        outside the provisioned structure report nothing.
      - Lane memory scrub rules in ``common_*`` tests. ``top_reprov_sonet`` and
        ``top_reprov_sdh`` split an STS-3c in TIM and UNEQ into STS-1s and back,
-       and check that every record left behind reads its initial state. The
-       low-order case needs the low-order units, not built yet.
+       and check that every record left behind reads its initial state.
+       ``lpm_clear`` clears a VT group in the low-order path monitor (fails,
+       see the known issues). The top-level case of a VT group changed while
+       a member is in LOP-V, and of tributaries under AIS-P, is planned
+       (``top_lo_reprov``) and not built yet.
    * - R6
      - FIFOs of a concatenated group never aligned. Turning three STS-1s with
        different fills into an STS-3c leaves members behind the head for good,
@@ -229,8 +234,12 @@ requirements in the same way. The findings are given in the following table.
        ``common_lane_mem_dense_odd`` and ``common_lane_mem_dense_small``, and
        ``lpi_full_lane``, ``lpi_full_lane_full_rate`` and
        ``lpi_full_lane_192`` (28 VT1.5 on every slot with equal pointers and
-       host reads running, no pointer update lost). The full-line VT1.5 test
-       at the top level is not built yet.
+       host reads running, no pointer update lost), ``lpm_full_lane*`` (the
+       same for the path monitor, with status reads running).
+       ``top_lo_fullline_noloss`` carries 28 VT1.5 in every STS-1 with every
+       STS and VT pointer moving and loses no tributary byte. It polls no
+       tributary record, so TRIB reads under a full line run only in
+       ``top_lo_ptr_*`` (48 slots).
    * - T2
      - The correlator cannot take four records a cycle. With equal VT
        pointers the fixed-position records of 5,376 tributaries arrive at four
@@ -239,8 +248,10 @@ requirements in the same way. The findings are given in the following table.
      - high
      - Per-channel correlator tables are split by lane and banked like the
        lane memories, one read-modify-write per lane per valid cycle.
-     - Not covered yet. Planned: full line of VT1.5 with equal pointers at a
-       BER of 1e-3, every tributary's defects and counts against the model.
+     - Not covered yet. ``lpm_full_lane*`` show the path monitor sending a
+       record in every valid cycle of a full lane. Planned: full line of
+       VT1.5 with equal pointers at a BER of 1e-3, every tributary's defects
+       and counts against the model (``top_lo_ber``).
    * - T3
      - REI pending counts report errors that never happened. A VT1.5 block
        with both BIP-2 bits wrong adds two and sends REI-V twice. With M1-only

@@ -113,10 +113,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The FIFO and the pointer generator have no proof. A 768 by 10 FIFO per
        lane tiles onto 128 by 64 macros and wastes most of their width.
    * - LO pointer
-     - The unit is tested by its bring-up bench and by its unit testbench with
-       its own model (``dv/unit/lpi``). No top-level test provisions a
-       VT-structured slot yet, because the top-level model and line source do
-       not build low-order structures.
+     - The top-level line source builds VT-structured STS-1s only, so the TU-3
+       and TUG-2 structures of an AU-4 are tested in the unit testbench
+       (``dv/unit/lpi``) alone.
    * - LO pointer
      - ``mf_valid`` passes unchanged (0) on slots that are not VT-structured
        and with ``LO_EN = 0``, so the path monitor cannot read LOM from it
@@ -147,11 +146,36 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
+   * - Top level
+     - The top-level model of the low-order layer covers the pointers and the
+       H4 multiframe. Low-order path defects, BIP-2 and REI-V counts, AIS-V and
+       TU-3 AIS on the drop bus, the reprovisioning of a VT group, a TU-3 in
+       an AU-4 and the full line at a BER of 1e-3 have no top-level test yet
+       (planned tests in the verification plan, section 9).
+   * - Top level
+     - The tributary byte counts and V1 mark checks of the drop-bus sink have
+       not been shown to fail on purpose.
 
 3. Failing tests and open mutants
 =================================
 
-No top-level test fails. The tests of the receive-path rework (reprovisioning,
+No top-level test fails. The unit tests of the low-order path monitor fail
+as listed in the following table.
+
+=========================  ==============================================================
+Test                       Reason
+=========================  ==============================================================
+``lpm_*`` (16 tests)       The unit is a shell on this branch: no event record, status
+                           reads answer with ``err``. Against the built unit, merged into
+                           a scratch copy, all but ``lpm_clear`` pass.
+``lpm_clear``              Against the built unit: after CLR_VTG of slot 0, group 1 at
+                           the end of frame 20, the status of tributary 5 reads
+                           0x0004_0000 (live) in rows 0 to 3 of frame 21, before any V3,
+                           V5, J2 or K4 byte of it has entered. The specification gives
+                           the initial state (0) until such a byte.
+=========================  ==============================================================
+
+The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
 the design with its clears, hold, CRC-7 and single provisioning register.
 
@@ -190,11 +214,13 @@ Target                                             State                       M
 =================================================  ==========================  =================================
 Receive latency at most 96 cycles                  Met, 27 to 28 cycles        ``make test`` (``top_latency_48``,
                                                                                ``top_latency_192``)
-Full line, no byte lost or duplicated              Met for STS-level payload   ``make test``
-                                                   (no VT structure at the     (``top_fullline_noloss``)
-                                                   top level yet)
+Full line, no byte lost or duplicated              Met, STS-level payload and  ``make test``
+                                                   28 VT1.5 in every STS-1     (``top_fullline_noloss``,
+                                                                               ``top_lo_fullline_noloss``)
 Every defect declared and cleared in the same      Met for the RS, MS and HO   ``make test`` (``top_*``)
-frame as the reference model                       path layers built
+frame as the reference model                       path layers, and LOP-V,
+                                                   AIS-V and LOM in the
+                                                   low-order pointers
 384 MHz on ASAP7                                   Not met, -484 ps in the     ``make synth UNIT=fzo_rx_lpi``
                                                    low-order pointer unit at
                                                    the slow corner before

@@ -145,6 +145,37 @@ it fails. A test prints ``TEST PASSED`` only after its last check. Any
 mismatch prints ``TEST FAILED`` with the frame, the register value and the
 model value. Measured values are printed on lines starting with ``FIGURE``.
 
+1.7 Low-order structures
+------------------------
+
+An STS-1 of the line source can carry seven VT groups of VT1.5, VT2 or VT6
+in any mix, laid out as the low-order pointer specification gives them. Each
+tributary builds its own VT SPE (V5 with the BIP-2 of the previous VT SPE,
+REI, RFI, label and RDI, J2 from its trace, N2, K4 with an optional bit-1
+sequence, random payload) and places it by its own pointer. Per multiframe a
+test can justify a VT pointer up or down, send NDF or a new pointer without
+NDF, send AIS-V or replace the pointer word. H4 follows the SPE count, so that
+the H4 of one SPE gives the phase of the next, and a test can hold it at a
+value to lose the multiframe. The J1 of a VT-structured STS-1 carries a
+16-byte trace of distinct bytes, because the first bytes of its SPEs repeat
+every multiframe and would otherwise match more than one SPE sent.
+
+For every VT-structured STS-1 the drop-bus sink counts SPE bytes from each
+J1 mark and takes the multiframe phase from the ``drop_v1`` marks. From the
+fifth frame after its own settling time it checks that a V1 mark lies on
+every V1 byte of a phase-0 SPE and on no other byte, decodes each tributary's
+V1 and V2 as the drop bus carries them (a legal increment, decrement or NDF
+only), follows the justification opportunities at V3 and compares every VT
+SPE byte with the bytes the source sent for that tributary. A V5 away from
+the start of a VT SPE sent counts lost or duplicated bytes, as for a J1.
+
+The source also logs, with the frame in which each is sent, the SPE start,
+the V bytes and the H4 of the STS-1s a test names. The low-order pointer
+model reads this log up to the polled frame and runs an H4 machine per STS-1
+(IM, OOM, LOM, phase) and a pointer machine per tributary with the rules of
+the high-order head over the tributary's own offset range. A record starts
+with a pending clear that the first V2 applies without interpretation.
+
 2 Reference model
 =================
 
@@ -197,6 +228,8 @@ Consequent actions        AIS-P per path from the pointer state, server     Corr
                           fail and the TIM, UNEQ and PLM choices            drop H1 and H2
 One-second counts         Near-end and far-end counts per second for RS,    RS_PM0, MS_PM0, PATH_PM0
                           MS and paths
+Low-order pointers        H4 machine per VT-structured STS-1, pointer       LO pointer PATH and TRIB
+                          machine per VT1.5, VT2 and VT6, SONET window
 ========================  ================================================  =============================
 
 B3 counts leave the path monitor only in event records to the defect
@@ -344,6 +377,17 @@ top_prov_sdh                 48     82      A path in TIM with no AIS-P on TIM g
                                             with no AIS-P and no NDF, and three paths in UNEQ, PLM and TIM step
                                             through the AIS choices of the path configuration
 top_prov_sonet               48     82      The same in SONET mode
+top_lo_fullline_48           48     32      Every STS-1 with 28 VT1.5 justifying once every four frames, every
+                                            VT pointer moving once in four multiframes: V1 marks and every
+                                            tributary byte on the drop bus
+top_lo_fullline_noloss       192    28      The same on the full line (5,376 VT1.5): no tributary byte lost
+                                            or duplicated
+top_lo_ptr_sonet             48     100     Three STS-1s of VT1.5, mixed groups and VT2: increments,
+                                            decrements, NDF, a new pointer without NDF, AIS-V for 5
+                                            multiframes, invalid pointers for 9 multiframes (LOP-V), H4 held
+                                            at 0 for 12 frames (LOM) while VT pointers move, PATH and TRIB
+                                            against the model in every frame from frame 28
+top_lo_ptr_sdh               48     100     The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -392,6 +436,12 @@ C33   Trace returning to an earlier accepted message               top_hpm_trace
 C34   16-byte J1 message with a CRC-7 error                        top_hpm_trace_crc_sdh
 C35   PT to NIM and back on a path in TIM                          top_prov_*
 C36   Each AIS choice of TIM, UNEQ and PLM in the path monitor     top_prov_*
+C37   VT pointer increment and decrement carried to the drop bus   top_lo_fullline_*
+C38   VT1.5, VT2 and VT6 groups in one STS-1                       top_lo_ptr_*
+C39   AIS-V entered and left by NDF                                top_lo_ptr_*
+C40   LOP-V after invalid pointers, left by three new pointers     top_lo_ptr_*
+C41   LOM while VT pointers move, and the pointers after IM        top_lo_ptr_*
+C42   New VT pointer accepted without NDF                          top_lo_ptr_*
 ====  ===========================================================  =======================================
 
 5 Measured figures
@@ -423,6 +473,12 @@ Figure                                     Test                 Meaning
                                            top_prov_*
 ``top_hpm_trace_crc_counts_compared``      top_hpm_trace_crc    Frames in which the J1 CRC error count
                                                                 was compared
+``top_lo_fullline_trib_bytes_checked``     top_lo_fullline_*    Tributary bytes compared on the drop bus
+``top_lo_fullline_trib_bytes_lost``,       top_lo_fullline_*    Tributary bytes lost, duplicated and
+``_duplicated``, ``_mismatched``                                otherwise wrong, counted by the sink
+``top_lo_fullline_v1_mark_faults``         top_lo_fullline_*    V1 marks missing or misplaced
+``top_lo_fullline_trib_adjustments``       top_lo_fullline_*    VT justifications seen on the drop bus
+``top_lo_ptr_words_compared``              top_lo_ptr_*         PATH and TRIB words compared
 ``top_<test>_cycles``                      every test           Core cycles simulated
 =========================================  ===================  =======================================
 
@@ -476,6 +532,12 @@ Q8    HPM and correlator: how soon does a record that       Within one superfram
                                                             correlator.
 Q9    Former member slot that becomes an STS-1 head:        It keeps the offset it held as a member, which the
       which offset marks its SPE while it is in LOP?        model takes as the reset value 0.
+Q10   Low-order pointer: does the first V2 after a SLOT     Yes, whether or not the path is in multiframe. The
+      write apply the pending clear when the path is not    tests compare from frame 28, when every machine has
+      yet in multiframe?                                    settled either way.
+Q11   Low-order path monitor: when does a status read see   Between the model state a few cycles before the
+      a byte that is in the unit's pipeline?                request and the state at the answer. Either is
+                                                            accepted.
 ====  ====================================================  =====================================================
 
 7 Results
@@ -553,6 +615,34 @@ design before the rework. On the reworked design the other top-level tests
 that were rerun (``top_env_selfcheck``, ``top_regs_header``, ``top_regs_header_192``,
 ``top_hpi_states_sonet``, ``top_hpm_c2_sdh``, ``top_es_drop_sonet``) pass.
 
+7.2 Low-order layer
+-------------------
+
+The low-order tests were run with ``scripts/run_tests.py`` (seed 1) against
+the committed design, whose low-order path monitor is still a shell. The
+results are summarized in the following table, with run times measured on a
+loaded machine.
+
+========================  ======  ========  =====================================================
+Test                      Result  Time      Note
+========================  ======  ========  =====================================================
+top_lo_fullline_48        pass    26 s      1,344 tributaries, 0 bytes lost, duplicated or wrong,
+                                            6,720 V1 marks checked
+top_lo_fullline_noloss    pass    478 s     5,376 tributaries, 1,471,072 tributary bytes checked,
+                                            4,032 VT justifications, 0 bytes lost, duplicated or
+                                            wrong, 0 V1 mark faults
+top_lo_ptr_sonet          pass    132 s     1,241 words compared, no mismatch
+top_lo_ptr_sdh            pass    75 s      The same, AIS-V in 12, LOP-V in 20 and LOM in 7 polled
+                                            frames of the model
+========================  ======  ========  =====================================================
+
+The tributary byte counts and V1 checks have not been shown to fail on
+purpose. The tests of the low-order path monitor's own bench (section 8) fail
+against the shell. They were also run against the monitor built on its own
+branch, merged into a scratch copy that was not committed. Fifteen of the
+sixteen pass there, and ``lpm_clear`` fails as ``doc/known_issues.rst``
+describes.
+
 8 Unit benches, proofs and mutants
 ==================================
 
@@ -561,6 +651,38 @@ from the unit specification and a cycle watchdog per test. The tests of each
 bench are listed with their content in the unit specification, and their
 cycle budgets are the watchdog limits in the benches. ``make test`` runs the
 unit benches and the top-level suite together.
+
+The low-order path monitor's bench (``dv/unit/lpm``) drives the unit with the
+marks that the low-order pointer specification gives, built from the same
+tributary sources as the top-level line source with every STS-1 pointer at
+522. Its model (``lpm_model.svh``) follows only the marks and the data, as the
+monitor specification describes: the byte table, BIP-2 and REI, label, RDI,
+RFI and ERDI filters, the extended label frame and J2 framing, CRC-7,
+acceptance and TIM. It checks every output word four cycles after its input,
+every event record of every V3 six cycles after it, and status reads of the
+watched tributaries against the model. At its end each test checks that the
+model reached the states the test is written for. The tests are listed in the
+following table.
+
+=========================  ======  =========================================================
+Test                       Frames  Case
+=========================  ======  =========================================================
+lpm_basic_sonet, _sdh      40      Four STS-1s of VT1.5, one mixed, one of VT2, random BIP-2
+                                   errors and REI, every record (SDH with every cycle valid)
+lpm_label_sonet, _sdh      110     UNEQ, PLM, VC-AIS, 001 against 100, PT and NIM, RDI-V and
+                                   RFI-V set and cleared, a label changed in service
+lpm_j2_sonet, _sdh         280     J2 acceptance with CRC-7, TIM, CRC errors counted
+lpm_erdi_sonet             110     ERDI codes 101, 110 and 010 from Z7, V5 bit 8 ignored
+lpm_ext_sdh                800     Extended label frame in K4 bit 1, accepted and mismatched
+lpm_ptr_sonet, _sdh        52      VT justifications and NDF, AIS-V, LOP-V, tributary and
+                                   path server fail (V5 not applied)
+lpm_ais                    20      AIS-V replacement of the looked-up tributaries
+lpm_clear                  32      CLR_VTG of a group: its records read the initial state
+lpm_full_lane              16      Every STS-1 of 28 VT1.5 with equal pointers, random BIP-2
+                                   errors, status reads of random tributaries running
+lpm_full_lane_full_rate    16      The same with every cycle valid
+lpm_full_lane_seed2, _3    16      The same on seeds 2 and 3
+=========================  ======  =========================================================
 
 The proofs run by ``make formal`` are listed in the following table. Every
 property is also written as a concurrent assertion in the unit's bound
@@ -612,4 +734,14 @@ Test                         Case                                               
 ``top_rdi_v_short_sonet``    The same in SONET: RDI-V in 20 consecutive transmitted V5      96
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
+``top_lo_defects``           UNEQ-V, PLM-V, TIM-V, RDI-V, ERDI-V and RFI-V declared and     120
+                             cleared in the model's frame, both standards
+``top_lo_bip2``              BIP-2 counts block for block through the one-second counts     22
+``top_lo_reprov``            A VT group of four VT1.5 changed to three VT2 while member 3   60
+                             is in LOP-V (defect, SF and interrupt clear), and an STS in
+                             AIS-P (every tributary counts defect seconds)
+``top_lo_tu3``               AU-4 with a TU-3 and two TUG-3s of TUG-2s: the VC-3 in its     40
+                             member slot's path record, TU-3 AIS on the drop bus
+``top_lo_ber``               Full line of VT1.5 with equal pointers at a BER of 1e-3:       16
+                             every tributary's defects and counts against the model
 ===========================  =============================================================  ======
