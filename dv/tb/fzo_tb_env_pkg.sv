@@ -17,6 +17,7 @@ package fzo_tb_env_pkg;
   localparam bit [3:0] U_HPI = 4'd3;
   localparam bit [3:0] U_LPI = 4'd4;
   localparam bit [3:0] U_HPM = 4'd5;
+  localparam bit [3:0] U_LPM = 4'd6;
   localparam bit [3:0] U_ES = 4'd7;
   localparam bit [3:0] U_DCPM = 4'd8;
 
@@ -74,6 +75,10 @@ package fzo_tb_env_pkg;
   localparam int unsigned LPI_ACTIVE = 'h200;
   localparam int unsigned LPI_PATH = 'h300;
   localparam int unsigned LPI_TRIB = 'h2000;
+
+  // low-order path monitor
+  localparam int unsigned LPM_CFG = 'h2000;
+  localparam int unsigned LPM_STATUS = 'h4000;
 
   // high-order path monitor
   localparam int unsigned HPM_IRQ_CHANGE = 'h000;

@@ -1295,38 +1295,41 @@ package fzo_tb_model_pkg;
       m.next_phase = m.im ? v : (m.cur_phase + 1) % 4;
     endfunction
 
-    // Every logged byte of the VT-structured STS-1s sent up to a frame
-    function void frame(int unsigned number);
+    // One logged byte of STS-1 h
+    function void event_in(int unsigned h, fzo_tb_lo_event e, int unsigned number);
+      fzo_tb_mf_model   m = mf[h];
       fzo_tb_trib_model t;
       ptr_state_e       prior_state;
+      if (e.key == LO_EV_SPE) begin
+        if (!m.run) begin
+          m.run        = 1;
+          m.next_phase = 0;
+        end
+        m.cur_phase = m.next_phase;
+        m.im_row0   = m.im;
+      end else if (e.key == LO_EV_H4) begin
+        if (m.run) h4(m, e.value);
+      end else if (m.run && e.vbyte) begin
+        t           = trib[TRIBS_PER_SLOT*h+e.key];
+        prior_state = t.state;
+        if (m.cur_phase == 0) begin
+          t.v1    = e.value;
+          t.v1_im = m.im;
+        end else if (m.cur_phase == 1) begin
+          if (t.pend) clear_record(t);
+          else if (m.im && t.v1_im) step(t, t.v1, e.value);
+        end
+        if (t.state != prior_state) changed_at[TRIBS_PER_SLOT*h+e.key] = number;
+      end
+    endfunction
+
+    // Every logged byte of the VT-structured STS-1s sent up to a frame
+    function void frame(int unsigned number);
       frame_now = number;
       foreach (path[h]) begin
-        fzo_tb_path     p = path[h];
-        fzo_tb_mf_model m = mf[h];
-        while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number)) begin
-          fzo_tb_lo_event e = p.lo_log.pop_front();
-          if (e.key == LO_EV_SPE) begin
-            if (!m.run) begin
-              m.run        = 1;
-              m.next_phase = 0;
-            end
-            m.cur_phase = m.next_phase;
-            m.im_row0   = m.im;
-          end else if (e.key == LO_EV_H4) begin
-            if (m.run) h4(m, e.value);
-          end else if (m.run) begin
-            t      = trib[TRIBS_PER_SLOT*h+e.key];
-            prior_state = t.state;
-            if (m.cur_phase == 0) begin
-              t.v1    = e.value;
-              t.v1_im = m.im;
-            end else if (m.cur_phase == 1) begin
-              if (t.pend) clear_record(t);
-              else if (m.im && t.v1_im) step(t, t.v1, e.value);
-            end
-            if (t.state != prior_state) changed_at[TRIBS_PER_SLOT*h+e.key] = number;
-          end
-        end
+        fzo_tb_path p = path[h];
+        while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number))
+          event_in(h, p.lo_log.pop_front(), number);
       end
     endfunction
 

@@ -123,9 +123,16 @@ package fzo_tb_pkg;
   localparam int LO_EV_H4 = -1;
 
   class fzo_tb_lo_event;
-    int    frame;
-    int    key;
-    byte_t value;
+    int          frame;
+    int          key;
+    byte_t       value;
+    // marks of a tributary byte
+    bit          vbyte;
+    int unsigned phase;
+    bit          spe;
+    bit          start;
+    bit          inc;
+    bit          dec;
   endclass
 
   class fzo_tb_trib;
@@ -356,6 +363,7 @@ package fzo_tb_pkg;
     int unsigned col_v                          [SPE_COLS];
     int          h4_force;
     bit          lo_log_on;
+    bit          lo_log_all;
     fzo_tb_lo_event lo_log                      [$];
     int unsigned spe_frame;
     int unsigned spe_j1;
@@ -451,13 +459,14 @@ package fzo_tb_pkg;
       return word;
     endfunction
 
-    function void log_lo(int key, byte_t value, int unsigned spe_byte);
+    function fzo_tb_lo_event log_lo(int key, byte_t value, int unsigned spe_byte);
       int unsigned    k = spe_j1 + spe_byte;
       fzo_tb_lo_event e = new();
       e.frame = spe_frame + (k >= ROW3_POS) + (k >= SPE_POS + ROW3_POS);
       e.key   = key;
       e.value = value;
       lo_log.push_back(e);
+      return e;
     endfunction
 
     function byte_t next_trace();
@@ -636,19 +645,29 @@ package fzo_tb_pkg;
       int unsigned phase = (p.h4_count + 3) % 4;
       bit log = p.lo_vt && p.lo_log_on;
       spe = new[SPE_POS * n];
-      if (log) p.log_lo(LO_EV_SPE, 8'h00, 0);
+      if (log) void'(p.log_lo(LO_EV_SPE, 8'h00, 0));
       for (int unsigned r = 0; r < ROWS; r++) begin
         for (int unsigned c = 0; c < SPE_COLS; c++) begin
           for (int unsigned m = 0; m < n; m++) begin
             int unsigned i = r * row_len + c * n + m;
             if (c == 0 && m == 0) begin
               spe[i] = poh_byte(p, r);
-              if (log && r == 5) p.log_lo(LO_EV_H4, spe[i], 5 * SPE_COLS);
+              if (log && r == 5) void'(p.log_lo(LO_EV_H4, spe[i], 5 * SPE_COLS));
             end else if (p.unequipped) spe[i] = 8'h00;
             else if (n == 1 && (c == 29 || c == 58)) spe[i] = 8'h00;
             else if (p.lo_vt && p.col_trib[c] >= 0) begin
-              spe[i] = p.trib[p.col_trib[c]].next_byte(phase, r, p.col_v[c]);
-              if (log && r == 0 && p.col_v[c] == 0) p.log_lo(p.col_trib[c], spe[i], c);
+              fzo_tb_trib t = p.trib[p.col_trib[c]];
+              bit         v_byte = (r == 0 && p.col_v[c] == 0);
+              spe[i] = t.next_byte(phase, r, p.col_v[c]);
+              if (log && (v_byte || p.lo_log_all)) begin
+                fzo_tb_lo_event e = p.log_lo(p.col_trib[c], spe[i], r * SPE_COLS + c);
+                e.vbyte = v_byte;
+                e.phase = phase;
+                e.spe   = t.last_spe;
+                e.start = t.last_start;
+                e.inc   = v_byte && phase == 2 && t.just_cur == JUST_INC;
+                e.dec   = v_byte && phase == 2 && t.just_cur == JUST_DEC;
+              end
             end
             else if (n > 3 && c == 0 && m < stuff_members) spe[i] = 8'h00;
             else spe[i] = byte_t'($urandom);

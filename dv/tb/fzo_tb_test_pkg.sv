@@ -7,6 +7,7 @@ package fzo_tb_test_pkg;
   import fzo_tb_pkg::*;
   import fzo_tb_model_pkg::*;
   import fzo_tb_env_pkg::*;
+  import fzo_tb_lpm_pkg::*;
 
   // ===========================================================================
   // Base test
@@ -1269,6 +1270,150 @@ package fzo_tb_test_pkg;
     endtask
   endclass
 
+  // Low-order path defects of two STS-1s against the monitor model, compared
+  // in every frame from frame 40, once both models and the design have
+  // settled. STS pointers are 0 and every V5 lies in tributary byte 0 to 13 of
+  // its frame, so that no V5, J2 or K4 is sent after the poll in row 8.
+  class test_lo_defects extends fzo_tb_path_test;
+    fzo_tb_lpi_model lpi;
+    lpm_model        lpm;
+    int unsigned     watch   [$];
+    int unsigned     first_check;
+    int unsigned     compared;
+    int unsigned     mismatches;
+
+    function new(fzo_tb_env env);
+      super.new(env, "lo_defects");
+      lpi         = new();
+      lpm         = new();
+      first_check = 40;
+    endfunction
+
+    function fzo_tb_trib trib(int unsigned index);
+      return env.src.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 0);
+      p.set_vt(vt15, 0);
+      p = env.src.add_path(1, 1, 0);
+      p.set_vt(mixed, 0);
+      for (int unsigned s = 2; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      for (int unsigned s = 0; s < 2; s++) begin
+        p = env.src.path[s];
+        lpi.add(p);
+        p.lo_log_all = 1;
+        foreach (p.trib[k]) begin
+          fzo_tb_trib t = p.trib[k];
+          t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+          t.ptr_old = t.ptr;
+          t.label   = 3'b010;
+          lpm.cfg_of(t.index).exp_label = 3'b010;
+        end
+      end
+      lpm.cfg_of(5).erdi_en  = 1;
+      lpm.cfg_of(29).nim     = 1;
+      lpm.cfg_of(30).nim     = 1;
+      watch = '{0, 1, 2, 3, 4, 5, 28, 29, 30, 32, 36};
+    endfunction
+
+    task config_paths();
+      for (int unsigned s = 0; s < 2; s++) begin
+        fzo_tb_path p = env.src.path[s];
+        env.apb.write(U_LPI, LPI_SLOT + s, p.slot_word());
+        foreach (p.trib[k])
+        env.apb.write(U_LPM, LPM_CFG + 32 * s + k, lpm.cfg_of(p.trib[k].index).word());
+      end
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      case (number)
+        44: begin
+          trib(0).label  = 3'b000;
+          trib(1).label  = 3'b011;
+          trib(2).rdi    = 1;
+          trib(3).rfi    = 1;
+          trib(4).k4     = 8'b0000_1100;
+          trib(5).k4     = 8'b0000_1100;
+          trib(28).label = 3'b111;
+          trib(29).label = 3'b111;
+          trib(30).label = 3'b000;
+          trib(32).rdi   = 1;
+        end
+        90: begin
+          trib(0).label = 3'b010;
+          trib(2).rdi   = 0;
+          trib(3).rfi   = 0;
+          trib(5).k4    = 8'b0000_0000;
+          trib(32).rdi  = 0;
+        end
+        default: ;
+      endcase
+      foreach (src.path[h])
+      if (src.path[h].lo_vt) foreach (src.path[h].trib[k]) src.path[h].trib[k].bip_flip = ($urandom_range(99, 0) < 10);
+    endfunction
+
+    // Marks that the low-order pointer interpreter gives a tributary byte
+    function fzo_pkg::fzo_lane_mark_t marks(int unsigned h, fzo_tb_lo_event e);
+      fzo_pkg::fzo_lane_mark_t   m = '0;
+      fzo_tb_trib_model t = lpi.trib[TRIBS_PER_SLOT*h+e.key];
+      m.trib         = fzo_pkg::fzo_trib_t'(TRIBS_PER_SLOT * h + e.key);
+      m.vbyte        = e.vbyte;
+      m.vbyte_idx    = e.vbyte ? 2'(lpi.mf[h].cur_phase) : 2'd0;
+      m.vt_spe       = e.spe;
+      m.lo_start     = e.start;
+      m.lo_inc       = e.inc;
+      m.lo_dec       = e.dec;
+      m.ptr_state    = fzo_pkg::PTR_NORM;
+      m.lo_ptr_state = t.pend ? fzo_pkg::PTR_LOP : lpi.mf[h].lom ? fzo_pkg::PTR_AIS : fzo_pkg::fzo_ptr_state_e'(t.state);
+      m.lo_srv_fail  = m.lo_ptr_state != fzo_pkg::PTR_NORM;
+      return m;
+    endfunction
+
+    task per_frame(int unsigned number);
+      for (int unsigned h = 0; h < 2; h++) begin
+        fzo_tb_path p = env.src.path[h];
+        while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number)) begin
+          fzo_tb_lo_event e = p.lo_log.pop_front();
+          if (e.key >= 0) begin
+            lpm_report_t report;
+            void'(lpm.byte_in(marks(h, e), e.value, 0, report));
+          end
+          lpi.event_in(h, e, number);
+        end
+      end
+      if (number < first_check) return;
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        bit   [31:0] value;
+        bit   [31:0] model_value = lpm.rec_of(t).status();
+        env.apb.read(U_LPM, LPM_STATUS + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        compared++;
+        if (env.verbose) $display("frame %0d: tributary %0d status %08h, model %08h", number, t, value, model_value);
+        if (value != model_value) begin
+          mismatches++;
+          defer($sformatf("frame %0d: tributary %0d status reads %08h, model %08h", number, t,
+                          value, model_value));
+        end
+      end
+    endtask
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      if (!lpm.rec_of(0).label_ok || !lpm.rec_of(1).plm || !lpm.rec_of(2).label_ok)
+        defer("the model did not reach the states the test is written for");
+      end_deferred();
+    endtask
+  endclass
+
   // ===========================================================================
   // One-second BIP counts in the correlator
   // ===========================================================================
@@ -2400,6 +2545,10 @@ package fzo_tb_test_pkg;
       end
       "lo_ptr": begin
         test_lo_ptr t = new(env);
+        return t;
+      end
+      "lo_defects": begin
+        test_lo_defects t = new(env);
         return t;
       end
       "reset_core": begin
