@@ -147,8 +147,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
    * - Top level
-     - The top-level model of the low-order layer covers the pointers and the
-       H4 multiframe. Low-order path defects, BIP-2 and REI-V counts, AIS-V and
+     - The top-level model of the low-order layer covers the pointers, the H4
+       multiframe and the path monitor's status (label, RDI, RFI and ERDI, not
+       J2). BIP-2 and REI-V counts, AIS-V and
        TU-3 AIS on the drop bus, the reprovisioning of a VT group, a TU-3 in
        an AU-4 and the full line at a BER of 1e-3 have no top-level test yet
        (planned tests in the verification plan, section 9).
@@ -159,8 +160,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-No top-level test fails. The unit tests of the low-order path monitor fail
-as listed in the following table.
+The tests that fail are listed in the following table.
 
 =========================  ==============================================================
 Test                       Reason
@@ -168,6 +168,9 @@ Test                       Reason
 ``lpm_*`` (16 tests)       The unit is a shell on this branch: no event record, status
                            reads answer with ``err``. Against the built unit, merged into
                            a scratch copy, all but ``lpm_clear`` pass.
+``top_lo_defects_sonet``,  The low-order path monitor is a shell on this branch, so its
+``top_lo_defects_sdh``     status registers answer with PSLVERR. Against the built unit,
+                           merged into a scratch copy, the tests pass.
 ``lpm_clear``              Against the built unit: after CLR_VTG of slot 0, group 1 at
                            the end of frame 20, the status of tributary 5 reads
                            0x0004_0000 (live) in rows 0 to 3 of frame 21, before any V3,

@@ -170,11 +170,15 @@ SPE byte with the bytes the source sent for that tributary. A V5 away from
 the start of a VT SPE sent counts lost or duplicated bytes, as for a J1.
 
 The source also logs, with the frame in which each is sent, the SPE start,
-the V bytes and the H4 of the STS-1s a test names. The low-order pointer
+the V bytes and the H4 of the STS-1s a test names, and on request every
+tributary byte with the marks the low-order pointer interpreter gives it. The low-order pointer
 model reads this log up to the polled frame and runs an H4 machine per STS-1
 (IM, OOM, LOM, phase) and a pointer machine per tributary with the rules of
 the high-order head over the tributary's own offset range. A record starts
-with a pending clear that the first V2 applies without interpretation.
+with a pending clear that the first V2 applies without interpretation. The
+low-order path monitor's model of the unit bench (section 8) takes the
+logged tributary bytes, with the server fail that the pointer model gives,
+and predicts the monitor's status word of every tributary.
 
 2 Reference model
 =================
@@ -230,6 +234,8 @@ One-second counts         Near-end and far-end counts per second for RS,    RS_P
                           MS and paths
 Low-order pointers        H4 machine per VT-structured STS-1, pointer       LO pointer PATH and TRIB
                           machine per VT1.5, VT2 and VT6, SONET window
+Low-order path overhead   V5 label, RDI, RFI, Z7 ERDI, extended label and   LO path status
+                          J2 per tributary (unit bench model)
 ========================  ================================================  =============================
 
 B3 counts leave the path monitor only in event records to the defect
@@ -388,6 +394,11 @@ top_lo_ptr_sonet             48     100     Three STS-1s of VT1.5, mixed groups 
                                             at 0 for 12 frames (LOM) while VT pointers move, PATH and TRIB
                                             against the model in every frame from frame 28
 top_lo_ptr_sdh               48     100     The same in SDH mode
+top_lo_defects_sonet         48     140     Two STS-1s (28 VT1.5, mixed groups) with random BIP-2 errors: UNEQ,
+                                            PLM, VC-AIS and 111 on a PT and a NIM, RDI-V, RFI-V and ERDI codes
+                                            set at frame 44 and cleared at frame 90, the monitor's status of 11
+                                            tributaries against its model in every frame from frame 40
+top_lo_defects_sdh           48     140     The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -442,6 +453,8 @@ C39   AIS-V entered and left by NDF                                top_lo_ptr_*
 C40   LOP-V after invalid pointers, left by three new pointers     top_lo_ptr_*
 C41   LOM while VT pointers move, and the pointers after IM        top_lo_ptr_*
 C42   New VT pointer accepted without NDF                          top_lo_ptr_*
+C43   UNEQ-V, PLM-V and VC-AIS on a PT and a NIM, per standard     top_lo_defects_*
+C44   RDI-V, RFI-V and ERDI-V codes set and cleared                top_lo_defects_*
 ====  ===========================================================  =======================================
 
 5 Measured figures
@@ -734,8 +747,8 @@ Test                         Case                                               
 ``top_rdi_v_short_sonet``    The same in SONET: RDI-V in 20 consecutive transmitted V5      96
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
-``top_lo_defects``           UNEQ-V, PLM-V, TIM-V, RDI-V, ERDI-V and RFI-V declared and     120
-                             cleared in the model's frame, both standards
+``top_lo_tim``               J2 TIM-V declared and cleared in the model's frame, both       280
+                             standards
 ``top_lo_bip2``              BIP-2 counts block for block through the one-second counts     22
 ``top_lo_reprov``            A VT group of four VT1.5 changed to three VT2 while member 3   60
                              is in LOP-V (defect, SF and interrupt clear), and an STS in
