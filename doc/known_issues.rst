@@ -149,10 +149,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - The top-level model of the low-order layer covers the pointers, the H4
        multiframe and the path monitor's status (label, RDI, RFI and ERDI, not
-       J2). BIP-2 and REI-V counts, AIS-V and
-       TU-3 AIS on the drop bus, the reprovisioning of a VT group, a TU-3 in
-       an AU-4 and the full line at a BER of 1e-3 have no top-level test yet
-       (planned tests in the verification plan, section 9).
+       J2). BIP-2 and REI-V counts, AIS-V and TU-3 AIS on the drop bus, the
+       reprovisioning of a VT group, a TU-3 in an AU-4 and the full line at a
+       BER of 1e-3 have no top-level test yet (planned tests in the
+       verification plan, section 9).
    * - Top level
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.
