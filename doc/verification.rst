@@ -647,12 +647,17 @@ top_lo_fullline_noloss    pass    478 s     5,376 tributaries, 1,471,072 tributa
 top_lo_ptr_sonet          pass    132 s     1,241 words compared, no mismatch
 top_lo_ptr_sdh            pass    75 s      The same, AIS-V in 12, LOP-V in 20 and LOM in 7 polled
                                             frames of the model
+top_lo_defects_sonet      fail    -         The monitor's status answers with PSLVERR (shell). Run
+                                            against the built monitor: pass in 270 s, 1,111
+                                            status words compared, no mismatch
+top_lo_defects_sdh        fail    -         The same. Against the built monitor: pass in 281 s
 ========================  ======  ========  =====================================================
 
 The tributary byte counts and V1 checks have not been shown to fail on
-purpose. The tests of the low-order path monitor's own bench (section 8) fail
-against the shell. They were also run against the monitor built on its own
-branch, merged into a scratch copy that was not committed. Fifteen of the
+purpose. The low-order defect tests and the tests of the low-order path
+monitor's own bench (section 8) fail against the shell. They were also run
+against the monitor built on its own branch, merged into a scratch copy that
+was not committed. Fifteen of the
 sixteen pass there, and ``lpm_clear`` fails as ``doc/known_issues.rst``
 describes.
 
