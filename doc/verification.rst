@@ -657,9 +657,14 @@ The tributary byte counts and V1 checks have not been shown to fail on
 purpose. The low-order defect tests and the tests of the low-order path
 monitor's own bench (section 8) fail against the shell. They were also run
 against the monitor built on its own branch, merged into a scratch copy that
-was not committed. Fifteen of the
-sixteen pass there, and ``lpm_clear`` fails as ``doc/known_issues.rst``
-describes.
+was not committed. Fifteen of the sixteen bench tests and both defect tests
+pass there, and ``lpm_clear`` fails as ``doc/known_issues.rst`` describes.
+
+The top-level suite was run again with the low-order environment in place
+(``--filter '^top_'``, seed 1, one job). Of the 67 tests listed when the run
+started, 60 had passed and none had failed when this was written. The other
+seven (``top_los_lof_*``, ``top_hpm_trace_*`` and ``top_prov_*``) had not yet
+run. ``top_lo_defects_*`` joined the list after the run started.
 
 8 Unit benches, proofs and mutants
 ==================================
