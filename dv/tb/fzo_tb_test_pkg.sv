@@ -7,6 +7,7 @@ package fzo_tb_test_pkg;
   import fzo_tb_pkg::*;
   import fzo_tb_model_pkg::*;
   import fzo_tb_env_pkg::*;
+  import fzo_tb_lpm_pkg::*;
 
   // ===========================================================================
   // Base test
@@ -1031,6 +1032,385 @@ package fzo_tb_test_pkg;
       chk_frm        = 1;
       poll_frames(0, frames);
       report();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Low-order layer
+  // ===========================================================================
+
+  // Every STS-1 carries 28 VT1.5 and justifies once every four frames, and
+  // every VT pointer moves. The sink follows each tributary by the VT pointers
+  // it sees on the drop bus and counts its bytes against the source.
+  class test_lo_fullline extends test_fullline;
+    int unsigned vt_every;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name     = "lo_fullline";
+      vt_every = 4;
+      void'($value$plusargs("vt_every=%d", vt_every));
+    endfunction
+
+    function void provision();
+      int unsigned types[VT_GROUPS] = '{default: 0};
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        fzo_tb_path p = env.src.add_path(s, 1, 100 + 2 * s);
+        p.set_vt(types, 20 + s % 8);
+      end
+    endfunction
+
+    task config_paths();
+      foreach (env.src.path[h]) env.apb.write(U_LPI, LPI_SLOT + h, env.src.path[h].slot_word());
+    endtask
+
+    // A tributary moves once in vt_every multiframes, odd members up and even
+    // members down, each STS-1 and group at its own phase.
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      super.frame_plan(src, number);
+      if (number < 6 || number % 4 != 0) return;
+      foreach (src.path[h]) begin
+        fzo_tb_path p = src.path[h];
+        foreach (p.trib[k]) begin
+          if ((number / 4 + h + k / 4) % vt_every != 0) continue;
+          p.trib[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
+        end
+      end
+    endfunction
+
+    task run();
+      start(1, 0);
+      env.sink.tally = 1;
+      hpi_slots      = '{0};
+      chk_frm        = 1;
+      poll_frames(0, frames);
+      report();
+      report_lo();
+    endtask
+
+    function void report_lo();
+      int unsigned bytes = 0;
+      int unsigned v5 = 0;
+      int unsigned adj = 0;
+      int unsigned lost = 0;
+      int unsigned duplicated = 0;
+      int unsigned mismatched = 0;
+      int unsigned v1 = 0;
+      int unsigned v1_faults = 0;
+      int unsigned tribs = 0;
+      int unsigned silent = 0;
+      foreach (env.sink.head[h]) begin
+        fzo_tb_drop_lo lo = env.sink.head[h].lo;
+        if (lo == null) continue;
+        v1 += lo.v1_checked;
+        v1_faults += lo.v1_faults;
+        foreach (lo.trib[k]) begin
+          fzo_tb_drop_trib t = lo.trib[k];
+          tribs++;
+          bytes += t.bytes_checked;
+          v5 += t.v5_checked;
+          adj += t.inc_seen + t.dec_seen;
+          lost += t.lost;
+          duplicated += t.duplicated;
+          mismatched += t.mismatched;
+          if (t.bytes_checked == 0) silent++;
+        end
+      end
+      $display("FIGURE top_%s_tributaries %0d", name, tribs);
+      $display("FIGURE top_%s_trib_bytes_checked %0d", name, bytes);
+      $display("FIGURE top_%s_trib_v5_checked %0d", name, v5);
+      $display("FIGURE top_%s_trib_adjustments %0d", name, adj);
+      $display("FIGURE top_%s_v1_marks_checked %0d", name, v1);
+      $display("FIGURE top_%s_v1_mark_faults %0d", name, v1_faults);
+      $display("FIGURE top_%s_trib_bytes_lost %0d", name, lost);
+      $display("FIGURE top_%s_trib_bytes_duplicated %0d", name, duplicated);
+      $display("FIGURE top_%s_trib_bytes_mismatched %0d", name, mismatched);
+      if (silent != 0) env.fail($sformatf("%0d tributaries had no byte checked", silent));
+      if (adj == 0) env.fail("no VT pointer adjustment reached the drop bus");
+      if (lost + duplicated + mismatched + v1_faults != 0)
+        env.fail($sformatf(
+                 "tributaries: %0d bytes lost, %0d duplicated, %0d wrong, %0d V1 marks misplaced",
+                 lost,
+                 duplicated,
+                 mismatched,
+                 v1_faults
+                 ));
+    endfunction
+  endclass
+
+  // VT pointer events on three STS-1s of mixed structure, compared with the
+  // model's tributary records and H4 machines in every frame. STS-1 2 loses
+  // its H4 multiframe while its VT pointers keep moving.
+  class test_lo_ptr extends fzo_tb_path_test;
+    fzo_tb_lpi_model lpi;
+    int unsigned     watch    [$];
+    int unsigned     first_check;
+    int unsigned     mismatches;
+    int unsigned     compared;
+    // frames in which the model held each condition
+    int unsigned     seen_ais;
+    int unsigned     seen_lop;
+    int unsigned     seen_lom;
+    int unsigned     seen_moves;
+
+    function new(fzo_tb_env env);
+      super.new(env, "lo_ptr");
+      lpi         = new();
+      first_check = 28;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      int unsigned vt2[VT_GROUPS] = '{default: 1};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 20);
+      p.set_vt(vt15, 10);
+      p = env.src.add_path(1, 1, 60);
+      p.set_vt(mixed, 30);
+      p = env.src.add_path(2, 1, 100);
+      p.set_vt(vt2, 5);
+      for (int unsigned s = 3; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      for (int unsigned s = 0; s < 3; s++) lpi.add(env.src.path[s]);
+      watch = '{1, 2, 3, 5, 6, 9, 28 + 0, 28 + 4, 28 + 8, 28 + 12, 56 + 0, 56 + 1, 56 + 2, 56 + 4};
+    endfunction
+
+    task config_paths();
+      for (int unsigned s = 0; s < 3; s++)
+      env.apb.write(U_LPI, LPI_SLOT + s, env.src.path[s].slot_word());
+    endtask
+
+    function fzo_tb_trib trib(int unsigned index);
+      return env.src.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      // justifications, a new pointer with NDF and one without
+      case (number)
+        28: begin
+          trib(1).just_next  = JUST_INC;
+          trib(2).just_next  = JUST_DEC;
+          trib(32).just_next = JUST_INC;
+          trib(36).just_next = JUST_DEC;
+        end
+        36: begin
+          trib(3).ndf_next  = (trib(3).ptr + 20) % trib(3).range;
+          trib(28).ndf_next = (trib(28).ptr + 7) % trib(28).range;
+          trib(28).new_next = 1;
+        end
+        44: trib(5).ais = 1;
+        64: begin
+          trib(5).ais      = 0;
+          trib(5).ndf_next = trib(5).ptr;
+        end
+        default: ;
+      endcase
+
+      // invalid pointers for nine multiframes, then normal ones again
+      if (number >= 44 && number < 80) trib(6).word_override = 16'h0000;
+
+      // H4 held at 0 for twelve frames while VT pointers keep moving
+      if (number >= 48 && number < 60) src.path[2].h4_force = 0;
+      else src.path[2].h4_force = -1;
+      if (number >= 40 && number < 72 && number % 8 == 0) begin
+        trib(56).just_next = JUST_INC;
+        trib(57).just_next = JUST_DEC;
+      end
+      if (number == 52) trib(58).ndf_next = 40;
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      bit [31:0] model_value;
+      lpi.frame(number);
+      if (number < first_check) return;
+      if (number == first_check)
+        foreach (lpi.trib[t])
+        if (lpi.trib[t].state != P_NORM)
+          env.fail($sformatf("model: tributary %0d not in NORM at frame %0d", t, number));
+      for (int unsigned s = 0; s < 3; s++) begin
+        env.apb.read(U_LPI, LPI_PATH + s, value);
+        model_value = 32'(lpi.mf[s].path_word());
+        // SEQ is compared only through IM and LOM
+        value[7:5]       = 0;
+        model_value[7:5] = 0;
+        compare($sformatf("frame %0d: PATH %0d", number, s), value, model_value);
+      end
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        compare($sformatf("frame %0d: TRIB %0d", number, t), value, lpi.trib_word(t));
+      end
+      if (lpi.trib[5].state == P_AIS) seen_ais++;
+      if (lpi.trib[6].state == P_LOP) seen_lop++;
+      if (lpi.mf[2].lom) seen_lom++;
+    endtask
+
+    function void compare(string where, bit [31:0] value, bit [31:0] model_value);
+      compared++;
+      if (env.verbose) $display("%s reads %08h, model %08h", where, value, model_value);
+      if (value == model_value) return;
+      mismatches++;
+      defer($sformatf("%s reads %08h, model %08h", where, value, model_value));
+    endfunction
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      foreach (lpi.trib[t]) seen_moves += lpi.trib[t].inc_count + lpi.trib[t].dec_count;
+      $display("FIGURE top_%s_model_frames_ais_lop_lom %0d %0d %0d", name, seen_ais, seen_lop,
+               seen_lom);
+      $display("FIGURE top_%s_model_moves %0d", name, seen_moves);
+      if (seen_ais == 0 || seen_lop == 0 || seen_lom == 0 || seen_moves == 0)
+        defer("the plan did not bring the model through AIS-V, LOP-V, LOM and justifications");
+      end_deferred();
+    endtask
+  endclass
+
+  // Low-order path defects of two STS-1s against the monitor model, compared
+  // in every frame from frame 40, once both models and the design have
+  // settled. STS pointers are 0 and every V5 lies in tributary byte 0 to 13 of
+  // its frame, so that no V5, J2 or K4 is sent after the poll in row 8.
+  class test_lo_defects extends fzo_tb_path_test;
+    fzo_tb_lpi_model lpi;
+    lpm_model        lpm;
+    int unsigned     watch   [$];
+    int unsigned     first_check;
+    int unsigned     compared;
+    int unsigned     mismatches;
+
+    function new(fzo_tb_env env);
+      super.new(env, "lo_defects");
+      lpi         = new();
+      lpm         = new();
+      first_check = 40;
+    endfunction
+
+    function fzo_tb_trib trib(int unsigned index);
+      return env.src.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 0);
+      p.set_vt(vt15, 0);
+      p = env.src.add_path(1, 1, 0);
+      p.set_vt(mixed, 0);
+      for (int unsigned s = 2; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      for (int unsigned s = 0; s < 2; s++) begin
+        p = env.src.path[s];
+        lpi.add(p);
+        p.lo_log_all = 1;
+        foreach (p.trib[k]) begin
+          fzo_tb_trib t = p.trib[k];
+          t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+          t.ptr_old = t.ptr;
+          t.label   = 3'b010;
+          lpm.cfg_of(t.index).exp_label = 3'b010;
+        end
+      end
+      lpm.cfg_of(5).erdi_en  = 1;
+      lpm.cfg_of(29).nim     = 1;
+      lpm.cfg_of(30).nim     = 1;
+      watch = '{0, 1, 2, 3, 4, 5, 28, 29, 30, 32, 36};
+    endfunction
+
+    task config_paths();
+      for (int unsigned s = 0; s < 2; s++) begin
+        fzo_tb_path p = env.src.path[s];
+        env.apb.write(U_LPI, LPI_SLOT + s, p.slot_word());
+        foreach (p.trib[k])
+        env.apb.write(U_LPM, LPM_CFG + 32 * s + k, lpm.cfg_of(p.trib[k].index).word());
+      end
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      case (number)
+        44: begin
+          trib(0).label  = 3'b000;
+          trib(1).label  = 3'b011;
+          trib(2).rdi    = 1;
+          trib(3).rfi    = 1;
+          trib(4).k4     = 8'b0000_1100;
+          trib(5).k4     = 8'b0000_1100;
+          trib(28).label = 3'b111;
+          trib(29).label = 3'b111;
+          trib(30).label = 3'b000;
+          trib(32).rdi   = 1;
+        end
+        90: begin
+          trib(0).label = 3'b010;
+          trib(2).rdi   = 0;
+          trib(3).rfi   = 0;
+          trib(5).k4    = 8'b0000_0000;
+          trib(32).rdi  = 0;
+        end
+        default: ;
+      endcase
+      foreach (src.path[h])
+      if (src.path[h].lo_vt) foreach (src.path[h].trib[k]) src.path[h].trib[k].bip_flip = ($urandom_range(99, 0) < 10);
+    endfunction
+
+    // Marks that the low-order pointer interpreter gives a tributary byte
+    function fzo_pkg::fzo_lane_mark_t marks(int unsigned h, fzo_tb_lo_event e);
+      fzo_pkg::fzo_lane_mark_t   m = '0;
+      fzo_tb_trib_model t = lpi.trib[TRIBS_PER_SLOT*h+e.key];
+      m.trib         = fzo_pkg::fzo_trib_t'(TRIBS_PER_SLOT * h + e.key);
+      m.vbyte        = e.vbyte;
+      m.vbyte_idx    = e.vbyte ? 2'(lpi.mf[h].cur_phase) : 2'd0;
+      m.vt_spe       = e.spe;
+      m.lo_start     = e.start;
+      m.lo_inc       = e.inc;
+      m.lo_dec       = e.dec;
+      m.ptr_state    = fzo_pkg::PTR_NORM;
+      m.lo_ptr_state = t.pend ? fzo_pkg::PTR_LOP : lpi.mf[h].lom ? fzo_pkg::PTR_AIS : fzo_pkg::fzo_ptr_state_e'(t.state);
+      m.lo_srv_fail  = m.lo_ptr_state != fzo_pkg::PTR_NORM;
+      return m;
+    endfunction
+
+    task per_frame(int unsigned number);
+      for (int unsigned h = 0; h < 2; h++) begin
+        fzo_tb_path p = env.src.path[h];
+        while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number)) begin
+          fzo_tb_lo_event e = p.lo_log.pop_front();
+          if (e.key >= 0) begin
+            lpm_report_t report;
+            void'(lpm.byte_in(marks(h, e), e.value, 0, report));
+          end
+          lpi.event_in(h, e, number);
+        end
+      end
+      if (number < first_check) return;
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        bit   [31:0] value;
+        bit   [31:0] model_value = lpm.rec_of(t).status();
+        env.apb.read(U_LPM, LPM_STATUS + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        compared++;
+        if (env.verbose) $display("frame %0d: tributary %0d status %08h, model %08h", number, t, value, model_value);
+        if (value != model_value) begin
+          mismatches++;
+          defer($sformatf("frame %0d: tributary %0d status reads %08h, model %08h", number, t,
+                          value, model_value));
+        end
+      end
+    endtask
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      if (!lpm.rec_of(0).label_ok || !lpm.rec_of(1).plm || !lpm.rec_of(2).label_ok)
+        defer("the model did not reach the states the test is written for");
+      end_deferred();
     endtask
   endclass
 
@@ -2157,6 +2537,18 @@ package fzo_tb_test_pkg;
       end
       "fullline": begin
         test_fullline t = new(env);
+        return t;
+      end
+      "lo_fullline": begin
+        test_lo_fullline t = new(env);
+        return t;
+      end
+      "lo_ptr": begin
+        test_lo_ptr t = new(env);
+        return t;
+      end
+      "lo_defects": begin
+        test_lo_defects t = new(env);
         return t;
       end
       "reset_core": begin
