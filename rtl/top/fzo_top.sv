@@ -127,6 +127,13 @@ module fzo_top #(
   fzo_event_t    [LANE_NUM-1:0] hpm_dcpm_event;
   fzo_event_t    [LANE_NUM-1:0] lpm_dcpm_event;
   logic          [ STS_MAX-1:0] dcpm_es_ais;
+  fzo_data_t                    es_drop_data;
+  logic                         es_drop_valid;
+  logic                         es_drop_fs;
+  logic          [LANE_NUM-1:0] es_drop_spe;
+  logic          [LANE_NUM-1:0] es_drop_j1;
+  logic          [LANE_NUM-1:0] es_drop_v1;
+  logic                         core_busy_q;
   fzo_trib_t     [LANE_NUM-1:0] lpm_dcpm_ais_trib;
   logic          [LANE_NUM-1:0] dcpm_lpm_ais;
   logic          [ STS_MAX-1:0] dcpm_lpm_tu3_ais;
@@ -344,12 +351,12 @@ module fzo_top #(
       .hpi_all_clr_i (hpi_all_clr),
       .lpm_es_word_i (lpm_es_word),
       .dcpm_es_ais_i (dcpm_es_ais),
-      .drop_data_o   (drop_data),
-      .drop_valid_o  (drop_valid),
-      .drop_fs_o     (drop_fs),
-      .drop_spe_o    (drop_spe),
-      .drop_j1_o     (drop_j1),
-      .drop_v1_o     (drop_v1),
+      .drop_data_o   (es_drop_data),
+      .drop_valid_o  (es_drop_valid),
+      .drop_fs_o     (es_drop_fs),
+      .drop_spe_o    (es_drop_spe),
+      .drop_j1_o     (es_drop_j1),
+      .drop_v1_o     (es_drop_v1),
       .add_req_o     (es_tx_req),
       .add_fs_req_o  (es_tx_fs_req),
       .win_req_i     (host_unit_win_req[UNIT_ES]),
@@ -357,6 +364,30 @@ module fzo_top #(
       .init_busy_o   (unit_host_init_busy[UNIT_ES]),
       .irq_o         (unit_host_irq[UNIT_ES])
   );
+
+  // The drop bus starts at the first system frame after every unit has
+  // swept, so it stays idle through the whole time the host answers PSLVERR.
+  logic drop_on_q;
+  logic drop_start;
+  logic drop_open;
+
+  assign drop_start = !core_busy_q && es_drop_valid && es_drop_fs;
+  assign drop_open  = drop_on_q || drop_start;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      drop_on_q <= 1'b0;
+    end else if (drop_start) begin
+      drop_on_q <= 1'b1;
+    end
+  end
+
+  assign drop_data  = drop_open ? es_drop_data : '0;
+  assign drop_valid = drop_open && es_drop_valid;
+  assign drop_fs    = drop_open && es_drop_fs;
+  assign drop_spe   = drop_open ? es_drop_spe : '0;
+  assign drop_j1    = drop_open ? es_drop_j1 : '0;
+  assign drop_v1    = drop_open ? es_drop_v1 : '0;
 
   // ===========================================================================
   // Defect correlator and performance monitor
@@ -424,7 +455,6 @@ module fzo_top #(
   // Add requests wait for every unit's sweep, with the same registered busy
   // as the host uses for PSLVERR, so no word is requested while the host
   // still refuses transfers.
-  logic core_busy_q;
   logic tx_req;
   logic tx_fs_req;
 

@@ -2,28 +2,35 @@
 
 Faizabad-OHP is an STS-192/STM-64 SONET/SDH overhead processor IP in
 SystemVerilog for a packet-optical line card. It sits between the optical
-module's SERDES gearbox and the cross-connect, finds the frame, terminates the
-section and line overhead, interprets the high-order pointers of 192 STS-1
-slots and the low-order pointers of up to 5,376 tributaries, monitors every
-high-order path and retimes the payload onto a 32-bit drop telecom bus. SONET
-or SDH rules are selected at run time. The target is ASAP7 at 384 MHz with one
-core clock.
+module's SERDES gearbox and the cross-connect. The receive direction finds
+the frame, terminates the section and line overhead, interprets the
+high-order pointers of 192 STS-1 slots and the low-order pointers of up to
+5,376 tributaries, monitors every high-order path and tributary and retimes
+the payload onto a 32-bit drop telecom bus. The transmit direction takes the
+add telecom bus, passes or replaces the source pointers, generates path and
+transport overhead and scrambles the line. SONET or SDH rules are selected at
+run time. The target is ASAP7 at 384 MHz with one core clock.
 
 ## Block diagram
 
 ```
-                 +------------------------------------------------------------------------------+
- line_rx_data -->| fzo_rx_frm -> fzo_rx_soh -> fzo_rx_hpi -> fzo_rx_lpi -> fzo_rx_hpm -> fzo_es  |--> drop bus
- line_rx_valid   | framer        section and   HO pointer    LO pointer    HO path       elastic |    (data, SPE,
- line_rx_los     | descrambler   line monitor  interpreter   interpreter   monitor       store   |     J1, V1, FS)
-                 |                   |             |  channel clears  |         |          ^   |  |
-                 |                   v  event      +------------------+---------+----------+   |  |<-- sys_fp
-                 |              +---------------------------------------------+ records    |   |  |
-                 |              | fzo_dcpm  defect correlator, count tables   |------------+   |  |--> aps, prot,
-                 |              +---------------------------------------------+  AIS-P         |  |    line_sf/sd
-                 |                                                                             |  |
- APB4, pclk ---->| fzo_host  APB slave, clock crossing, windows, interrupts                    |  |--> irq
-                 +------------------------------------------------------------------------------+
+                 +-----------------------------------------------------------------------------------+
+ line_rx_data -->| fzo_rx_frm -> fzo_rx_soh -> fzo_rx_hpi -> fzo_rx_lpi -> fzo_rx_hpm -> fzo_rx_lpm   |
+ line_rx_valid   | framer        section and   HO pointer    LO pointer    HO path       LO path      |
+ line_rx_los     | descrambler   line monitor  interpreter   interpreter   monitor       monitor,     |
+                 |                   |                                        |         AIS-V  |      |
+                 |                   v  event records                         v                v      |
+                 |              +------------------------------------------------+    fzo_es        |--> drop bus
+                 |              | fzo_dcpm  defect correlator, count tables,     |--> elastic store |<-- sys_fp
+                 |              | consequent actions, back-reporting             |    system timing |--> aps, prot,
+                 |              +------------------------------------------------+        |         |    line_sf/sd
+                 |                      | REI, RDI, ERDI                         add_req   |         |
+                 |                      v                                                  v         |
+ line_tx_data <--| fzo_tx: add front -> HO and LO pointer interpreters on the add stream ->        |<-- add bus
+                 |   LO pointer and V5 generator -> HO pointer generator -> HO POH ->                |
+                 |   transport overhead, B1, B2, scrambler                                           |<-> DCC, OW add
+ APB4, pclk ---->| fzo_host  APB slave, clock crossing, windows, interrupts                         |--> irq
+                 +-----------------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -33,8 +40,9 @@ core clock.
   with SDH integration, frame-synchronous descrambling, B1 over the scrambled
   frame.
 - Section and line monitor: B1, B2 per STS-1, M0/M1 REI-L, J0 in 1-, 16- and
-  64-byte formats with TIM, K1/K2 with linear and ring failure of protocol,
-  AIS-L, RDI-L, S1, DCC and order-wire drop ports.
+  64-byte formats with TIM, K1/K2 with linear and ring failure of protocol
+  (the channel mismatch against the transmitted K1 included), AIS-L, RDI-L,
+  S1, DCC and order-wire drop ports.
 - High-order pointer interpreter: one machine per STS-1 slot, NDF, LOP, AIS,
   concatenation from STS-3c to STS-192c (fixed or automatic), LOP-C, majority
   or 8-of-10 justification voting, the Telcordia rules in SONET mode, hold in
@@ -50,18 +58,36 @@ core clock.
   RDI and ERDI, PT or NIM and the AIS choices per path in one register, a
   scrub that applies channel clears in idle cycles. The VC-3 in a TU-3 is
   monitored in its member slot's own record beside the AU-4.
+- Low-order path monitor: one record per tributary in lane memories, V5
+  BIP-2, REI-V, RFI-V, signal label with UNEQ, PLM and VC-AIS, the extended
+  label in K4, J2 with CRC-7 and TIM, RDI-V and SONET ERDI, PT or NIM, one
+  record per multiframe at V3, AIS-V and TU-3 AIS inserted from the
+  correlator's actions.
 - Elastic store: one FIFO per slot with one fill per concatenation group,
   pointer generation with NDF and AIS-P, free-running system timing, drop
   telecom bus, generated justification counts, re-centring on channel clears.
 - Defect correlator: consequent actions, SF/SD events and pins, one-second
   near-end and far-end counts in RAM-based count tables with a one-cycle bank
-  swap, SDH dDEG and SONET dEXC/dDEG, interrupt tree.
+  swap, SDH dDEG and SONET dEXC/dDEG, interrupt tree, a tributary AIS action
+  table and tributary one-second counts, and back-reporting of REI as pending
+  counts saturating at the field maximum and of RDI and ERDI levels for the
+  line, every path and every tributary.
+- Transmit overhead generator: add bus on the system timing, the source's
+  STS, TU-3 and VT pointers interpreted with the receive rule set and passed
+  with their justifications in the same frame, AIS-P and AIS-V for forced
+  AIS and failed source pointers, forced unequipped with a valid BIP, H4 from
+  the add V1 marks, J1, B3, C2 and G1 with REI and RDI held for each
+  standard's minimum, V5 with BIP-2, REI-V and RDI-V, A1/A2, J0, B1 over the
+  scrambled line, B2, K1/K2 with AIS-L and RDI-L, M0/M1 REI-L in both
+  options, S1, DCC and order-wire add ports, scrambling, generated
+  justification counts.
 - Host: APB4 with wait states and PSLVERR, a request handshake that neither
   reset can tear, global registers, one-second snapshots.
 
-The low-order layer of the correlator and the transmit overhead generator
-are not built yet, and their outputs are held idle. `doc/known_issues.rst` lists what is missing, the weaknesses left and
-every failing test.
+The correlator's tributary defect table (status, interrupts, SF/SD, dDEG and
+dEXC per tributary) and the transmit J2, K4, Z7 and TU-3 path overhead are
+not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
+left and every failing test.
 
 ## Build and test
 
@@ -108,12 +134,12 @@ targets are given beside them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 27 cycles (48-slot build), 27 to 28 cycles (default build) | `make test` (`top_latency_48`, `top_latency_192`) |
+| Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 31 cycles with the low-order path monitor in place | `make test` (`top_latency_48`, `top_latency_192`) |
 | Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes, counted by the drop-bus sink, 432 drop-side adjustments in 20 frames (STS-level payload) | `make test` (`top_fullline_noloss`) |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
 | Defects declared and cleared in the model's frame | every defect, directed suite | 63 of 63 top-level tests pass (RS, MS and HO path layers) | `make test` (`top_*`) |
 | Test suite | all pass | 298 passed, 0 failed | `make test` |
-| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 18 of 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | CI run time | about ten minutes | 43 minutes (lint 2, elab 10, mutants 20, test 11), with a synthesis running beside it | `.ci/run` |
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
@@ -137,5 +163,13 @@ before their count tables moved to RAM.
 | `fzo_es` | 215,231 | 31,178 | 24 | 196,608 | +512 ps | +29 ps |
 | `fzo_dcpm` | 497,940 | 63,201 | 0 | 0 | +1,511 ps | +31 ps |
 | `fzo_host` | 2,316 | 350 | 0 | 0 | +1,539 ps | +31 ps |
+| `fzo_tx_add` | 690 | not kept | 0 | 0 | +1,801 ps | +31 ps |
+| `fzo_tx_h4` | 5,943 | not kept | 0 | 0 | +1,438 ps | +38 ps |
+| `fzo_tx_hptr` | 14,518 | not kept | 0 | 0 | +1,758 ps | +31 ps |
+| `fzo_tx_regs` | 116,463 | not kept | 0 | 0 | +1,332 ps | +32 ps |
+| `fzo_tx_hpoh` | 79,673 | not kept | 16 | 131,072 | +1,386 ps | +29 ps |
+| `fzo_tx_toh` | 20,496 | not kept | 0 | 0 | +1,223 ps | +31 ps |
 
-The whole design (`make synth`) was last synthesized before this rework, at -941 ps on the path monitor's record memory, a path that no longer exists. A new whole-design run did not finish within the time these figures were taken. The layout flow (`make pnr`) has not been run.
+The low-order path monitor, the transmit low-order generator, the transmit
+unit as a whole and the correlator with its low-order layer and
+back-reporting have not been synthesized. The whole design (`make synth`) was last synthesized before this rework, at -941 ps on the path monitor's record memory, a path that no longer exists. A new whole-design run did not finish within the time these figures were taken. The layout flow (`make pnr`) has not been run.
