@@ -453,8 +453,11 @@ module fzo_top #(
   // ===========================================================================
 
   // Add requests wait for every unit's sweep, with the same registered busy
-  // as the host uses for PSLVERR, so no word is requested while the host
-  // still refuses transfers.
+  // as the host uses for PSLVERR, and then for the next system frame, so no
+  // word is requested while the host may still refuse a transfer.
+  logic tx_on_q;
+  logic tx_start;
+  logic tx_open;
   logic tx_req;
   logic tx_fs_req;
 
@@ -466,8 +469,19 @@ module fzo_top #(
     end
   end
 
-  assign tx_req     = es_tx_req && !tx_es_busy && !core_busy_q;
-  assign tx_fs_req  = es_tx_fs_req && !tx_es_busy && !core_busy_q;
+  assign tx_start = !core_busy_q && !tx_es_busy && es_tx_req && es_tx_fs_req;
+  assign tx_open  = (tx_on_q || tx_start) && !core_busy_q && !tx_es_busy;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tx_on_q <= 1'b0;
+    end else if (tx_start) begin
+      tx_on_q <= 1'b1;
+    end
+  end
+
+  assign tx_req     = es_tx_req && tx_open;
+  assign tx_fs_req  = es_tx_fs_req && tx_open;
   assign add_req    = tx_req;
   assign add_fs_req = tx_fs_req;
 
