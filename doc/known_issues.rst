@@ -255,51 +255,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-The tests that fail are listed in the following table.
-
-=========================  ==============================================================
-Test                       Reason
-=========================  ==============================================================
-``lpm_*`` (16 tests)       The unit is a shell on this branch: no event record, status
-                           reads answer with ``err``. Against the built unit, merged into
-                           a scratch copy, all but ``lpm_clear`` pass.
-``top_lo_defects_sonet``,  The low-order path monitor is a shell on this branch, so its
-``top_lo_defects_sdh``     status registers answer with PSLVERR. Against the built unit,
-                           merged into a scratch copy, the tests pass.
-``lpm_clear``              Against the built unit: after CLR_VTG of slot 0, group 1 at
-                           the end of frame 20, the status of tributary 5 reads
-                           0x0004_0000 (live) in rows 0 to 3 of frame 21, before any V3,
-                           V5, J2 or K4 byte of it has entered. The specification gives
-                           the initial state (0) until such a byte.
-=========================  ==============================================================
-
-The tests of the receive-path rework (reprovisioning,
-LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
-the design with its clears, hold, CRC-7 and single provisioning register.
-
-Of the 27 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 21 are
-caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
-Mutants 12, 14 and 15 change reset
-values or an OR of equal flags, which eqy's partitioning cannot match, so they
-are proved by a Yosys miter closed by ABC's ``dprove`` instead
-(``dv/mutants/eqy/prove.sh``). Mutant 20 is waived with its reason in the
-table, because a SymbiYosys proof of it did not close in ten minutes. Mutant
-21 lies in the correlator's count-table lane loop, which now only wires
-ports, so its extra pass has no effect. It is waived with its reason in the
-table, because neither eqy nor a Yosys equivalence induction closed in ten
-minutes. The two waivers are the most the table allows.
-
-3.1 Transmit tests
-------------------
-
-The transmit tests (``top_tx_*``) need the transmit front, the path and
-transport overhead stages and the back-reporting of the correlator. Without
-them the transmit registers answer with PSLVERR and ``line_tx_valid`` stays
-low, so every transmit test except ``top_tx_selfcheck_*`` fails at its first
-transmit register write or with "far end framed 0 of N transmitted frames".
-They were also run against the design with those four parts merged in, and
-the failures seen there are given in the following table as stimulus,
-expected result and result seen.
+The tests listed in ``dv/known_failing.txt`` fail on the merged design. They
+are given in the following table with the case as stimulus, expected result
+and result seen.
 
 .. list-table::
    :header-rows: 1
@@ -309,6 +267,37 @@ expected result and result seen.
      - Stimulus
      - Expected
      - Seen
+   * - ``lpm_clear``
+     - 48-slot unit bench, slot 0 with 28 VT1.5, tributary 5 live with label
+       010 accepted. ``CLR_VTG`` of slot 0, group 1 after the last word of
+       frame 20, then the status of tributary 5 read in rows 0 to 3 of frame
+       21, before any V3, V5, J2 or K4 byte of it
+     - 0x0000_0000, the initial state, until such a byte (monitor
+       specification, sections 10.2 and 10.3)
+     - 0x0004_0000: the clear was applied but ``live`` stays set
+   * - ``top_lo_fullline_48``, ``top_lo_fullline_noloss``
+     - Every STS-1 with 28 VT1.5, STS pointers justifying every four frames,
+       VT pointers moving
+     - No tributary byte lost or duplicated
+     - The drop sink stops at the first drop SPE: its content matches no SPE
+       sent. Since the correlator's tributary AIS actions reach the monitor,
+       every tributary is AIS-V while its pointer is being acquired, so the
+       first SPEs on the drop bus are all ones. The sink syncs by content on
+       the first SPE and does not yet wait for the end of AIS-V. Both tests
+       passed against the design without the correlator's tributary actions
+       (0 of 1,471,072 tributary bytes lost or duplicated in the default
+       build), which is the last measurement of the full-line VT1.5 target.
+   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
+       ``top_tx_loop_sdh_48``
+     - ``line_tx`` looped to ``line_rx``, every path justifying once in four
+       frames, one-second period of 4 frames
+     - No B3 count in the last completed second at add frame 14
+     - Path 0 counts 1 to 3 B3 errors in that second (3 and 1 in the default
+       build, 2 and 1 in the 48-slot build). Whether the transmitted B3 or the
+       receiver is at fault is not isolated. The later phases of the test
+       (a bit error, AIS-P, unequipped and line AIS on the loop) need more
+       than the cycle budget that fits CI in the default build, so they have
+       been run only behind this first failure.
    * - ``top_tx_rei_slow_sdh``
      - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
        framing and pointers spared, every path terminated, then 8 clean
@@ -323,21 +312,25 @@ expected result and result seen.
        completes without PSLVERR
      - No ``add_req`` while the core answers with PSLVERR (interface
        specification, section 3)
-     - ``add_req`` high while the host still answers PSLVERR. The transmit
-       specification holds the requests only during the elastic store's and
-       the transmit stages' own sweeps, so the two specifications disagree.
-   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``
-     - ``line_tx`` looped to ``line_rx`` in the default build, every path
-       justifying once in four frames, one-second period of 4 frames
-     - No B3 count in the last completed second at add frame 14
-     - Path 0 counted 3 B3 errors (SONET) and 1 (SDH) in that second. The
-       far end's own B3 count of that run was not reported, because only the
-       first failure is printed. The run then ran out of its cycle budget. With the budget raised to 3,000,000 cycles both
-       runs passed the runner's 20-minute wall-clock limit on the loaded
-       machine and were stopped, so the later phases (error, AIS-P,
-       unequipped and line AIS on the loop) have not been seen to run.
+     - ``add_req`` high while the host still answers PSLVERR.
 
-The far-end checks themselves are shown to fail on purpose by
+The tests of the receive-path rework (reprovisioning,
+LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
+the design with its clears, hold, CRC-7 and single provisioning register.
+
+Of the 30 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 24 are
+caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
+Mutants 12, 14 and 15 change reset
+values or an OR of equal flags, which eqy's partitioning cannot match, so they
+are proved by a Yosys miter closed by ABC's ``dprove`` instead
+(``dv/mutants/eqy/prove.sh``). Mutant 20 is waived with its reason in the
+table, because a SymbiYosys proof of it did not close in ten minutes. Mutant
+21 lies in the correlator's count-table lane loop, which now only wires
+ports, so its extra pass has no effect. It is waived with its reason in the
+table, because neither eqy nor a Yosys equivalence induction closed in ten
+minutes. The two waivers are the most the table allows.
+
+The far-end checks of the transmit tests themselves are shown to fail on purpose by
 ``top_tx_selfcheck_*``, which flips one payload byte and requires a B2 error
 and a payload report.
 
@@ -366,15 +359,24 @@ Target                                             State                       M
 =================================================  ==========================  =================================
 Receive latency at most 96 cycles                  Met, 31 cycles              ``make test`` (``top_latency_48``,
                                                                                ``top_latency_192``)
-Full line, no byte lost or duplicated              Met, STS-level payload and  ``make test``
+Full line, no byte lost or duplicated              Met for STS-level payload.  ``make test``
                                                    28 VT1.5 in every STS-1     (``top_fullline_noloss``,
-                                                                               ``top_lo_fullline_noloss``)
+                                                   met before the tributary    ``top_lo_fullline_noloss``)
+                                                   AIS actions were connected,
+                                                   failing since (section 3)
 Every defect declared and cleared in the same      Met for the RS, MS and HO   ``make test`` (``top_*``)
-frame as the reference model                       path layers built
+frame as the reference model                       path layers, and for LOP-V,
+                                                   AIS-V, LOM and the monitor's
+                                                   label, RDI, RFI and ERDI
 384 MHz on ASAP7                                   Met by every unit           ``make synth UNIT=<unit>``
                                                    synthesized alone, at the
                                                    slow corner before
                                                    placement. Whole design
                                                    and layout not run
-CI suite near ten minutes                          Not met, 43 minutes         ``.ci/run``
+CI suite near ten minutes                          Not met. 43 minutes before  ``.ci/run``
+                                                   the transmit and low-order
+                                                   units, and the test target
+                                                   alone took 67 minutes on the
+                                                   merged tree beside a
+                                                   mutant run
 =================================================  ==========================  =================================

@@ -64,6 +64,24 @@ def build(test, jobs):
     return key, rc, os.path.join(out, "sim")
 
 
+def cost(test):
+    """Rough simulation effort, so the longest runs start first."""
+    sts = 192
+    cycles = 0
+    for opt in test["opts"]:
+        m = re.match(r"-GSTS_NUM=(\d+)", opt)
+        if m:
+            sts = int(m.group(1))
+    for arg in test["plus"]:
+        m = re.match(r"\+cycles=(\d+)", arg)
+        if m:
+            cycles = int(m.group(1))
+        m = re.match(r"\+frames=(\d+)", arg)
+        if m and not cycles:
+            cycles = int(m.group(1)) * 250 * sts
+    return cycles * sts * (4 if test["top"] == "tb_top" else 1)
+
+
 def run(test, sim, timeout, seed):
     log_dir = os.path.join(ROOT, "build", "test", "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -88,7 +106,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--lists", default="dv/**/tests.list")
     ap.add_argument("--filter", default="")
-    ap.add_argument("--timeout", type=int, default=1200)
+    ap.add_argument("--timeout", type=int, default=2400)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = ap.parse_args()
@@ -117,7 +135,7 @@ def main():
     passed = failed = known_failed = 0
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-        for t in tests:
+        for t in sorted(tests, key=cost, reverse=True):
             sim = sims[build_key(t)]
             if sim is None:
                 futures[t["name"]] = None

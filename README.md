@@ -136,11 +136,12 @@ targets are given beside them.
 |---|---|---|---|
 | Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 31 cycles with the low-order path monitor in place | `make test` (`top_latency_48`, `top_latency_192`) |
 | Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes, counted by the drop-bus sink, 432 drop-side adjustments in 20 frames (STS-level payload) | `make test` (`top_fullline_noloss`) |
+| Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 1,471,072 tributary bytes lost or duplicated in 28 frames before the correlator's tributary AIS actions were connected. Failing since, because the drop sink syncs while AIS-V fills the tributaries (known issues, section 3) | `make test` (`top_lo_fullline_noloss`) |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
-| Defects declared and cleared in the model's frame | every defect, directed suite | 63 of 63 top-level tests pass (RS, MS and HO path layers) | `make test` (`top_*`) |
-| Test suite | all pass | 298 passed, 0 failed | `make test` |
+| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and the low-order pointer and monitor tests (`top_lo_ptr_*`, `top_lo_defects_*`) pass | `make test` (`top_*`) |
+| Test suite | all pass | 410 of 421 passed in one run on the merged tree. Of the others, `top_reset_core` passed after the drop-bus fix that followed, `top_hpm_trace_xyx_sonet` ran past the 20-minute wall-clock limit then in force (now 40 minutes), and 9 are listed in `dv/known_failing.txt` | `make test` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| CI run time | about ten minutes | 43 minutes (lint 2, elab 10, mutants 20, test 11), with a synthesis running beside it | `.ci/run` |
+| CI run time | about ten minutes | `make test` alone took 67 minutes on the merged tree with a mutant run beside it. Elaboration now runs the four builds side by side (under one minute) | `make test`, `make elab` |
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
 run, count table, both pointer machines, path monitor filters, framer,
