@@ -11,6 +11,7 @@ module m15_soh_miter #(
     input fzo_pkg::fzo_tick_t     tick,
     input fzo_pkg::fzo_rx_word_t  frm_word,
     input fzo_pkg::fzo_frm_sts_t  frm_sts,
+    input fzo_pkg::fzo_aps_t      tx_aps,
     input fzo_pkg::fzo_win_req_t  win_req
 );
 
@@ -50,6 +51,7 @@ module m15_soh_miter #(
       .tick_i          (tick),
       .frm_soh_word_i  (frm_word),
       .frm_soh_sts_i   (frm_sts),
+      .tx_soh_aps_i    (tx_aps),
       .soh_hpi_word_o  (gold.hpi_word),
       .soh_dcpm_event_o(gold.dcpm_event),
       .soh_aps_o       (gold.aps),
@@ -70,6 +72,7 @@ module m15_soh_miter #(
       .tick_i          (tick),
       .frm_soh_word_i  (frm_word),
       .frm_soh_sts_i   (frm_sts),
+      .tx_soh_aps_i    (tx_aps),
       .soh_hpi_word_o  (gate.hpi_word),
       .soh_dcpm_event_o(gate.dcpm_event),
       .soh_aps_o       (gate.aps),
