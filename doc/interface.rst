@@ -72,7 +72,9 @@ Reset                Effect
                      sweeps every state memory to its initial value. While the core is in
                      reset or sweeping, APB transfers complete with PSLVERR and have no
                      effect, the drop bus and line transmit outputs are idle, and no add or
-                     overhead-add word is requested. ``irq`` is low.
+                     overhead-add word is requested. ``irq`` is low. The drop bus and the
+                     add requests start with word 0 of the first system frame after every
+                     unit has finished its sweep.
 ``presetn`` alone    Aborts the APB transfer in flight. A request the core has not yet taken
                      is dropped. A request the core has taken completes in the core and its
                      answer is discarded. Datapath traffic and interrupts continue.
@@ -167,10 +169,11 @@ word 0 of the frame. The source answers every request with its word exactly
 marks ``add_spe``, ``add_j1`` and ``add_v1``. A request in cycle ``t`` is
 therefore answered in cycle ``t + 2``, and ``add_valid`` must be low in every
 cycle that answers no request. No word is requested while the core is in
-reset or while the elastic store or any transmit stage sweeps its memories.
+reset or while any unit sweeps its memories, and requests resume with word 0
+of the next system frame.
 ``line_tx_valid`` follows the requests, so the line carries one word for each
-requested word, 17 cycles plus the latency of the path and transport overhead
-stages after its request.
+requested word, 22 cycles (11 with ``LO_EN = 0``) plus the latency of the
+path and transport overhead stages after its request.
 
 Word ``w`` of the frame has the position of the drop bus word ``w`` (elastic
 store specification, section 3.1). The source codes its pointers in the

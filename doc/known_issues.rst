@@ -306,13 +306,6 @@ and result seen.
        receive model, path by path
      - Path 11 sent 5 and received 6, so one error was not reported. The
        20 ppm fast SONET case passes.
-   * - ``top_tx_reset``
-     - Core reset a third into a frame with the transmitter running, then
-       reads of ``ID`` from the first cycle after the release until one
-       completes without PSLVERR
-     - No ``add_req`` while the core answers with PSLVERR (interface
-       specification, section 3)
-     - ``add_req`` high while the host still answers PSLVERR.
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
