@@ -11,13 +11,14 @@ dv/known_failing.txt are run and reported, but do not fail the run.
 """
 
 import argparse
-import concurrent.futures as cf
 import glob
 import hashlib
+import heapq
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -114,6 +115,9 @@ def main():
     tests = [t for t in read_lists(args.lists) if re.search(args.filter, t["name"])]
     if not tests:
         sys.exit("no test selected")
+    names = [t["name"] for t in tests]
+    if len(set(names)) != len(names):
+        sys.exit("test names repeat: " + " ".join(sorted({n for n in names if names.count(n) > 1})))
     known_path = os.path.join(ROOT, "dv", "known_failing.txt")
     known = set()
     if os.path.exists(known_path):
@@ -122,44 +126,85 @@ def main():
             if line:
                 known.add(line.split()[0])
 
+    # Builds start first, the slowest benches first, and each build's tests
+    # join the queue as soon as it is done, longest first.
     builds = {}
     for t in tests:
-        builds.setdefault(build_key(t), t)
-    sims = {}
-    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for key, rc, sim in pool.map(lambda t: build(t, 2), builds.values()):
-            sims[key] = sim if rc == 0 else None
-            if rc:
-                print(f"BUILD FAILED {key}: see build/test/{key}/build.log")
+        builds.setdefault(build_key(t), []).append(t)
+    order = sorted(builds, key=lambda k: max(cost(t) for t in builds[k]), reverse=True)
+    results = {}
+    lock = threading.Lock()
+    ready = []
+    seq = [0]
 
-    passed = failed = known_failed = 0
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for t in sorted(tests, key=cost, reverse=True):
-            sim = sims[build_key(t)]
-            if sim is None:
-                futures[t["name"]] = None
+    def push(prio, item):
+        with lock:
+            seq[0] += 1
+            heapq.heappush(ready, (prio, seq[0], item))
+
+    for n, key in enumerate(order):
+        push((0, n), ("build", key))
+
+    def report(t, ok, secs, log, figures, timed_out):
+        for fig in figures:
+            print(f"  {t['name']}: {fig}")
+        if ok:
+            state = "pass" if t["name"] not in known else "pass (listed as known failing)"
+        elif t["name"] in known:
+            state = "known failing"
+        else:
+            state = "TIME-OUT" if timed_out else "FAIL"
+        shown = os.path.relpath(log, ROOT) if os.path.isabs(log) else log
+        print(f"{state:>14}  {t['name']:<36} {secs:7.1f} s  {shown}", flush=True)
+
+    def work():
+        while True:
+            with lock:
+                if not ready:
+                    if len(results) == len(tests):
+                        return
+                    item = None
+                else:
+                    item = heapq.heappop(ready)[2]
+            if item is None:
+                time.sleep(0.2)
+                continue
+            if item[0] == "build":
+                key = item[1]
+                try:
+                    _, rc, sim = build(builds[key][0], 4 if builds[key][0]["top"] == "tb_top" else 2)
+                except Exception as exc:  # noqa: BLE001
+                    print(f"build {key}: {exc}", flush=True)
+                    rc, sim = 1, None
+                if rc:
+                    print(f"BUILD FAILED {key}: see build/test/{key}/build.log", flush=True)
+                for t in builds[key]:
+                    if rc:
+                        with lock:
+                            results[t["name"]] = (False, 0.0, "build failed", [], False)
+                            report(t, False, 0.0, "build failed", [], False)
+                    else:
+                        push((1, -cost(t)), ("test", t, sim))
             else:
-                futures[t["name"]] = pool.submit(run, t, sim, args.timeout, args.seed)
-        for t in tests:
-            fut = futures[t["name"]]
-            if fut is None:
-                ok, secs, log, figures = False, 0.0, "build failed", []
-            else:
-                ok, secs, log, figures = fut.result()
-            for fig in figures:
-                print(f"  {t['name']}: {fig}")
-            if ok:
-                passed += 1
-                state = "pass" if t["name"] not in known else "pass (listed as known failing)"
-            elif t["name"] in known:
-                known_failed += 1
-                state = "known failing"
-            else:
-                failed += 1
-                timed_out = fut is not None and "wall-clock time-out" in open(log).read()
-                state = "TIME-OUT" if timed_out else "FAIL"
-            print(f"{state:>14}  {t['name']:<36} {secs:7.1f} s  {os.path.relpath(log, ROOT) if fut else log}")
+                t, sim = item[1], item[2]
+                try:
+                    ok, secs, log, figures = run(t, sim, args.timeout, args.seed)
+                    timed_out = not ok and "wall-clock time-out" in open(log).read()
+                except Exception as exc:  # noqa: BLE001
+                    ok, secs, log, figures, timed_out = False, 0.0, f"runner error: {exc}", [], False
+                with lock:
+                    results[t["name"]] = (ok, secs, log, figures, timed_out)
+                    report(t, ok, secs, log, figures, timed_out)
+
+    threads = [threading.Thread(target=work) for _ in range(args.jobs)]
+    for th in threads:
+        th.start()
+    for th in threads:
+        th.join()
+
+    passed = sum(1 for r in results.values() if r[0])
+    known_failed = sum(1 for n, r in results.items() if not r[0] and n in known)
+    failed = len(results) - passed - known_failed
 
     if known_failed:
         print(f"{known_failed} known failing (dv/known_failing.txt)")
