@@ -353,6 +353,10 @@ Host write of an expected J2 trace word and     The J2 byte uses the new word wh
 the J2 byte of the same tributary               cycles after the byte is at the unit's input, is in the
                                                 acknowledge cycle of the write or later, and the old word
                                                 otherwise (``rx_lpm`` unit specification).
+Low-order path status or CRC count read and a   The read returns 0, the initial state, when the clear was on
+channel clear of the same tributary             the unit's input at least 3 cycles before the acknowledge, and
+                                                the record before the clear otherwise (``rx_lpm`` unit
+                                                specification).
 AIS-V lookup and the byte it replaces           The answer read ``BACK_LAT`` cycles after the lookup is
                                                 applied to exactly the byte that was looked up.
 ==============================================  ===============================================================

@@ -267,14 +267,6 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``lpm_clear``
-     - 48-slot unit bench, slot 0 with 28 VT1.5, tributary 5 live with label
-       010 accepted. ``CLR_VTG`` of slot 0, group 1 after the last word of
-       frame 20, then the status of tributary 5 read in rows 0 to 3 of frame
-       21, before any V3, V5, J2 or K4 byte of it
-     - 0x0000_0000, the initial state, until such a byte (monitor
-       specification, sections 10.2 and 10.3)
-     - 0x0004_0000: the clear was applied but ``live`` stays set
    * - ``top_lo_fullline_48``, ``top_lo_fullline_noloss``
      - Every STS-1 with 28 VT1.5, STS pointers justifying every four frames,
        VT pointers moving

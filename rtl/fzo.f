@@ -7,6 +7,9 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_trace_mem.sv
+rtl/common/fzo_trace_pkg.sv
+rtl/common/fzo_trace_frame.sv
+rtl/common/fzo_trace_check.sv
 rtl/common/fzo_irq_reg.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_win_mux.sv
@@ -41,14 +44,12 @@ rtl/lpi/fzo_rx_lpi.sv
 rtl/hpm/fzo_rx_hpm_pkg.sv
 rtl/hpm/fzo_rx_hpm_filt.sv
 rtl/hpm/fzo_rx_hpm_upd.sv
-rtl/hpm/fzo_rx_hpm_trace.sv
 rtl/hpm/fzo_rx_hpm_b3.sv
 rtl/hpm/fzo_rx_hpm_lane.sv
 rtl/hpm/fzo_rx_hpm_host.sv
 rtl/hpm/fzo_rx_hpm.sv
 rtl/lpm/fzo_rx_lpm_pkg.sv
 rtl/lpm/fzo_rx_lpm_upd.sv
-rtl/lpm/fzo_rx_lpm_trace.sv
 rtl/lpm/fzo_rx_lpm_lane.sv
 rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv

@@ -331,6 +331,40 @@ After a core reset the expected trace is swept to zero at one row per cycle,
 build), while ``init_busy_o`` is high. The buffers are not swept, so the
 accepted trace reads undefined until the first acceptance.
 
+7.6 Trace machine
+-----------------
+
+The rules of sections 7.1 to 7.4 are built once and shared with the
+low-order path monitor, which runs them on J2 in the 16-byte format. The
+machine works in two steps on a trace state (``fzo_trace_t``) that each record
+carries. ``fzo_trace_frame`` runs in the update stage, before the trace
+memory access. It keeps the format, the alignment and position, the CR seen,
+the all-zeros count of section 6.2 and the CRC-7, and it names the position,
+the message end and a CRC error. ``fzo_trace_check`` runs one stage later,
+when the memory has returned the expected, accepted and candidate bytes. It
+compares them, counts messages, accepts, swaps the buffers and decides TIM.
+The unit passes the format (``j1_64``) and checks the CRC-7 only in the
+16-byte format. The fields of the state are listed in the following table.
+
+============  =====  ==========================================================
+Field         Bits   Meaning
+============  =====  ==========================================================
+``long_fmt``  1      Format of the framing in progress (1 for 64 bytes)
+``aligned``   1      The message framing is aligned
+``pos``       6      Position of the next aligned byte
+``prev_cr``   1      The last byte was CR
+``match``     1      The message so far equals the reference message
+``cnt``       2      Count of equal messages, 0 to 3
+``ok``        1      A trace has been accepted
+``zero``      3      Consecutive all-zero bytes, 0 to 5
+``ref_acc``   1      The message is compared with the accepted buffer
+``rx_diff``   1      The message so far differs from the expected trace
+``acc_diff``  1      The accepted trace differs from the expected trace so far
+``new_diff``  1      The message so far differs from the accepted trace
+``crc``       7      CRC-7 of the message so far
+``crc_rx``    7      CRC-7 received in byte 0
+============  =====  ==========================================================
+
 8 Path status (G1)
 ==================
 

@@ -349,8 +349,13 @@ decided again at the next message end after it is enabled. A rewrite of the
 expected trace takes effect at the end of the first message whose bytes were
 compared with the new value.
 
-8.4 Trace memory
-----------------
+8.4 Trace machine and memory
+----------------------------
+
+The rules of sections 8.1 to 8.3 are run by the trace machine that the
+high-order path monitor uses for J1 (its specification, section 7.6), in the
+16-byte format and with the CRC-7 checked unless ``j2_crc_off`` is set. The
+trace state (``fzo_trace_t``, 34 bits) sits in the record.
 
 The messages live in ``fzo_trace_mem`` with 16-byte messages, ``28 * W``
 channels per lane and rows of 8 bytes. It holds three one-read, one-write
@@ -451,7 +456,8 @@ CLR_VTG s, n   Tributaries ``28 * s + 4 * n`` to ``+ 3``
 =============  =========================================================
 
 A pending record is set to its initial state by the next read of it, a real
-byte or a scrub, before that byte is applied. A clear on the input in cycle
+byte or a scrub, before that byte is applied. A host read of its status or
+CRC count returns the initial state while the clear is pending. A clear on the input in cycle
 ``c`` is applied to every byte that enters the unit from cycle ``c`` on, and
 to no byte that entered earlier.
 A scrub that takes a clear and whose writeback is dropped hands it to the
@@ -684,8 +690,14 @@ given in the following table.
 ==============================================  ============================================
 Case                                            Outcome
 ==============================================  ============================================
-Status or CRC count read while an update of     The read waits for the writeback and returns
-the same record is in flight                    the updated record
+Status or CRC count read while an update of     A read taken while the update is in flight
+the same record is in flight                    waits for its writeback and returns the
+                                                updated record. An update read while the
+                                                request already waits may be returned or not
+Status or CRC count read and a clear of the     The read returns 0 when the clear was on the
+same record                                     input at least 3 cycles before the
+                                                acknowledge, and the record before the clear
+                                                when it came later
 Configuration write in the cycle an event of    The event uses the old value, the next event
 the tributary reads the table                   the new one
 Expected trace write and the J2 byte of the     The J2 byte uses the new word when its trace

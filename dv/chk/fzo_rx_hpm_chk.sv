@@ -136,7 +136,7 @@ module fzo_rx_hpm_chk #(
     else $error("RDI count out of range");
 
     a_j1_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) valid |-> rec_new.j1_cnt <= J1_PERSIST)
+    assert property (@(posedge clk) disable iff (!rst_n) valid |-> rec_new.j1.cnt <= fzo_trace_pkg::MSG_PERSIST)
     else $error("trace count out of range");
 
     a_scrub_no_change :
@@ -146,8 +146,8 @@ module fzo_rx_hpm_chk #(
 
     a_trace_swap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trace_swap_i[l] |-> trace_rec_i[l].j1_cnt == J1_PERSIST && trace_rec_i[l].j1_valid
-        && trace_rec_i[l].j1_ref_acc && !trace_crc_bad_i[l])
+        trace_swap_i[l] |-> trace_rec_i[l].j1.cnt == fzo_trace_pkg::MSG_PERSIST && trace_rec_i[l].j1.ok
+        && trace_rec_i[l].j1.ref_acc && !trace_crc_bad_i[l])
     else $error("trace accepted without persistence or with a CRC error");
   end
 

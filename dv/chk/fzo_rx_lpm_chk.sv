@@ -159,7 +159,7 @@ module fzo_rx_lpm_chk #(
     a_label_count_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         valid |-> rec_new.label_cnt <= LABEL_PERSIST && rec_new.ext_cnt <= LABEL_PERSIST
-        && rec_new.j2_cnt <= J2_PERSIST)
+        && rec_new.j2.cnt <= fzo_trace_pkg::MSG_PERSIST)
     else $error("count out of range");
 
     a_scrub_no_change :
@@ -174,8 +174,8 @@ module fzo_rx_lpm_chk #(
 
     a_trace_swap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trace_swap_i[l] |-> trace_rec_i[l].j2_cnt == J2_PERSIST && trace_rec_i[l].j2_ok
-        && trace_rec_i[l].j2_ref_acc && !trace_crc_bad_i[l])
+        trace_swap_i[l] |-> trace_rec_i[l].j2.cnt == fzo_trace_pkg::MSG_PERSIST && trace_rec_i[l].j2.ok
+        && trace_rec_i[l].j2.ref_acc && !trace_crc_bad_i[l])
     else $error("trace accepted without persistence or with a CRC error");
   end
 

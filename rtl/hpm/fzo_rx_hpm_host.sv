@@ -238,7 +238,7 @@ module fzo_rx_hpm_host
           def: rec.def,
           conc: rec.conc,
           g1_acc: rec.g1_acc,
-          j1_valid: rec.j1_valid,
+          j1_valid: rec.j1.ok,
           c2_valid: rec.c2_valid,
           c2_acc: rec.c2_acc
       };

@@ -5,6 +5,7 @@
 module fzo_rx_hpm_lane
   import fzo_pkg::*;
   import fzo_rx_hpm_pkg::*;
+  import fzo_trace_pkg::*;
 #(
     parameter  int unsigned STS_NUM   = 192,
     parameter  int unsigned LANE      = 0,
@@ -501,14 +502,18 @@ module fzo_rx_hpm_lane
     end
   end
 
-  hpm_rec_t rec_fin_q4;
-  logic     trace_swap_q4;
-  logic     trace_change_q4;
+  hpm_rec_t   rec_fin_q4;
+  logic       trace_swap_q4;
+  logic       trace_change_q4;
 
-  fzo_rx_hpm_trace u_trace (
-      .j1_i     (ev_q4.valid && ev_q4.ev == EV_J1),
+  fzo_trace_t j1_fin_q4;
+  logic       tim_fin_q4;
+
+  fzo_trace_check u_trace (
+      .valid_i  (ev_q4.valid && ev_q4.ev == EV_J1),
       .tim_en_i (ev_q4.cfg.tim_en),
-      .rec_i    (rec_q4),
+      .tim_i    (rec_q4.def.tim),
+      .trc_i    (rec_q4.j1),
       .store_i  (j1_store_q4),
       .at_i     (j1_at_q4),
       .end_i    (j1_end_q4),
@@ -517,10 +522,17 @@ module fzo_rx_hpm_lane
       .exp_i    (trace_lane_exp_i),
       .acc_i    (trace_lane_acc_i),
       .cand_i   (trace_lane_cand_i),
-      .rec_o    (rec_fin_q4),
+      .trc_o    (j1_fin_q4),
+      .tim_o    (tim_fin_q4),
       .swap_o   (trace_swap_q4),
       .change_o (trace_change_q4)
   );
+
+  always_comb begin
+    rec_fin_q4         = rec_q4;
+    rec_fin_q4.j1      = j1_fin_q4;
+    rec_fin_q4.def.tim = tim_fin_q4;
+  end
 
   assign lane_trace_store_o = ev_q4.valid && ev_q4.ev == EV_J1 && j1_store_q4;
   assign lane_trace_byte_o  = ev_q4.data;

@@ -5,38 +5,30 @@
 package fzo_rx_hpm_pkg;
 
   import fzo_pkg::*;
+  import fzo_trace_pkg::*;
 
   // ===========================================================================
   // Constants
   // ===========================================================================
 
   localparam int unsigned TRACE_LEN = 64;
-  localparam int unsigned TRACE_SHORT = 16;
   localparam int unsigned TRACE_POS_W = $clog2(TRACE_LEN);
   localparam int unsigned TRACE_ROW_BYTES = 8;
-  localparam int unsigned CRC_W = 7;
   localparam int unsigned CRC_CNT_W = 16;
 
   localparam int unsigned C2_CNT_W = 3;
   localparam int unsigned G1_CNT_W = 4;
-  localparam int unsigned J1_CNT_W = 2;
-  localparam int unsigned J1Z_CNT_W = 3;
   localparam int unsigned BIP_CNT_W = 4;
 
   localparam logic [C2_CNT_W-1:0] C2_PERSIST = 3'd5;
   localparam logic [G1_CNT_W-1:0] RDI_PERSIST_SDH = 4'd5;
   localparam logic [G1_CNT_W-1:0] RDI_PERSIST_SONET = 4'd10;
-  localparam logic [J1_CNT_W-1:0] J1_PERSIST = 2'd3;
-  localparam logic [J1Z_CNT_W-1:0] J1Z_PERSIST = 3'd5;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
 
   localparam fzo_byte_t C2_UNEQ = 8'h00;
   localparam fzo_byte_t C2_EQUIPPED = 8'h01;
   localparam fzo_byte_t C2_VCAIS = 8'hFF;
   localparam fzo_byte_t C2_PDI_LOW = 8'hE1;
   localparam fzo_byte_t C2_PDI_HIGH = 8'hFC;
-  localparam fzo_byte_t J1_CR = 8'h0D;
-  localparam fzo_byte_t J1_LF = 8'h0A;
 
   // POH rows handled here
   localparam logic [3:0] POH_J1 = 4'd0;
@@ -119,32 +111,19 @@ package fzo_rx_hpm_pkg;
 
   // One path record. The trace bytes live in the trace memory.
   typedef struct packed {
-    fzo_conc_e              conc;
-    fzo_byte_t              c2_cand;
-    logic [C2_CNT_W-1:0]    c2_cnt;
-    fzo_byte_t              c2_acc;
-    logic                   c2_valid;
-    logic [2:0]             g1_cand;
-    logic [G1_CNT_W-1:0]    g1_cnt;
-    logic [2:0]             g1_acc;
-    logic                   j1_aligned;
-    logic [TRACE_POS_W-1:0] j1_pos;
-    logic                   j1_prev_cr;
-    logic                   j1_match;
-    logic [J1_CNT_W-1:0]    j1_cnt;
-    logic                   j1_valid;
-    logic                   j1_64;
-    logic [J1Z_CNT_W-1:0]   j1_zero;
-    logic                   j1_ref_acc;
-    logic                   j1_rx_diff;
-    logic                   j1_acc_diff;
-    logic                   j1_new_diff;
-    logic [CRC_W-1:0]       j1_crc;
-    logic [CRC_W-1:0]       j1_crc_rx;
-    logic [CRC_CNT_W-1:0]   crc_err_cnt;
-    logic                   b3_valid;
-    logic [BIP_CNT_W-1:0]   b3_cnt;
-    hpm_def_t               def;
+    fzo_conc_e            conc;
+    fzo_byte_t            c2_cand;
+    logic [C2_CNT_W-1:0]  c2_cnt;
+    fzo_byte_t            c2_acc;
+    logic                 c2_valid;
+    logic [2:0]           g1_cand;
+    logic [G1_CNT_W-1:0]  g1_cnt;
+    logic [2:0]           g1_acc;
+    fzo_trace_t           j1;
+    logic [CRC_CNT_W-1:0] crc_err_cnt;
+    logic                 b3_valid;
+    logic [BIP_CNT_W-1:0] b3_cnt;
+    hpm_def_t             def;
   } hpm_rec_t;
 
   // Status word of the host window
@@ -183,18 +162,6 @@ package fzo_rx_hpm_pkg;
       endcase
     end
     return def;
-  endfunction
-
-  // CRC-7 of G.707, one byte MSB first
-  function automatic logic [CRC_W-1:0] crc7_byte(logic [CRC_W-1:0] crc, fzo_byte_t data);
-    logic [CRC_W-1:0] c;
-    logic             f;
-    c = crc;
-    for (int i = BYTE_W - 1; i >= 0; i--) begin
-      f = c[CRC_W-1] ^ data[i];
-      c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-    end
-    return c;
   endfunction
 
   function automatic logic [3:0] popcount8(fzo_byte_t value);

@@ -5,6 +5,7 @@
 module fzo_rx_hpm_upd
   import fzo_pkg::*;
   import fzo_rx_hpm_pkg::*;
+  import fzo_trace_pkg::*;
 (
     input hpm_ev_e   ev_i,
     input hpm_rec_t  rec_i,
@@ -47,16 +48,7 @@ module fzo_rx_hpm_upd
       rec.g1_cand     = '0;
       rec.g1_cnt      = '0;
       rec.g1_acc      = '0;
-      rec.j1_aligned  = 1'b0;
-      rec.j1_pos      = '0;
-      rec.j1_prev_cr  = 1'b0;
-      rec.j1_match    = 1'b0;
-      rec.j1_cnt      = '0;
-      rec.j1_valid    = 1'b0;
-      rec.j1_zero     = '0;
-      rec.j1_ref_acc  = 1'b0;
-      rec.j1_crc      = '0;
-      rec.j1_crc_rx   = '0;
+      rec.j1          = '{long_fmt: rec_clr.j1.long_fmt, default: '0};
       rec.crc_err_cnt = '0;
       rec.b3_valid    = 1'b0;
       rec.b3_cnt      = '0;
@@ -142,7 +134,7 @@ module fzo_rx_hpm_upd
   always_comb begin
     label_def = rec.def;
     label_def.uneq  = c2_valid_new && c2_acc == C2_UNEQ
-                    && (!(sdh_i && cfg_i.nim) || rec.j1_zero == J1Z_PERSIST);
+                    && (!(sdh_i && cfg_i.nim) || rec.j1.zero == ZERO_PERSIST);
     label_def.vcais = c2_valid_new && sdh_i && cfg_i.nim && c2_acc == C2_VCAIS;
     label_def.pdi = c2_valid_new && !sdh_i && pdi_code;
     label_def.plm = c2_valid_new && (!sdh_i || !cfg_i.nim) && !c2_match;
@@ -154,103 +146,29 @@ module fzo_rx_hpm_upd
 
   // Compare, count and acceptance follow in the trace stage, once the trace
   // memory has returned the bytes of this position.
-  hpm_rec_t                   j1_rec;
-  logic                       j1_store;
-  logic                       j1_end;
-  logic     [TRACE_POS_W-1:0] j1_at;
-  logic     [TRACE_POS_W-1:0] j1_next;
-  logic                       j1_crlf;
-  logic     [      CRC_W-1:0] j1_crc;
-  logic                       j1_crc_bad;
+  fzo_trace_t                   j1_trc;
+  hpm_rec_t                     j1_rec;
+  logic                         j1_store;
+  logic                         j1_end;
+  logic       [TRACE_POS_W-1:0] j1_at;
+  logic                         j1_crc_bad;
+
+  fzo_trace_frame u_j1_frame (
+      .trc_i      (rec.j1),
+      .byte_i     (byte_i),
+      .long_i     (cfg_i.j1_64),
+      .crc_check_i(!cfg_i.j1_64),
+      .trc_o      (j1_trc),
+      .store_o    (j1_store),
+      .at_o       (j1_at),
+      .end_o      (j1_end),
+      .crc_bad_o  (j1_crc_bad)
+  );
 
   always_comb begin
-    j1_rec     = rec;
-    j1_store   = 1'b0;
-    j1_end     = 1'b0;
-    j1_at      = rec.j1_pos;
-    j1_crc_bad = 1'b0;
-
-    // format change restarts the framing
-    if (rec.j1_64 != cfg_i.j1_64) begin
-      j1_rec.j1_64      = cfg_i.j1_64;
-      j1_rec.j1_aligned = 1'b0;
-      j1_rec.j1_cnt     = '0;
-      j1_rec.j1_prev_cr = 1'b0;
-    end
-
-    // all-zeros trace byte count for the NIM unequipped rule
-    if (byte_i != '0) begin
-      j1_rec.j1_zero = '0;
-    end else if (j1_rec.j1_zero != J1Z_PERSIST) begin
-      j1_rec.j1_zero = j1_rec.j1_zero + J1Z_CNT_W'(1);
-    end
-
-    j1_crlf = j1_rec.j1_prev_cr && byte_i == J1_LF;
-    j1_next = j1_at + TRACE_POS_W'(1);
-
-    if (!cfg_i.j1_64) begin
-      // 16-byte format: the MSB marks position 0
-      if (byte_i[7]) begin
-        if (!(j1_rec.j1_aligned && j1_rec.j1_pos == '0)) begin
-          j1_rec.j1_cnt = '0;
-        end
-        j1_rec.j1_aligned = 1'b1;
-        j1_at             = '0;
-        j1_store          = 1'b1;
-      end else if (j1_rec.j1_aligned) begin
-        if (j1_rec.j1_pos == '0) begin
-          j1_rec.j1_aligned = 1'b0;
-          j1_rec.j1_cnt     = '0;
-        end else begin
-          j1_store = 1'b1;
-        end
-      end
-      j1_end  = j1_store && j1_at == TRACE_POS_W'(TRACE_SHORT - 1);
-      j1_next = (j1_at + TRACE_POS_W'(1)) & TRACE_POS_W'(TRACE_SHORT - 1);
-    end else begin
-      // 64-byte format: CR LF ends the message
-      if (!j1_rec.j1_aligned) begin
-        if (j1_crlf) begin
-          j1_rec.j1_aligned = 1'b1;
-          j1_rec.j1_cnt     = '0;
-          j1_next           = '0;
-        end
-      end else begin
-        j1_store = 1'b1;
-        if (j1_at == TRACE_POS_W'(TRACE_LEN - 1)) begin
-          if (j1_crlf) begin
-            j1_end = 1'b1;
-          end else begin
-            j1_rec.j1_aligned = 1'b0;
-            j1_rec.j1_cnt     = '0;
-          end
-        end else if (j1_crlf) begin
-          j1_rec.j1_cnt = '0;
-          j1_next       = '0;
-        end
-      end
-    end
-    j1_rec.j1_prev_cr = (byte_i == J1_CR);
-
-    if (j1_store || j1_rec.j1_aligned) begin
-      j1_rec.j1_pos = j1_next;
-    end
-
-    // CRC-7 over the message with the CRC bits of byte 0 taken as zero
-    if (j1_at == '0) begin
-      j1_crc = crc7_byte('0, {byte_i[7], 7'd0});
-    end else begin
-      j1_crc = crc7_byte(rec.j1_crc, byte_i);
-    end
-    if (j1_store) begin
-      j1_rec.j1_crc = j1_crc;
-      if (j1_at == '0) begin
-        j1_rec.j1_crc_rx = byte_i[CRC_W-1:0];
-      end
-    end
-    if (j1_end && !cfg_i.j1_64 && j1_crc != j1_rec.j1_crc_rx) begin
-      j1_crc_bad         = 1'b1;
-      j1_rec.j1_cnt      = '0;
+    j1_rec    = rec;
+    j1_rec.j1 = j1_trc;
+    if (j1_crc_bad) begin
       j1_rec.crc_err_cnt = rec.crc_err_cnt + CRC_CNT_W'(1);
     end
   end

@@ -243,7 +243,7 @@ module fzo_rx_lpm_host
           def: rec.def,
           live: rec.live,
           rdi_code: rec.rdi_acc,
-          j2_ok: rec.j2_ok,
+          j2_ok: rec.j2.ok,
           ext_align: rec.ext_align,
           ext_ok: rec.ext_ok,
           ext: rec.ext_acc,

@@ -5,6 +5,7 @@
 module fzo_rx_lpm_lane
   import fzo_pkg::*;
   import fzo_rx_lpm_pkg::*;
+  import fzo_trace_pkg::*;
 #(
     parameter  int unsigned STS_NUM   = 192,
     parameter  int unsigned LANE      = 0,
@@ -426,6 +427,8 @@ module fzo_rx_lpm_lane
   lpm_rec_t               wb_rec_q6;
   logic     [  REC_W-1:0] rec_rdata;
   logic     [  REC_W-1:0] host_rdata;
+  logic                   host_rec_req;
+  logic                   host_clear_q;
   logic                   rd_valid_q3;
   logic                   wb_drop;
   logic     [ENTRY_W-1:0] wb_drop_entry;
@@ -450,7 +453,7 @@ module fzo_rx_lpm_lane
       .wb_data_i     (wb_rec_q6),
       .wb_drop_o     (wb_drop),
       .wb_drop_addr_o(wb_drop_entry),
-      .host_req_i    (host_lane_rec_req_i),
+      .host_req_i    (host_rec_req),
       .host_write_i  (1'b0),
       .host_addr_i   (host_lane_entry_i),
       .host_wdata_i  ('0),
@@ -459,7 +462,8 @@ module fzo_rx_lpm_lane
       .init_busy_o   (mem_init_busy)
   );
 
-  assign lane_host_rec_rdata_o = lpm_rec_t'(host_rdata);
+  // The memory still holds the old record while its clear is pending
+  assign lane_host_rec_rdata_o = host_clear_q ? '0 : lpm_rec_t'(host_rdata);
 
   // ===========================================================================
   // Stage 3: record read
@@ -624,26 +628,37 @@ module fzo_rx_lpm_lane
     end
   end
 
-  lpm_rec_t rec_fin_q5;
-  logic     trace_swap_q5;
-  logic     trace_change_q5;
+  lpm_rec_t   rec_fin_q5;
+  logic       trace_swap_q5;
+  logic       trace_change_q5;
 
-  fzo_rx_lpm_trace u_trace (
-      .j2_i     (ev_q5.valid && j2_q5),
+  fzo_trace_t j2_fin_q5;
+  logic       tim_fin_q5;
+
+  fzo_trace_check u_trace (
+      .valid_i  (ev_q5.valid && j2_q5),
       .tim_en_i (cfg_q5.tim_en),
-      .rec_i    (rec_q5),
+      .tim_i    (rec_q5.def.tim),
+      .trc_i    (rec_q5.j2),
       .store_i  (j2_store_q5),
-      .at_i     (j2_at_q5),
+      .at_i     (MSG_POS_W'(j2_at_q5)),
       .end_i    (j2_end_q5),
       .crc_bad_i(j2_crc_bad_q5),
       .byte_i   (ev_q5.data),
       .exp_i    (trace_lane_exp_i),
       .acc_i    (trace_lane_acc_i),
       .cand_i   (trace_lane_cand_i),
-      .rec_o    (rec_fin_q5),
+      .trc_o    (j2_fin_q5),
+      .tim_o    (tim_fin_q5),
       .swap_o   (trace_swap_q5),
       .change_o (trace_change_q5)
   );
+
+  always_comb begin
+    rec_fin_q5         = rec_q5;
+    rec_fin_q5.j2      = j2_fin_q5;
+    rec_fin_q5.def.tim = tim_fin_q5;
+  end
 
   assign lane_trace_store_o = ev_q5.valid && j2_q5 && j2_store_q5;
   assign lane_trace_byte_o  = ev_q5.data;
@@ -771,6 +786,38 @@ module fzo_rx_lpm_lane
     end
   end
 
+  // ===========================================================================
+  // Host record read
+  // ===========================================================================
+
+  // A host read is first offered to the memory when no update of its record
+  // is between read and writeback, and is then held until its acknowledge as
+  // the memory requires. A clear taken by an update still in flight counts as
+  // pending, because the memory holds the record from before it.
+  logic [2:0] host_hit;
+  logic       host_rec_busy;
+  logic       host_rec_held_q;
+  logic       host_clear_d;
+
+  assign host_hit[0] = ev_q3.valid && ev_q3.entry == host_lane_entry_i;
+  assign host_hit[1] = ev_q4.valid && ev_q4.entry == host_lane_entry_i;
+  assign host_hit[2] = ev_q5.valid && ev_q5.entry == host_lane_entry_i;
+  assign host_rec_busy = |host_hit;
+  assign host_rec_req = host_lane_rec_req_i && (host_rec_held_q || !host_rec_busy);
+  assign host_clear_d = clear_pend_q[host_lane_entry_i] || clear_fly_q[host_lane_entry_i]
+                     || (host_hit[0] && ev_q3.clear) || (host_hit[1] && ev_q4.clear)
+                     || (host_hit[2] && ev_q5.clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rec_held_q <= 1'b0;
+      host_clear_q    <= 1'b0;
+    end else begin
+      host_rec_held_q <= host_rec_req && !lane_host_rec_ack_o;
+      host_clear_q    <= host_clear_d;
+    end
+  end
+
   assign lane_dcpm_event_o = event_q6;
   assign lane_irq_change_o = change_q6;
 
@@ -778,7 +825,7 @@ module fzo_rx_lpm_lane
   // record again. Most marks are not needed here.
   logic unused_lane;
   assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, ev_q5.bip_diff,
-                         ev_q5.size, ev_q5.clear, top_lane_lpi_clr_i.group,
+                         ev_q5.size, top_lane_lpi_clr_i.group,
                          top_lane_hpi_clr_i.group, mark_q1, cfg_q5, top_lane_word_q1_i};
 
 endmodule

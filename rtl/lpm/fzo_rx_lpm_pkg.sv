@@ -5,6 +5,7 @@
 package fzo_rx_lpm_pkg;
 
   import fzo_pkg::*;
+  import fzo_trace_pkg::*;
 
   // ===========================================================================
   // Constants
@@ -14,14 +15,11 @@ package fzo_rx_lpm_pkg;
   localparam int unsigned TRACE_POS_W = $clog2(TRACE_LEN);
   localparam int unsigned TRACE_ROW_BYTES = 8;
   localparam int unsigned TRACE_WORD_W = $clog2(TRACE_LEN / 4);
-  localparam int unsigned CRC_W = 7;
   localparam int unsigned CRC_CNT_W = 16;
   localparam int unsigned TRIB_K_W = 5;
 
   localparam int unsigned LABEL_CNT_W = 3;
   localparam int unsigned RDI_CNT_W = 4;
-  localparam int unsigned J2_CNT_W = 2;
-  localparam int unsigned J2Z_CNT_W = 3;
   localparam int unsigned PEND_W = 3;
   localparam int unsigned VC_CNT_W = 9;
   localparam int unsigned MFAS_W = 11;
@@ -30,9 +28,6 @@ package fzo_rx_lpm_pkg;
   localparam logic [LABEL_CNT_W-1:0] LABEL_PERSIST = 3'd5;
   localparam logic [RDI_CNT_W-1:0] RDI_PERSIST_SDH = 4'd5;
   localparam logic [RDI_CNT_W-1:0] RDI_PERSIST_SONET = 4'd10;
-  localparam logic [J2_CNT_W-1:0] J2_PERSIST = 2'd3;
-  localparam logic [J2Z_CNT_W-1:0] J2Z_PERSIST = 3'd5;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
 
   localparam logic [2:0] LABEL_UNEQ = 3'b000;
   localparam logic [2:0] LABEL_EQUIPPED = 3'b001;
@@ -153,18 +148,7 @@ package fzo_rx_lpm_pkg;
     logic                   rfi_cand;
     logic [RDI_CNT_W-1:0]   rfi_cnt;
     logic                   rfi_acc;
-    logic                   j2_aligned;
-    logic [TRACE_POS_W-1:0] j2_pos;
-    logic                   j2_match;
-    logic [J2_CNT_W-1:0]    j2_cnt;
-    logic                   j2_ok;
-    logic [J2Z_CNT_W-1:0]   j2_zero;
-    logic                   j2_ref_acc;
-    logic                   j2_rx_diff;
-    logic                   j2_acc_diff;
-    logic                   j2_new_diff;
-    logic [CRC_W-1:0]       j2_crc;
-    logic [CRC_W-1:0]       j2_crc_rx;
+    fzo_trace_t             j2;
     logic [CRC_CNT_W-1:0]   crc_err_cnt;
     logic                   pend;
     logic [PEND_W-1:0]      bip_pend;
@@ -211,18 +195,6 @@ package fzo_rx_lpm_pkg;
       endcase
     end
     return def;
-  endfunction
-
-  // CRC-7 of G.707, one byte MSB first
-  function automatic logic [CRC_W-1:0] crc7_byte(logic [CRC_W-1:0] crc, fzo_byte_t data);
-    logic [CRC_W-1:0] c;
-    logic             f;
-    c = crc;
-    for (int i = BYTE_W - 1; i >= 0; i--) begin
-      f = c[CRC_W-1] ^ data[i];
-      c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-    end
-    return c;
   endfunction
 
   // BIP-2 of one byte: odd bits into sum bit 1, even bits into sum bit 2

@@ -5,6 +5,7 @@
 module fzo_rx_lpm_upd
   import fzo_pkg::*;
   import fzo_rx_lpm_pkg::*;
+  import fzo_trace_pkg::*;
 (
     input lpm_ev_t         ev_i,
     input lpm_rec_t        rec_i,
@@ -192,7 +193,7 @@ module fzo_rx_lpm_upd
   always_comb begin
     label_def = rec.def;
     label_def.uneq  = lab_ok && lab == LABEL_UNEQ
-                    && (!(sdh_i && cfg_i.nim) || rec.j2_zero == J2Z_PERSIST);
+                    && (!(sdh_i && cfg_i.nim) || rec.j2.zero == ZERO_PERSIST);
     label_def.vcais = lab_ok && sdh_i && cfg_i.nim && lab == LABEL_VCAIS;
     label_def.plm = lab_ok && (!sdh_i || !cfg_i.nim) && !label_match;
   end
@@ -201,63 +202,29 @@ module fzo_rx_lpm_upd
   // J2 framing and CRC-7
   // ===========================================================================
 
+  fzo_trace_t                 j2_trc;
   lpm_rec_t                   j2_rec;
   logic                       j2_store;
   logic                       j2_end;
-  logic     [TRACE_POS_W-1:0] j2_at;
-  logic     [      CRC_W-1:0] j2_crc;
+  logic       [MSG_POS_W-1:0] j2_at;
   logic                       j2_crc_bad;
 
+  fzo_trace_frame u_j2_frame (
+      .trc_i      (rec.j2),
+      .byte_i     (byte_i),
+      .long_i     (1'b0),
+      .crc_check_i(!cfg_i.j2_crc_off),
+      .trc_o      (j2_trc),
+      .store_o    (j2_store),
+      .at_o       (j2_at),
+      .end_o      (j2_end),
+      .crc_bad_o  (j2_crc_bad)
+  );
+
   always_comb begin
-    j2_rec     = rec;
-    j2_store   = 1'b0;
-    j2_at      = rec.j2_pos;
-    j2_crc_bad = 1'b0;
-
-    // all-zeros trace byte count for the NIM unequipped rule
-    if (byte_i != '0) begin
-      j2_rec.j2_zero = '0;
-    end else if (j2_rec.j2_zero != J2Z_PERSIST) begin
-      j2_rec.j2_zero = j2_rec.j2_zero + J2Z_CNT_W'(1);
-    end
-
-    // the MSB marks position 0
-    if (byte_i[7]) begin
-      if (!(rec.j2_aligned && rec.j2_pos == '0)) begin
-        j2_rec.j2_cnt = '0;
-      end
-      j2_rec.j2_aligned = 1'b1;
-      j2_at             = '0;
-      j2_store          = 1'b1;
-    end else if (rec.j2_aligned) begin
-      if (rec.j2_pos == '0) begin
-        j2_rec.j2_aligned = 1'b0;
-        j2_rec.j2_cnt     = '0;
-      end else begin
-        j2_store = 1'b1;
-      end
-    end
-    j2_end = j2_store && j2_at == TRACE_POS_W'(TRACE_LEN - 1);
-
-    if (j2_store) begin
-      j2_rec.j2_pos = j2_at + TRACE_POS_W'(1);
-    end
-
-    // CRC-7 over the message with the CRC bits of byte 0 taken as zero
-    if (j2_at == '0) begin
-      j2_crc = crc7_byte('0, {byte_i[7], 7'd0});
-    end else begin
-      j2_crc = crc7_byte(rec.j2_crc, byte_i);
-    end
-    if (j2_store) begin
-      j2_rec.j2_crc = j2_crc;
-      if (j2_at == '0) begin
-        j2_rec.j2_crc_rx = byte_i[CRC_W-1:0];
-      end
-    end
-    if (j2_end && !cfg_i.j2_crc_off && j2_crc != j2_rec.j2_crc_rx) begin
-      j2_crc_bad         = 1'b1;
-      j2_rec.j2_cnt      = '0;
+    j2_rec    = rec;
+    j2_rec.j2 = j2_trc;
+    if (j2_crc_bad) begin
       j2_rec.crc_err_cnt = rec.crc_err_cnt + CRC_CNT_W'(1);
     end
   end
@@ -280,7 +247,7 @@ module fzo_rx_lpm_upd
   assign rdi_def = rdi_defects(rdi_now, erdi);
 
   assign j2_store_o = ev_i.j2 && apply && j2_store;
-  assign j2_at_o = j2_at;
+  assign j2_at_o = TRACE_POS_W'(j2_at);
   assign j2_end_o = ev_i.j2 && apply && j2_end;
   assign j2_crc_bad_o = ev_i.j2 && apply && j2_crc_bad;
 

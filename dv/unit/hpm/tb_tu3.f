@@ -15,6 +15,9 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_trace_mem.sv
+rtl/common/fzo_trace_pkg.sv
+rtl/common/fzo_trace_frame.sv
+rtl/common/fzo_trace_check.sv
 rtl/common/fzo_irq_reg.sv
 rtl/lpi/fzo_rx_lpi_pkg.sv
 rtl/lpi/fzo_rx_lpi_ptr_class.sv
@@ -27,7 +30,6 @@ rtl/lpi/fzo_rx_lpi.sv
 rtl/hpm/fzo_rx_hpm_pkg.sv
 rtl/hpm/fzo_rx_hpm_filt.sv
 rtl/hpm/fzo_rx_hpm_upd.sv
-rtl/hpm/fzo_rx_hpm_trace.sv
 rtl/hpm/fzo_rx_hpm_b3.sv
 rtl/hpm/fzo_rx_hpm_lane.sv
 rtl/hpm/fzo_rx_hpm_host.sv

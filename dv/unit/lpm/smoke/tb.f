@@ -4,11 +4,13 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_trace_mem.sv
+rtl/common/fzo_trace_pkg.sv
+rtl/common/fzo_trace_frame.sv
+rtl/common/fzo_trace_check.sv
 rtl/common/fzo_irq_reg.sv
 rtl/hpm/fzo_rx_hpm_filt.sv
 rtl/lpm/fzo_rx_lpm_pkg.sv
 rtl/lpm/fzo_rx_lpm_upd.sv
-rtl/lpm/fzo_rx_lpm_trace.sv
 rtl/lpm/fzo_rx_lpm_lane.sv
 rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv
