@@ -252,8 +252,9 @@ module fzo_rx_lpm_upd
   assign j2_crc_bad_o = ev_i.j2 && apply && j2_crc_bad;
 
   logic unused_upd;
+  // J2 positions stay below 16, so the top bits of j2_at are always 0
   assign unused_upd = ^{cfg_i.tim_en, cfg_i.tim_ais, cfg_i.uneq_ais, cfg_i.plm_ais, rdi_accept, label_def, rdi_def,
-                        rfi_accept};
+                        rfi_accept, j2_at[MSG_POS_W-1:TRACE_POS_W]};
 
   always_comb begin
     rec_o = rec;
