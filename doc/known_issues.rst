@@ -198,12 +198,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        and the high-order path monitor reports the pointer state of the AU
        that carries the TU-3.
    * - LO path
-     - The size of a tributary, and with it the place of J2 and K4, is learnt
-       from the length of its last whole VC. The first multiframe after a
-       reset, a pointer jump or a structure change processes no V5, J2 or K4.
-   * - LO path
-     - The bring-up bench checks the extended label frame alignment but not
-       the acceptance of an extended label, which needs about 640 frames.
+     - The bytes of the frame that spans a structure change are placed by the
+       old tributary size. The low-order pointer interpreter marks them with a
+       server fail, so none is applied, but the unit bench drives its own
+       marks and does not model that.
    * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles

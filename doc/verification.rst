@@ -658,7 +658,7 @@ purpose. The low-order defect tests and the tests of the low-order path
 monitor's own bench (section 8) fail against the shell. They were also run
 against the monitor built on its own branch, merged into a scratch copy that
 was not committed. Fifteen of the sixteen bench tests and both defect tests
-pass there, and ``lpm_clear`` fails as ``doc/known_issues.rst`` describes.
+pass there, and ``lpm_clear`` failed there.
 
 The top-level suite was run again with the low-order environment in place
 (``--filter '^top_'``, seed 1, one job). Of the 67 tests listed when the run
@@ -701,6 +701,8 @@ lpm_ptr_sonet, _sdh        52      VT justifications and NDF, AIS-V, LOP-V, trib
                                    path server fail (V5 not applied)
 lpm_ais                    20      AIS-V replacement of the looked-up tributaries
 lpm_clear                  32      CLR_VTG of a group: its records read the initial state
+lpm_first_jump_sdh         48      First V5, J2 and K4 after a VT pointer jump
+lpm_first_struct_sonet     48      First V5, J2 and K4 after a VT group changes type
 lpm_full_lane              16      Every STS-1 of 28 VT1.5 with equal pointers, random BIP-2
                                    errors, status reads of random tributaries running
 lpm_full_lane_full_rate    16      The same with every cycle valid

@@ -126,45 +126,65 @@ reaches them (section 10.3).
 5 Byte table and VC framing
 ===========================
 
-5.1 VC byte count and size
---------------------------
+5.1 Tributary size
+------------------
 
 Every tributary has an entry in the byte table of its lane, at the same entry
-number as its record. It holds the BIP-2 sum, a run flag, the count of VC
-bytes since the last ``lo_start`` and the VC size. Every byte with
-``vt_spe`` set advances the count, and a byte with ``lo_start`` set restarts
-it at 0.
+number as its record. It holds the BIP-2 sum, the VC byte count, the frame
+byte count, a run flag for each count and the size of the tributary.
 
-A VC-11, VC-12 or VC-2 is 104, 140 or 428 bytes long, whatever its pointer
-does. At each ``lo_start`` the length of the VC that ends there (the count
-plus one, when the run flag is set) gives the size of the tributary, as
-listed in the following table. Any other length, a first VC after reset and a
-``lo_start`` on a byte with ``lopoh`` set give size 0 (unknown).
+The size is taken from the structure that the low-order pointer interpreter
+marks. A VT1.5, VT2 or VT6 has 27, 36 or 108 bytes in every frame, its V byte
+included, whatever its pointer does. Every byte of the tributary (section 3)
+advances the frame count, and a V byte restarts it at 0 and sets its run
+flag. At each V byte the length of the frame that ends there (the count plus
+one, when the run flag is set) gives the size, as listed in the following
+table. Any other length gives size 0 (unknown). The size is known from the
+second V byte after a reset, and a pointer jump leaves it unchanged.
 
-======  ===============  ==========  ======================
-Size    Tributary        VC bytes    POH step ``N``
-======  ===============  ==========  ======================
-0       unknown          other       none
-1       VT1.5 / VC-11    104         26
-2       VT2 / VC-12      140         35
-3       VT6 / VC-2       428         107
-======  ===============  ==========  ======================
+======  ===============  ============  ==========  ======================
+Size    Tributary        Frame bytes   VC bytes    POH step ``N``
+======  ===============  ============  ==========  ======================
+0       unknown          other         other       none
+1       VT1.5 / VC-11    27            104         26
+2       VT2 / VC-12      36            140         35
+3       VT6 / VC-2       108           428         107
+======  ===============  ============  ==========  ======================
 
-5.2 POH bytes
+A TU-3 has 768 bytes in a frame and always has size 0, so none of its bytes
+is taken as V5, J2 or K4.
+
+The frame that spans a structure change ends at the first V byte of the new
+structure and still gives the old size, so the bytes of that frame are placed
+by the old size. The low-order pointer interpreter marks every byte of such a
+tributary with a server fail until its next V2, so none of them is applied.
+
+5.2 VC byte count
+-----------------
+
+Every byte with ``vt_spe`` set advances the VC count, and a byte with
+``lo_start`` set restarts it at 0 and sets its run flag. A VC is whole when
+the count at its closing ``lo_start`` shows the VC length of the size (the
+count plus one equals the VC bytes of the table above, with the run flag
+set). The first VC after a reset, a pointer jump or a new structure is not
+whole.
+
+5.3 POH bytes
 -------------
 
 The POH bytes of a VC are found by their place in it, counted in VC bytes
-from V5 (position 0). They are listed in the following table. Only a VC of
-known size has J2 and K4 bytes, so the first VC after a reset, a pointer jump
-or a structure change has none.
+from V5 (position 0). They are listed in the following table. The size and
+the run flag are those held before the byte, so every VC that starts after
+the second V byte of a tributary has its V5, J2 and K4, the first VC after a
+pointer jump included.
 
 ==========  ================================================  ===============
 Byte        Condition                                         Processing
 ==========  ================================================  ===============
 V5          ``lo_start``, ``lopoh`` clear, size not 0         Sections 6, 7
-J2          Size not 0, position ``N``                        Section 8
+J2          Size not 0, VC run flag set, position ``N``       Section 8
 N2 (Z6)     Position ``2 * N``                                None
-K4 (Z7)     Size not 0, position ``3 * N``                    Sections 7.4, 7.5
+K4 (Z7)     Size not 0, VC run flag set, position ``3 * N``   Sections 7.4, 7.5
 ==========  ================================================  ===============
 
 A V5, J2 or K4 byte whose ``lo_srv_fail`` is set is not applied. The record
@@ -177,10 +197,11 @@ under the server fail that the report carries.
 Bits are numbered 1 (MSB, ``data[7]``) to 8 as in G.707. Every byte with
 ``vt_spe`` set is added to the sum of its tributary: sum bit 1 collects bits
 1, 3, 5 and 7 and sum bit 2 collects bits 2, 4, 6 and 8, by exclusive OR.
-At a V5, the sum held (the whole previous VC, its V5 included) is compared
-with V5 bits 1 and 2, and the sum then restarts with the new V5 byte. The
-result is valid when the sum covered the whole previous VC, which the size
-rule of section 5.1 ensures.
+At a V5, the sum held (the previous VC, its V5 included) is compared with V5
+bits 1 and 2, and the sum then restarts with the new V5 byte. The comparison
+counts only when the previous VC was whole (section 5.2). The first V5 after
+a reset, a pointer jump or a new structure counts 0, and its other bits are
+applied as usual.
 
 The count of one block is listed in the following table.
 
@@ -463,7 +484,7 @@ to no byte that entered earlier.
 A scrub that takes a clear and whose writeback is dropped hands it to the
 real byte that caused the drop, so no clear is lost. The byte table and the
 trace memory are not cleared. A new tributary finds its size again from its
-first whole VC, and the trace contents are not used before the next
+first whole frame, and the trace contents are not used before the next
 acceptance.
 
 10.2 Initial state
@@ -539,14 +560,15 @@ or ``fzo_ram_1r1w``.
 =====================  ============  =======  ====================================
 Storage                Entries       Bits     Contents
 =====================  ============  =======  ====================================
-Lane memory            1,344         130      Tributary record
+Lane memory            1,344         134      Tributary record
 Configuration table    1,344         21       Tributary configuration
-Byte table             1,344         14       BIP-2 sum, run, VC count, size
+Byte table             1,344         22       BIP-2 sum, VC and frame counts,
+                                              run flags, size
 Trace memory           3 x 2,688     64       Expected trace, two message buffers
 =====================  ============  =======  ====================================
 
-RAM use is 737,856 bits per lane and 2,951,424 bits for the unit, of which
-the trace memory takes 70%. The pending clears (two bits per record) and the
+RAM use is 753,984 bits per lane and 3,015,936 bits for the unit, of which
+the trace memory takes 68%. The pending clears (two bits per record) and the
 per-slot server fail are flops.
 
 12 Host window
@@ -777,5 +799,24 @@ Build           Valid cycles         Longest wait
 ==============  ===================  ==============
 
 The unit bench with its own model (``dv/unit/lpm``) is written from this
-specification. No proof of the unit has been run, and the acceptance of an
-extended label is not reached by the bring-up bench.
+specification, and its tests are listed in the verification plan. The tests
+of the tributary size, the pointer jump and the channel clear are given in
+the following table with their run times on one core.
+
+==========================  =========  =============================================  ======  =========
+Test                        Build      Scenario                                       Result  Run time
+==========================  =========  =============================================  ======  =========
+``lpm_first_jump_sdh``      48 slots   New pointers and a new label on three          pass    12 s
+                                       tributaries in one multiframe, BIP-2 errors
+                                       in 30% of the VCs. The first V5 after the
+                                       jump counts toward the label and is not
+                                       BIP-checked
+``lpm_first_struct_sonet``  48 slots   Group 1 of slot 0 changed from VT1.5 to VT2    pass    8 s
+                                       with ``CLR_VTG``, the other groups of the
+                                       slot moved, a new label on three tributaries
+``lpm_clear``               48 slots   Status of a cleared tributary read before      pass    5 s
+                                       the clear is applied reads 0
+==========================  =========  =============================================  ======  =========
+
+The acceptance of an extended label is reached by ``lpm_ext_sdh`` of the unit
+bench and not by the bring-up bench. No proof of the unit has been run.

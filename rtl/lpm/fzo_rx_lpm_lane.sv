@@ -110,7 +110,7 @@ module fzo_rx_lpm_lane
   assign k_q1 = mark_q1.trib[TRIB_K_W-1:0] - TRIB_K_W'(slot_low_q1 * TRIB_K_W'(TRIB_PER_STS));
   assign trib_q1 = top_lane_valid_q1_i && mark_q1.lo_ptr_state != PTR_INIT
                  && k_q1 < TRIB_K_W'(TRIB_PER_STS);
-  assign bt_read_q1 = trib_q1 && mark_q1.vt_spe && !top_lane_init_i;
+  assign bt_read_q1 = trib_q1 && !top_lane_init_i;
   assign entry_q1 = entry_of(k_q1, word_q1);
 
   lpm_byte_t               bt_rdata;
@@ -164,33 +164,43 @@ module fzo_rx_lpm_lane
   end
 
   lpm_byte_t       bt_new;
-  logic      [1:0] size_end;
+  logic            whole_q2;
   logic      [1:0] bip_diff_q2;
   lpm_ev_t         ev_q2;
   logic            start_q2;
+  logic            poh_q2;
 
   assign start_q2 = s2_q.mark.lo_start && !s2_q.mark.lopoh;
-  assign size_end = bt_rdata.run ? vc_size(bt_rdata.count) : SIZE_NONE;
+  assign poh_q2   = s2_q.bt_read && s2_q.mark.vt_spe && bt_rdata.size != SIZE_NONE;
+  assign whole_q2 = bt_rdata.run && bt_rdata.count == vc_last(bt_rdata.size);
 
   always_comb begin
     bt_new      = bt_rdata;
     bip_diff_q2 = bt_rdata.sum ^ s2_q.data[7:6];
     ev_q2       = '0;
-    if (s2_q.mark.lo_start) begin
+
+    // frame length from one V byte to the next
+    if (s2_q.mark.vbyte) begin
+      bt_new.size        = bt_rdata.frame_run ? frame_size(bt_rdata.frame_count) : SIZE_NONE;
+      bt_new.frame_run   = 1'b1;
+      bt_new.frame_count = '0;
+    end else if (bt_rdata.frame_count != '1) begin
+      bt_new.frame_count = bt_rdata.frame_count + FRAME_CNT_W'(1);
+    end
+
+    // VC byte count and BIP-2 sum
+    if (s2_q.mark.vt_spe && s2_q.mark.lo_start) begin
       bt_new.sum   = bip2_byte(s2_q.data);
       bt_new.run   = 1'b1;
       bt_new.count = '0;
-      bt_new.size  = start_q2 ? size_end : SIZE_NONE;
-      ev_q2.v5     = s2_q.bt_read && start_q2 && size_end != SIZE_NONE;
-    end else begin
+      ev_q2.v5     = poh_q2 && start_q2;
+    end else if (s2_q.mark.vt_spe) begin
       bt_new.sum = bt_rdata.sum ^ bip2_byte(s2_q.data);
       if (bt_rdata.count != '1) begin
         bt_new.count = bt_rdata.count + VC_CNT_W'(1);
       end
-      ev_q2.j2 = s2_q.bt_read && bt_rdata.size != SIZE_NONE &&
-          bt_rdata.count == before_j2(bt_rdata.size);
-      ev_q2.k4 = s2_q.bt_read && bt_rdata.size != SIZE_NONE &&
-          bt_rdata.count == before_k4(bt_rdata.size);
+      ev_q2.j2 = poh_q2 && bt_rdata.run && bt_rdata.count == before_j2(bt_rdata.size);
+      ev_q2.k4 = poh_q2 && bt_rdata.run && bt_rdata.count == before_k4(bt_rdata.size);
     end
     ev_q2.rep = s2_q.trib && s2_q.mark.vbyte && s2_q.mark.vbyte_idx == 2'd2;
   end
@@ -478,6 +488,7 @@ module fzo_rx_lpm_lane
     logic [WORD_IW-1:0]  word;
     fzo_byte_t           data;
     logic [1:0]          size;
+    logic                whole;
     logic [1:0]          bip_diff;
     fzo_ptr_state_e      lo_state;
     fzo_ptr_state_e      ho_state;
@@ -503,7 +514,8 @@ module fzo_rx_lpm_lane
         ev_q3.k         <= rd_k;
         ev_q3.word      <= rd_word;
         ev_q3.data      <= s2_q.data;
-        ev_q3.size      <= s2_q.mark.lo_start ? size_end : bt_rdata.size;
+        ev_q3.size      <= bt_rdata.size;
+        ev_q3.whole     <= whole_q2;
         ev_q3.bip_diff  <= bip_diff_q2;
         ev_q3.lo_state  <= s2_q.mark.lo_ptr_state;
         ev_q3.ho_state  <= s2_q.mark.ptr_state;
@@ -562,6 +574,7 @@ module fzo_rx_lpm_lane
       .sdh_i       (sdh_i),
       .size_i      (ev_q4.size),
       .bip_diff_i  (ev_q4.bip_diff),
+      .whole_i     (ev_q4.whole),
       .srv_fail_i  (ev_q4.srv_fail),
       .rec_o       (rec_upd_q4),
       .pend_o      (pend_q4),
@@ -824,7 +837,7 @@ module fzo_rx_lpm_lane
   // A dropped scrub writeback needs no action, the next round visits the
   // record again. Most marks are not needed here.
   logic unused_lane;
-  assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, ev_q5.bip_diff,
+  assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, ev_q5.bip_diff, ev_q5.whole,
                          ev_q5.size, top_lane_lpi_clr_i.group,
                          top_lane_hpi_clr_i.group, mark_q1, cfg_q5, top_lane_word_q1_i};
 

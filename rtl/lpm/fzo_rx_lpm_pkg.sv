@@ -22,6 +22,7 @@ package fzo_rx_lpm_pkg;
   localparam int unsigned RDI_CNT_W = 4;
   localparam int unsigned PEND_W = 3;
   localparam int unsigned VC_CNT_W = 9;
+  localparam int unsigned FRAME_CNT_W = 7;
   localparam int unsigned MFAS_W = 11;
   localparam int unsigned EXT_POS_W = 5;
 
@@ -39,7 +40,7 @@ package fzo_rx_lpm_pkg;
   localparam logic [EXT_POS_W-1:0] EXT_POS_MFAS = 5'd10;
   localparam logic [EXT_POS_W-1:0] EXT_POS_LABEL = 5'd19;
 
-  // VC sizes from the length of a whole VC
+  // Tributary sizes, from the bytes of one frame
   localparam logic [1:0] SIZE_NONE = 2'd0;
   localparam logic [1:0] SIZE_VT15 = 2'd1;
   localparam logic [1:0] SIZE_VT2 = 2'd2;
@@ -105,12 +106,14 @@ package fzo_rx_lpm_pkg;
       nim: 1'b0
   };
 
-  // Per-tributary state that changes on every VC byte
+  // Per-tributary state that changes on every byte of the tributary
   typedef struct packed {
-    logic [1:0]          size;
-    logic [VC_CNT_W-1:0] count;
-    logic                run;
-    logic [1:0]          sum;
+    logic [1:0]             size;
+    logic                   frame_run;
+    logic [FRAME_CNT_W-1:0] frame_count;
+    logic [VC_CNT_W-1:0]    count;
+    logic                   run;
+    logic [1:0]             sum;
   } lpm_byte_t;
 
   // Path overhead defects kept in the record
@@ -202,13 +205,23 @@ package fzo_rx_lpm_pkg;
     return {data[7] ^ data[5] ^ data[3] ^ data[1], data[6] ^ data[4] ^ data[2] ^ data[0]};
   endfunction
 
-  // Size from the count of the last byte of a whole VC (length - 1)
-  function automatic logic [1:0] vc_size(logic [VC_CNT_W-1:0] last);
+  // Size from the count of the last byte of a frame (its length - 1)
+  function automatic logic [1:0] frame_size(logic [FRAME_CNT_W-1:0] last);
     unique case (last)
-      9'd103:  return SIZE_VT15;
-      9'd139:  return SIZE_VT2;
-      9'd427:  return SIZE_VT6;
+      7'd26:   return SIZE_VT15;
+      7'd35:   return SIZE_VT2;
+      7'd107:  return SIZE_VT6;
       default: return SIZE_NONE;
+    endcase
+  endfunction
+
+  // Count of the last byte of a whole VC of the size (its length - 1)
+  function automatic logic [VC_CNT_W-1:0] vc_last(logic [1:0] size);
+    unique case (size)
+      SIZE_VT15: return 9'd103;
+      SIZE_VT2:  return 9'd139;
+      SIZE_VT6:  return 9'd427;
+      default:   return 9'd511;
     endcase
   endfunction
 

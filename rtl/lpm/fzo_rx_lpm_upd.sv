@@ -15,6 +15,7 @@ module fzo_rx_lpm_upd
     input logic            sdh_i,
     input logic      [1:0] size_i,
     input logic      [1:0] bip_diff_i,
+    input logic            whole_i,
     input logic            srv_fail_i,
 
     output lpm_rec_t                   rec_o,
@@ -239,8 +240,10 @@ module fzo_rx_lpm_upd
   logic     [2:0] rdi_now;
   lpm_def_t       rdi_def;
 
-  assign bip_count = (sdh_i || cfg_i.erdi_en) ? 2'(bip_diff_i != '0)
-                                               : 2'(bip_diff_i[1]) + 2'(bip_diff_i[0]);
+  // Only a whole VC is checked, so the first after a reset or jump counts 0
+  assign bip_count = !whole_i ? '0
+                   : (sdh_i || cfg_i.erdi_en) ? 2'(bip_diff_i != '0)
+                   : 2'(bip_diff_i[1]) + 2'(bip_diff_i[0]);
   assign rei_count = {1'b0, byte_i[5]};
   assign rdi_take = (ev_i.v5 && !erdi) || (ev_i.k4 && erdi);
   assign rdi_now = rdi_take ? rdi_acc : rec.rdi_acc;

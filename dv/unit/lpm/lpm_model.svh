@@ -34,7 +34,11 @@ class lpm_rec;
   bit          run;
   int unsigned count;
   int unsigned size;
+  bit          frame_run;
+  int unsigned frame_count;
   bit    [1:0] sum;
+  int unsigned v5_applied;
+  int unsigned v5_unchecked;
 
   // record
   bit          live;
@@ -211,11 +215,14 @@ class lpm_model;
     if (cnt >= limit) acc = cand;
   endfunction
 
-  function void v5(lpm_rec r, lpm_cfg c, byte_t value, bit [1:0] sum);
+  function void v5(lpm_rec r, lpm_cfg c, byte_t value, bit [1:0] sum, bit whole, int unsigned size);
     bit [1:0] diff = sum ^ value[7:6];
     int unsigned blk;
-    if (sdh || c.erdi_en) blk = (diff != 0);
+    if (!whole) blk = 0;
+    else if (sdh || c.erdi_en) blk = (diff != 0);
     else blk = diff[1] + diff[0];
+    r.v5_applied++;
+    if (!whole) r.v5_unchecked++;
     r.bip_pend = (r.bip_pend + blk > 7) ? 7 : r.bip_pend + blk;
     r.rei_pend = (r.rei_pend + value[5] > 7) ? 7 : r.rei_pend + value[5];
     r.v5_seen  = 1;
@@ -237,7 +244,7 @@ class lpm_model;
     if (!r.erdi) filter3(r.rdi_cand, r.rdi_cnt, r.rdi_code, {value[0], 2'b00}, persistence());
 
     // RFI of a VT1.5 only
-    if (r.size == 1) begin
+    if (size == 1) begin
       if (r.rfi_cnt > 0 && value[4] == r.rfi_cand) begin
         if (r.rfi_cnt < persistence()) r.rfi_cnt++;
       end else begin
@@ -341,36 +348,47 @@ class lpm_model;
     lpm_cfg      c;
     bit    [1:0] sum_held;
     bit          start = 0;
+    bit          whole = 0;
+    int unsigned size;
     r = rec_of(t);
     c = cfg_of(t);
 
-    // byte table
+    // The size is that of the last whole frame, counted over every byte of
+    // the tributary from one V byte to the next
+    size = r.size;
+    if (m.vbyte) begin
+      r.size        = !r.frame_run ? 0 : (r.frame_count == 26) ? 1 : (r.frame_count == 35) ? 2 :
+                      (r.frame_count == 107) ? 3 : 0;
+      r.frame_run   = 1;
+      r.frame_count = 0;
+    end else if (r.frame_count < 127) r.frame_count++;
+
+    // VC bytes and BIP-2 sum
     if (m.vt_spe) begin
       if (m.lo_start) begin
         int unsigned length = r.count + 1;
-        r.size   = !r.run ? 0 : (length == 104) ? 1 : (length == 140) ? 2 : (length == 428) ? 3 : 0;
-        if (m.lopoh) r.size = 0;
+        whole    = r.run && size != 0 && length == ((size == 1) ? 104 : (size == 2) ? 140 : 428);
         r.count  = 0;
         r.run    = 1;
         sum_held = r.sum;
         r.sum    = fold(value);
         start    = 1;
       end else begin
-        r.count++;
+        if (r.count < 511) r.count++;
         r.sum ^= fold(value);
       end
     end
 
     // V5, J2 and K4 by their place in the VC
-    if (m.vt_spe && r.size != 0) begin
-      int unsigned n = (r.size == 1) ? 26 : (r.size == 2) ? 35 : 107;
+    if (m.vt_spe && size != 0) begin
+      int unsigned n = (size == 1) ? 26 : (size == 2) ? 35 : 107;
       bit          is_v5 = start && !m.lopoh;
-      bit          is_j2 = !start && r.count == n;
-      bit          is_k4 = !start && r.count == 3 * n;
+      bit          is_j2 = !start && r.run && r.count == n;
+      bit          is_k4 = !start && r.run && r.count == 3 * n;
       if (is_v5 || is_j2 || is_k4) begin
         r.live = 1;
         if (!m.lo_srv_fail) begin
-          if (is_v5) v5(r, c, value, sum_held);
+          if (is_v5) v5(r, c, value, sum_held, whole, size);
           if (is_j2) j2(r, c, value);
           if (is_k4) k4(r, c, value);
         end

@@ -343,6 +343,8 @@ module tb_lpm
 
   int unsigned watch[$];
   int unsigned crc_watch[$];
+  int unsigned jump_tribs[$] = '{0, 2, 113};
+  int unsigned struct_tribs[$] = '{4, 5, 8};
 
   function automatic void set_j2(int unsigned t, string text);
     byte_t trace[16];
@@ -414,6 +416,8 @@ module tb_lpm
         model.cfg_of(1).exp_ext = 8'h0A;
         watch = '{0, 1, 2};
       end
+      "jump": watch = '{0, 1, 2, 113, 114};
+      "struct": watch = '{4, 5, 6, 8, 9};
       default: watch = '{0, 1, 5, 29, 112, 113, 120, 140};
     endcase
     foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k]) cfg_write(path[p].trib[k].index);
@@ -458,6 +462,29 @@ module tb_lpm
         if (f % 4 == 0) foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k])
           path[p].trib[k].bip_flip = ($urandom_range(99, 0) < 30);
       end
+      "jump": begin
+        // a new pointer and a new label in the same multiframe
+        if (f == 16) foreach (jump_tribs[i]) begin
+          fzo_tb_trib t = trib(jump_tribs[i]);
+          t.ndf_next = (t.ptr + 50) % t.range;
+          t.label    = 3'b011;
+          model.rec_of(jump_tribs[i]).v5_unchecked = 0;
+        end
+        foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k])
+          path[p].trib[k].bip_flip = ($urandom_range(99, 0) < 30);
+      end
+      "struct": begin
+        // group 1 of slot 0 turns from VT1.5 into VT2 at a multiframe start,
+        // and the other groups of the slot restart at new pointers
+        if (f == 20) begin
+          int unsigned types[VT_GROUPS] = '{0, 1, 0, 0, 0, 0, 0};
+          path[0].set_vt(types, 40);
+          foreach (path[0].trib[k]) path[0].trib[k].label = 3'b010;
+          foreach (struct_tribs[i]) trib(struct_tribs[i]).label = 3'b011;
+        end
+        foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k])
+          path[p].trib[k].bip_flip = ($urandom_range(99, 0) < 30);
+      end
       "ais": begin
         // let the lookups of the last frame drain before the table changes
         if (f == 6 || f == 14) repeat (8) idle_word();
@@ -493,6 +520,14 @@ module tb_lpm
                  model.rec_of(2).crc_errors > 0 && model.rec_of(113).j2_ok;
       "ext": ok = model.rec_of(0).ext_ok && !model.rec_of(0).plm && model.rec_of(1).plm;
       "erdi": ok = model.rec_of(1).rdic_bit() && model.rec_of(2).rdip_bit();
+      "jump": foreach (jump_tribs[i]) begin
+        lpm_rec r = model.rec_of(jump_tribs[i]);
+        if (!(r.label_ok && r.label == 3'b011 && r.plm && r.v5_unchecked == 1)) ok = 0;
+      end
+      "struct": foreach (struct_tribs[i]) begin
+        lpm_rec r = model.rec_of(struct_tribs[i]);
+        if (!(r.label_ok && r.label == 3'b011 && r.plm && r.size == (i < 2 ? 2 : 1))) ok = 0;
+      end
       default: ;
     endcase
     if (!ok) fail("the model did not reach the states the test is written for");
@@ -542,6 +577,7 @@ module tb_lpm
     for (int unsigned f = 0; f < frames; f++) begin
       send_frame(f);
       if (test_name == "clear" && f == 20) clear_group(0, 1);
+      if (test_name == "struct" && f == 19) clear_group(0, 1);
       foreach (crc_watch[i]) if (f % 16 == 15) check_crc_count(crc_watch[i]);
     end
     repeat (20) idle_word();

@@ -105,6 +105,7 @@ module tb_lpm_smoke;
   int        offset     [TRIB_NUM];
   bit  [1:0] vc_sum     [TRIB_NUM];
   int        vc_num     [TRIB_NUM];
+  int        v_seen     [TRIB_NUM];
   int        vc_pos     [TRIB_NUM];
   bit  [2:0] label      [TRIB_NUM];
   bit        rdi_bit    [TRIB_NUM];
@@ -190,14 +191,17 @@ module tb_lpm_smoke;
     if (accepted) acc = value;
   endfunction
 
-  function automatic void model_v5(int t, byte v5, bit [1:0] sum_prev);
+  // The size is known from the second V byte on, and the BIP-2 is checked
+  // from the second V5 on, the first to close a whole VC
+  function automatic void model_v5(int t, byte v5, bit [1:0] sum_prev, bit whole);
     bit [1:0] diff;
     bit       acc;
     int       persist;
     persist = sdh ? 5 : 10;
     diff = sum_prev ^ v5[7:6];
     m_pend[t] = 1;
-    if (sdh || erdi_en[t]) m_bip[t] += (diff != 0);
+    if (!whole) m_bip[t] += 0;
+    else if (sdh || erdi_en[t]) m_bip[t] += (diff != 0);
     else m_bip[t] += diff[1] + diff[0];
     m_rei[t] += v5[5];
     if (m_bip[t] > 7) m_bip[t] = 7;
@@ -311,6 +315,7 @@ module tb_lpm_smoke;
     mark.lo_ptr_state = lop[t] ? PTR_LOP : PTR_NORM;
     mark.lo_srv_fail = lop[t];
     if (r == 0 && v == 0) begin
+      v_seen[t]++;
       mark.vbyte = 1'b1;
       mark.vbyte_idx = 2'(phase);
       data = (phase == 0) ? 8'h6C : (phase == 1) ? 8'h00 : byte'(rnd());
@@ -354,12 +359,13 @@ module tb_lpm_smoke;
       data[0] = rdi_bit[t];
       vc_num[t]++;
       k = vc_num[t];
-      m_size_ok[t] = vc_num[t] >= 2;
+      m_size_ok[t] = v_seen[t] >= 2;
       if (m_size_ok[t]) m_live[t] = 1;
-      if (m_size_ok[t] && !lop[t]) model_v5(t, data, sum_prev);
+      if (m_size_ok[t] && !lop[t]) model_v5(t, data, sum_prev, vc_num[t] >= 2);
       vc_sum[t] = bip2(data);
       return;
     end
+    m_size_ok[t] = v_seen[t] >= 2 && vc_num[t] >= 1;
     if (idx == n_step) begin
       data = trace[t][(k + J2_SHIFT) % 16];
       if (m_size_ok[t]) m_live[t] = 1;
@@ -557,6 +563,7 @@ module tb_lpm_smoke;
   task automatic model_reset();
     for (int t = 0; t < TRIB_NUM; t++) begin
       vc_num[t] = 0;
+      v_seen[t] = 0;
       m_size_ok[t] = 0;
       model_clear(t);
     end
