@@ -82,8 +82,8 @@ finding whose covering test does not exist yet says so.
      - Lane memory scrub rules in ``common_*`` tests. ``top_reprov_sonet`` and
        ``top_reprov_sdh`` split an STS-3c in TIM and UNEQ into STS-1s and back,
        and check that every record left behind reads its initial state.
-       ``lpm_clear`` clears a VT group in the low-order path monitor (fails,
-       see the known issues). The top-level case of a VT group changed while
+       ``lpm_clear`` clears a VT group in the low-order path monitor and
+       reads the initial state of its records. The top-level case of a VT group changed while
        a member is in LOP-V, and of tributaries under AIS-P, is planned
        (``top_lo_reprov``) and not built yet.
    * - R6
