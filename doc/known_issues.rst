@@ -198,12 +198,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        and the high-order path monitor reports the pointer state of the AU
        that carries the TU-3.
    * - LO path
-     - The size of a tributary, and with it the place of J2 and K4, is learnt
-       from the length of its last whole VC. The first multiframe after a
-       reset, a pointer jump or a structure change processes no V5, J2 or K4.
-   * - LO path
-     - The bring-up bench checks the extended label frame alignment but not
-       the acceptance of an extended label, which needs about 640 frames.
+     - The bytes of the frame that spans a structure change are placed by the
+       old tributary size. The low-order pointer interpreter marks them with a
+       server fail, so none is applied, but the unit bench drives its own
+       marks and does not model that.
    * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles
@@ -267,14 +265,6 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``lpm_clear``
-     - 48-slot unit bench, slot 0 with 28 VT1.5, tributary 5 live with label
-       010 accepted. ``CLR_VTG`` of slot 0, group 1 after the last word of
-       frame 20, then the status of tributary 5 read in rows 0 to 3 of frame
-       21, before any V3, V5, J2 or K4 byte of it
-     - 0x0000_0000, the initial state, until such a byte (monitor
-       specification, sections 10.2 and 10.3)
-     - 0x0004_0000: the clear was applied but ``live`` stays set
    * - ``top_lo_fullline_48``, ``top_lo_fullline_noloss``
      - Every STS-1 with 28 VT1.5, STS pointers justifying every four frames,
        VT pointers moving

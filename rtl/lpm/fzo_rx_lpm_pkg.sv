@@ -5,6 +5,7 @@
 package fzo_rx_lpm_pkg;
 
   import fzo_pkg::*;
+  import fzo_trace_pkg::*;
 
   // ===========================================================================
   // Constants
@@ -14,25 +15,20 @@ package fzo_rx_lpm_pkg;
   localparam int unsigned TRACE_POS_W = $clog2(TRACE_LEN);
   localparam int unsigned TRACE_ROW_BYTES = 8;
   localparam int unsigned TRACE_WORD_W = $clog2(TRACE_LEN / 4);
-  localparam int unsigned CRC_W = 7;
   localparam int unsigned CRC_CNT_W = 16;
   localparam int unsigned TRIB_K_W = 5;
 
   localparam int unsigned LABEL_CNT_W = 3;
   localparam int unsigned RDI_CNT_W = 4;
-  localparam int unsigned J2_CNT_W = 2;
-  localparam int unsigned J2Z_CNT_W = 3;
   localparam int unsigned PEND_W = 3;
   localparam int unsigned VC_CNT_W = 9;
+  localparam int unsigned FRAME_CNT_W = 7;
   localparam int unsigned MFAS_W = 11;
   localparam int unsigned EXT_POS_W = 5;
 
   localparam logic [LABEL_CNT_W-1:0] LABEL_PERSIST = 3'd5;
   localparam logic [RDI_CNT_W-1:0] RDI_PERSIST_SDH = 4'd5;
   localparam logic [RDI_CNT_W-1:0] RDI_PERSIST_SONET = 4'd10;
-  localparam logic [J2_CNT_W-1:0] J2_PERSIST = 2'd3;
-  localparam logic [J2Z_CNT_W-1:0] J2Z_PERSIST = 3'd5;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
 
   localparam logic [2:0] LABEL_UNEQ = 3'b000;
   localparam logic [2:0] LABEL_EQUIPPED = 3'b001;
@@ -44,7 +40,7 @@ package fzo_rx_lpm_pkg;
   localparam logic [EXT_POS_W-1:0] EXT_POS_MFAS = 5'd10;
   localparam logic [EXT_POS_W-1:0] EXT_POS_LABEL = 5'd19;
 
-  // VC sizes from the length of a whole VC
+  // Tributary sizes, from the bytes of one frame
   localparam logic [1:0] SIZE_NONE = 2'd0;
   localparam logic [1:0] SIZE_VT15 = 2'd1;
   localparam logic [1:0] SIZE_VT2 = 2'd2;
@@ -110,12 +106,14 @@ package fzo_rx_lpm_pkg;
       nim: 1'b0
   };
 
-  // Per-tributary state that changes on every VC byte
+  // Per-tributary state that changes on every byte of the tributary
   typedef struct packed {
-    logic [1:0]          size;
-    logic [VC_CNT_W-1:0] count;
-    logic                run;
-    logic [1:0]          sum;
+    logic [1:0]             size;
+    logic                   frame_run;
+    logic [FRAME_CNT_W-1:0] frame_count;
+    logic [VC_CNT_W-1:0]    count;
+    logic                   run;
+    logic [1:0]             sum;
   } lpm_byte_t;
 
   // Path overhead defects kept in the record
@@ -153,18 +151,7 @@ package fzo_rx_lpm_pkg;
     logic                   rfi_cand;
     logic [RDI_CNT_W-1:0]   rfi_cnt;
     logic                   rfi_acc;
-    logic                   j2_aligned;
-    logic [TRACE_POS_W-1:0] j2_pos;
-    logic                   j2_match;
-    logic [J2_CNT_W-1:0]    j2_cnt;
-    logic                   j2_ok;
-    logic [J2Z_CNT_W-1:0]   j2_zero;
-    logic                   j2_ref_acc;
-    logic                   j2_rx_diff;
-    logic                   j2_acc_diff;
-    logic                   j2_new_diff;
-    logic [CRC_W-1:0]       j2_crc;
-    logic [CRC_W-1:0]       j2_crc_rx;
+    fzo_trace_t             j2;
     logic [CRC_CNT_W-1:0]   crc_err_cnt;
     logic                   pend;
     logic [PEND_W-1:0]      bip_pend;
@@ -213,30 +200,28 @@ package fzo_rx_lpm_pkg;
     return def;
   endfunction
 
-  // CRC-7 of G.707, one byte MSB first
-  function automatic logic [CRC_W-1:0] crc7_byte(logic [CRC_W-1:0] crc, fzo_byte_t data);
-    logic [CRC_W-1:0] c;
-    logic             f;
-    c = crc;
-    for (int i = BYTE_W - 1; i >= 0; i--) begin
-      f = c[CRC_W-1] ^ data[i];
-      c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-    end
-    return c;
-  endfunction
-
   // BIP-2 of one byte: odd bits into sum bit 1, even bits into sum bit 2
   function automatic logic [1:0] bip2_byte(fzo_byte_t data);
     return {data[7] ^ data[5] ^ data[3] ^ data[1], data[6] ^ data[4] ^ data[2] ^ data[0]};
   endfunction
 
-  // Size from the count of the last byte of a whole VC (length - 1)
-  function automatic logic [1:0] vc_size(logic [VC_CNT_W-1:0] last);
+  // Size from the count of the last byte of a frame (its length - 1)
+  function automatic logic [1:0] frame_size(logic [FRAME_CNT_W-1:0] last);
     unique case (last)
-      9'd103:  return SIZE_VT15;
-      9'd139:  return SIZE_VT2;
-      9'd427:  return SIZE_VT6;
+      7'd26:   return SIZE_VT15;
+      7'd35:   return SIZE_VT2;
+      7'd107:  return SIZE_VT6;
       default: return SIZE_NONE;
+    endcase
+  endfunction
+
+  // Count of the last byte of a whole VC of the size (its length - 1)
+  function automatic logic [VC_CNT_W-1:0] vc_last(logic [1:0] size);
+    unique case (size)
+      SIZE_VT15: return 9'd103;
+      SIZE_VT2:  return 9'd139;
+      SIZE_VT6:  return 9'd427;
+      default:   return 9'd511;
     endcase
   endfunction
 
