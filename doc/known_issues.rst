@@ -18,8 +18,6 @@ Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
 Transmit low-order J2, K4 and Z7       J2, K4 and Z7 pass from the add bus unchanged, no
                                        ERDI-V is sent
-Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass from the add
-                                       bus unchanged
 Transmit low-order own pointer         A forced unequipped tributary whose source pointer
                                        fails is sent as AIS-V
 Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
@@ -220,10 +218,20 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
    * - TX path overhead
-     - The CRC-7 of a 16-byte J1 is computed over the previous message as
-       sent. The first message after a reset, a channel clear or a format
-       change, and up to two messages after a trace rewrite, carry a wrong
-       CRC-7 that the far end counts as a CRC error.
+     - A 16-byte J1 message during which a word of its trace is rewritten is
+       sent partly old and partly new under the CRC-7 of the old trace, so
+       the far end can count one CRC error. The message after it is correct.
+   * - TX path overhead
+     - The AIS state of a TU-3 is read from its H3 byte as sent, because the
+       low-order stage marks no TU-3 AIS. A TU-3 in AIS whose source
+       decrements in that frame is taken as live, so its VC-3 POH is written
+       over the all-ones bytes for one frame, although its pointer is all
+       ones. A live TU-3 whose source sends 0xFF in an H3 that carries no data
+       gets no POH for that frame.
+   * - TX path overhead
+     - Clears of the low-order interpreter instance do not reach the stage,
+       so the J1 position and RDI hold of a TU-3 record survive a change of
+       the TUG-3 between TU-3 and TUG-2s.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.

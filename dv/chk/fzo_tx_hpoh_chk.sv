@@ -83,7 +83,8 @@ module fzo_tx_hpoh_chk #(
     a_req_is_g1 :
     assert property (@(posedge clk) disable iff (!rst_n)
         tx_dcpm_path_req_o[l].valid |-> ##3 hpoh_toh_word_o.valid
-        && hpoh_toh_word_o.mark[l].hopoh && hpoh_toh_word_o.mark[l].poh_row == 4'd3
+        && (hpoh_toh_word_o.mark[l].hopoh || hpoh_toh_word_o.mark[l].lopoh)
+        && hpoh_toh_word_o.mark[l].poh_row == 4'd3
         && CHAN_W'(hpoh_toh_word_o.mark[l].path) == $past(
         tx_dcpm_path_req_o[l].chan, 3
     ) && !hpoh_toh_word_o.tx[l].ho_ais && !hpoh_toh_word_o.tx[l].ho_uneq)

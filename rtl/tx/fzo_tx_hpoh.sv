@@ -104,11 +104,13 @@ module fzo_tx_hpoh
   // Configuration, trace memory and window
   // ===========================================================================
 
-  hpoh_cfg_t [LANE_NUM-1:0][ENTRY_NUM-1:0] cfg;
-  logic      [LANE_NUM-1:0]                rd_en;
-  logic      [LANE_NUM-1:0][ TRACE_AW-1:0] rd_addr;
-  fzo_data_t [LANE_NUM-1:0]                rd_data;
-  logic                                    init_busy;
+  hpoh_cfg_t [LANE_NUM-1:0][ENTRY_NUM-1:0]            cfg;
+  logic      [LANE_NUM-1:0][ENTRY_NUM-1:0][CRC_W-1:0] crc;
+  logic      [LANE_NUM-1:0]                           rd_en;
+  logic      [LANE_NUM-1:0]                           rd_next;
+  logic      [LANE_NUM-1:0][ TRACE_AW-1:0]            rd_addr;
+  fzo_data_t [LANE_NUM-1:0]                           rd_data;
+  logic                                               init_busy;
 
   fzo_tx_hpoh_host #(
       .STS_NUM(STS_NUM)
@@ -116,13 +118,22 @@ module fzo_tx_hpoh
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg_o      (cfg),
+      .crc_o      (crc),
       .rd_en_i    (rd_en),
+      .rd_next_i  (rd_next),
       .rd_addr_i  (rd_addr),
       .rd_data_o  (rd_data),
       .win_req_i  (win_req_i),
       .win_rsp_o  (win_rsp_o),
       .init_busy_o(init_busy)
   );
+
+  // J1 bytes about to enter stage 1, so a trace write can keep the port for
+  // two cycles
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_next
+    assign rd_next[l] = hptr_hpoh_word_i.valid && hptr_hpoh_word_i.mark[l].hopoh
+                      && hptr_hpoh_word_i.mark[l].poh_row == ROW_J1;
+  end
 
   assign init_busy_o = init_busy;
   assign irq_o       = 1'b0;
@@ -146,9 +157,11 @@ module fzo_tx_hpoh
         .init_busy_i  (init_busy),
         .clr_entry_i  (clr_entry[l]),
         .valid_q1_i   (word_q1.valid),
+        .data_q1_i    (word_q1.data[DATA_W-1-8*l-:BYTE_W]),
         .mark_q1_i    (word_q1.mark[l]),
         .tx_q1_i      (word_q1.tx[l]),
         .cfg_i        (cfg[l]),
+        .crc_i        (crc[l]),
         .rd_en_o      (rd_en[l]),
         .rd_addr_o    (rd_addr[l]),
         .rd_data_i    (rd_data[l]),

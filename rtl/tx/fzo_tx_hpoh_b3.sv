@@ -12,7 +12,7 @@ module fzo_tx_hpoh_b3
     input logic clk,
     input logic rst_n,
 
-    // output word of the stage, only data and SPE marks are read
+    // output word of the stage, only data, word index and SPE marks are read
     // verilator lint_off UNUSEDSIGNAL
     input fzo_tx_word_t word_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -25,6 +25,7 @@ module fzo_tx_hpoh_b3
 
   localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : CONC_192C;
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
+  localparam int unsigned HEAD_IW = $clog2(STS_NUM / 12);
 
   fzo_byte_t [LANE_NUM-1:0][ENTRY_NUM-1:0] sum_q;
   fzo_byte_t [LANE_NUM-1:0][ENTRY_NUM-1:0] result_q;
@@ -41,24 +42,46 @@ module fzo_tx_hpoh_b3
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     logic                    add;
     logic                    start;
+    logic                    tu3;
+    logic                    lo_add;
+    logic                    lo_start;
     logic      [ENTRY_W-1:0] entry;
+    logic      [ENTRY_W-1:0] ho_entry;
     fzo_byte_t               data;
 
-    assign entry = ENTRY_W'(word_i.mark[l].path >> 2);
-    assign data  = word_i.data[DATA_W-1-8*l-:BYTE_W];
-    assign add   = word_i.valid && word_i.mark[l].spe && 32'(word_i.mark[l].path) < PATH_NUM;
-    assign start = word_i.mark[l].hoj1 || (all_start && word_i.mark[l].conc == CONC_ALL);
+    // A TU-3 byte names the VC-3 record of its slot, and the AU-4 record
+    // that also sums it follows from the slot
+    assign tu3      = word_i.mark[l].conc == CONC_3C && 32'(word_i.mark[l].path) < STS_NUM;
+    assign entry    = ENTRY_W'(word_i.mark[l].path >> 2);
+    assign ho_entry = tu3 ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(word_i.word_idx[HEAD_IW-1:0]) : entry;
+    assign data     = word_i.data[DATA_W-1-8*l-:BYTE_W];
+    assign add      = word_i.valid && word_i.mark[l].spe && 32'(word_i.mark[l].path) < PATH_NUM;
+    assign start    = word_i.mark[l].hoj1 || (all_start && word_i.mark[l].conc == CONC_ALL);
+    assign lo_add   = word_i.valid && tu3 && word_i.mark[l].vt_spe;
+    assign lo_start = word_i.mark[l].lopoh && word_i.mark[l].poh_row == 4'd0;
 
+    // The two entries of a TU-3 byte always differ, so both sums move in
+    // one cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sum_q[l]    <= '0;
         result_q[l] <= '0;
-      end else if (add) begin
-        if (start) begin
-          result_q[l][entry] <= sum_q[l][entry];
-          sum_q[l][entry]    <= data;
-        end else begin
-          sum_q[l][entry] <= sum_q[l][entry] ^ data;
+      end else begin
+        if (add) begin
+          if (start) begin
+            result_q[l][ho_entry] <= sum_q[l][ho_entry];
+            sum_q[l][ho_entry]    <= data;
+          end else begin
+            sum_q[l][ho_entry] <= sum_q[l][ho_entry] ^ data;
+          end
+        end
+        if (lo_add) begin
+          if (lo_start) begin
+            result_q[l][entry] <= sum_q[l][entry];
+            sum_q[l][entry]    <= data;
+          end else begin
+            sum_q[l][entry] <= sum_q[l][entry] ^ data;
+          end
         end
       end
     end

@@ -14,10 +14,12 @@ module fzo_tx_hpoh_host
     input logic clk,
     input logic rst_n,
 
-    output hpoh_cfg_t [LANE_NUM-1:0][ENTRY_NUM-1:0] cfg_o,
+    output hpoh_cfg_t [LANE_NUM-1:0][ENTRY_NUM-1:0]            cfg_o,
+    output logic      [LANE_NUM-1:0][ENTRY_NUM-1:0][CRC_W-1:0] crc_o,
 
     // datapath reads of the trace memory
     input  logic      [LANE_NUM-1:0]               rd_en_i,
+    input  logic      [LANE_NUM-1:0]               rd_next_i,
     input  logic      [LANE_NUM-1:0][TRACE_AW-1:0] rd_addr_i,
     output fzo_data_t [LANE_NUM-1:0]               rd_data_o,
 
@@ -101,20 +103,24 @@ module fzo_tx_hpoh_host
   // Request sequencing
   // ===========================================================================
 
-  logic                                       take;
-  logic                                       taken_q;
-  access_e                                    access_q;
-  logic                                       write_q;
-  logic         [  LANE_W-1:0]                lane_q;
-  hpoh_cfg_t                                  cfg_read_q;
-  fzo_win_rsp_t                               rsp_q;
+  logic                                           take;
+  logic                                           taken_q;
+  access_e                                        access_q;
+  logic                                           write_q;
+  logic         [      LANE_W-1:0]                lane_q;
+  logic         [     ENTRY_W-1:0]                entry_q;
+  logic         [TRACE_WORD_W-1:0]                word_q;
+  fzo_data_t                                      wdata_q;
+  hpoh_cfg_t                                      cfg_read_q;
+  fzo_win_rsp_t                                   rsp_q;
 
-  hpoh_cfg_t    [LANE_NUM-1:0][ENTRY_NUM-1:0] cfg_q;
+  hpoh_cfg_t    [    LANE_NUM-1:0][ENTRY_NUM-1:0] cfg_q;
 
-  // A trace access needs its lane's memory port
+  // A trace access needs its lane's memory port for two cycles, because a
+  // write reads the old word first to move the message CRC-7
   always_comb begin
     take = win_req_i.req && !taken_q && !rsp_q.ack;
-    if (access == ACC_TRACE && (init_busy_q || rd_en_i[lane])) begin
+    if (access == ACC_TRACE && (init_busy_q || rd_en_i[lane] || rd_next_i[lane])) begin
       take = 1'b0;
     end
   end
@@ -125,6 +131,9 @@ module fzo_tx_hpoh_host
       access_q   <= ACC_ERR;
       write_q    <= 1'b0;
       lane_q     <= '0;
+      entry_q    <= '0;
+      word_q     <= '0;
+      wdata_q    <= '0;
       cfg_read_q <= CFG_RESET;
     end else begin
       taken_q <= take;
@@ -132,6 +141,9 @@ module fzo_tx_hpoh_host
         access_q   <= access;
         write_q    <= win_req_i.write;
         lane_q     <= lane;
+        entry_q    <= entry;
+        word_q     <= word;
+        wdata_q    <= win_req_i.wdata;
         cfg_read_q <= cfg_q[lane][entry];
       end
     end
@@ -179,25 +191,31 @@ module fzo_tx_hpoh_host
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     logic                     host_here;
+    logic                     host_store;
     logic                     en;
     logic                     write;
     logic      [TRACE_AW-1:0] ram_addr;
     fzo_data_t                wdata;
 
-    assign host_here = take && access == ACC_TRACE && lane == LANE_W'(l);
+    // A host write reads the old word when taken and stores the new one in
+    // the next cycle
+    assign host_here  = take && access == ACC_TRACE && lane == LANE_W'(l);
+    assign host_store = taken_q && access_q == ACC_TRACE && write_q && lane_q == LANE_W'(l);
 
     always_comb begin
-      en       = rd_en_i[l] || host_here;
+      en       = rd_en_i[l] || host_here || host_store;
       write    = 1'b0;
       ram_addr = rd_addr_i[l];
-      wdata    = win_req_i.wdata;
+      wdata    = wdata_q;
       if (init_busy_q) begin
         en       = 1'b1;
         write    = 1'b1;
         ram_addr = init_addr_q;
         wdata    = '0;
+      end else if (host_store) begin
+        write    = 1'b1;
+        ram_addr = TRACE_AW'({entry_q, word_q});
       end else if (host_here) begin
-        write    = win_req_i.write;
         ram_addr = TRACE_AW'({entry, word});
       end
     end
@@ -214,5 +232,29 @@ module fzo_tx_hpoh_host
         .rdata_o(rd_data_o[l])
     );
   end
+
+  // ===========================================================================
+  // Message CRC-7 of every path
+  // ===========================================================================
+
+  logic      [LANE_NUM-1:0][ENTRY_NUM-1:0][CRC_W-1:0] crc_q;
+  logic                                               crc_store;
+  fzo_data_t                                          crc_diff;
+  logic      [   CRC_W-1:0]                           crc_step;
+
+  // Words 0 to 3 hold the 16-byte message
+  assign crc_store = taken_q && access_q == ACC_TRACE && write_q && word_q[TRACE_WORD_W-1:2] == '0;
+  assign crc_diff  = crc7_mask(word_q[1:0], rd_data_o[lane_q]) ^ crc7_mask(word_q[1:0], wdata_q);
+  assign crc_step  = crc7_word(word_q[1:0], crc_diff);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= {(LANE_NUM * ENTRY_NUM) {CRC_EMPTY}};
+    end else if (crc_store) begin
+      crc_q[lane_q][entry_q] <= crc_q[lane_q][entry_q] ^ crc_step;
+    end
+  end
+
+  assign crc_o = crc_q;
 
 endmodule

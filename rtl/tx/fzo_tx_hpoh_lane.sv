@@ -22,12 +22,14 @@ module fzo_tx_hpoh_lane
 
     // stage 1 byte, only the overhead marks are read
     input logic           valid_q1_i,
+    input fzo_byte_t      data_q1_i,
     // verilator lint_off UNUSEDSIGNAL
     input fzo_lane_mark_t mark_q1_i,
     input fzo_tx_mark_t   tx_q1_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    input hpoh_cfg_t [ENTRY_NUM-1:0] cfg_i,
+    input hpoh_cfg_t [ENTRY_NUM-1:0]            cfg_i,
+    input logic      [ENTRY_NUM-1:0][CRC_W-1:0] crc_i,
 
     // trace memory, read in stage 1, data in stage 2
     output logic                     rd_en_o,
@@ -59,6 +61,10 @@ module fzo_tx_hpoh_lane
 
   logic                           toh_q1;
   logic                           proc_q1;
+  logic                           tu3_q1;
+  logic                           tu3_h3_q1;
+  logic                           tu3_ais_q1;
+  logic                           lo_proc_q1;
   logic         [    ENTRY_W-1:0] entry_q1;
   hpoh_cfg_t                      cfg_q1;
   logic                           term_q1;
@@ -83,8 +89,42 @@ module fzo_tx_hpoh_lane
   assign term_q1 = cfg_q1.term && !init_busy_i;
   assign clean_q1 = !tx_q1_i.ho_ais && !tx_q1_i.ho_uneq;
 
-  assign j1_send_q1 = proc_q1 && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_J1;
-  assign g1_send_q1 = proc_q1 && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_G1;
+  assign j1_send_q1 = (proc_q1 || lo_proc_q1) && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_J1;
+  assign g1_send_q1 = (proc_q1 || lo_proc_q1) && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_G1;
+
+  // ===========================================================================
+  // VC-3 of a TU-3
+  // ===========================================================================
+
+  logic [ENTRY_NUM-1:0] tu3_ais_q;
+
+  // The low-order stage sends an AIS TU-3 as all ones from its H3 on, and it
+  // carries no mark for it. The H3 byte as sent decides the TU-3's pointer
+  // frame, except that an H3 carrying data in a decrement frame is taken as
+  // live whatever its value.
+  assign tu3_q1    = mark_q1_i.conc == CONC_3C && 32'(mark_q1_i.path) < STS_NUM;
+  assign tu3_h3_q1 = valid_q1_i && tu3_q1 && mark_q1_i.vbyte && mark_q1_i.vbyte_idx == 2'd2;
+
+  always_comb begin
+    tu3_ais_q1 = tu3_ais_q[entry_q1];
+    if (tu3_h3_q1) begin
+      tu3_ais_q1 = data_q1_i == BYTE_AIS && !mark_q1_i.lo_dec;
+    end
+    if (mark_q1_i.lo_srv_fail) begin
+      tu3_ais_q1 = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu3_ais_q <= '1;
+    end else if (tu3_h3_q1) begin
+      tu3_ais_q[entry_q1] <= tu3_ais_q1;
+    end
+  end
+
+  assign lo_proc_q1 = valid_q1_i && mark_q1_i.lopoh && tu3_q1 && !tu3_ais_q1 && !toh_q1
+                    && 32'(mark_q1_i.path[1:0]) == LANE;
 
   // A pending clear replaces the record as it is read
   always_comb begin
@@ -162,7 +202,7 @@ module fzo_tx_hpoh_lane
       entry_q2     <= entry_q1;
       pos_q2       <= pos_q1;
       j1_64_q2     <= cfg_q1.j1_64;
-      crc_q2       <= j1_rec_q1.crc;
+      crc_q2       <= crc_i[entry_q1];
       req_q2.valid <= g1_send_q1;
       req_q2.take  <= g1_send_q1;
       req_q2.chan  <= CHAN_W'(mark_q1_i.path);
@@ -184,12 +224,7 @@ module fzo_tx_hpoh_lane
     end
   end
 
-  // CRC of the message being sent, bits 2 to 8 of its first byte taken as 0
   always_comb begin
-    j1_next_q2.crc = crc7_byte(crc_q2, j1_byte_q2);
-    if (pos_q2 == '0) begin
-      j1_next_q2.crc = crc7_byte('0, J1_FIRST);
-    end
     j1_next_q2.pos = pos_q2 + TRACE_POS_W'(1);
     if (!j1_64_q2 && pos_q2 == TRACE_POS_W'(TRACE_SHORT - 1)) begin
       j1_next_q2.pos = '0;
@@ -213,6 +248,7 @@ module fzo_tx_hpoh_lane
     logic               ais;
     logic               uneq;
     logic               proc;
+    logic               lo_proc;
     logic               term;
     logic               all;
     logic [3:0]         row;
@@ -235,6 +271,7 @@ module fzo_tx_hpoh_lane
     carry_q1.ais     = tx_q1_i.ho_ais;
     carry_q1.uneq    = tx_q1_i.ho_uneq;
     carry_q1.proc    = proc_q1;
+    carry_q1.lo_proc = lo_proc_q1;
     carry_q1.term    = term_q1;
     carry_q1.all     = LANE == 0 && mark_q1_i.conc == CONC_ALL;
     carry_q1.row     = mark_q1_i.poh_row;
@@ -329,7 +366,7 @@ module fzo_tx_hpoh_lane
       if (carry_q4.proc && carry_q4.row == ROW_B3) begin
         sub_byte_q4_o = b3_i;
       end
-    end else if (carry_q4.proc && carry_q4.term) begin
+    end else if ((carry_q4.proc || carry_q4.lo_proc) && carry_q4.term) begin
       sub_q4_o = 1'b1;
       case (carry_q4.row)
         ROW_J1:  sub_byte_q4_o = j1_byte_q4;

@@ -21,6 +21,8 @@ package fzo_tx_hpoh_pkg;
   localparam int unsigned CRC_W = 7;
   localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
   localparam fzo_byte_t J1_FIRST = 8'h80;
+  // CRC-7 of the all-zero trace, byte 0 taken as J1_FIRST
+  localparam logic [CRC_W-1:0] CRC_EMPTY = 7'h09;
 
   localparam int unsigned HOLD_W = 5;
   localparam logic [HOLD_W-1:0] HOLD_SDH = 5'd0;
@@ -57,10 +59,7 @@ package fzo_tx_hpoh_pkg;
 
   localparam hpoh_cfg_t CFG_RESET = '{c2: C2_EQUIPPED, erdi_en: 1'b0, j1_64: 1'b0, term: 1'b0};
 
-  typedef struct packed {
-    logic [TRACE_POS_W-1:0] pos;
-    logic [CRC_W-1:0]       crc;
-  } hpoh_j1_rec_t;
+  typedef struct packed {logic [TRACE_POS_W-1:0] pos;} hpoh_j1_rec_t;
 
   typedef struct packed {
     logic [2:0]        held;
@@ -78,6 +77,31 @@ package fzo_tx_hpoh_pkg;
     for (int i = BYTE_W - 1; i >= 0; i--) begin
       f = c[CRC_W-1] ^ data[i];
       c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
+    end
+    return c;
+  endfunction
+
+  // Message bits of trace word w as they enter the CRC-7. Byte 0 carries the
+  // CRC itself, so it is left out, and bytes 1 to 15 lose their MSB.
+  function automatic fzo_data_t crc7_mask(logic [1:0] w, fzo_data_t word);
+    fzo_data_t m;
+    m = word & 32'h7F7F_7F7F;
+    if (w == 2'd0) begin
+      m[31:24] = '0;
+    end
+    return m;
+  endfunction
+
+  // CRC-7 of a 16-byte message that holds word d at word w and zeros
+  // elsewhere. The CRC starts from 0, so it is linear in the message and a
+  // changed word moves it by the CRC of the difference.
+  function automatic logic [CRC_W-1:0] crc7_word(logic [1:0] w, fzo_data_t d);
+    logic      [CRC_W-1:0] c;
+    fzo_byte_t             b;
+    c = '0;
+    for (int i = 0; i < TRACE_SHORT; i++) begin
+      b = (i / 4 == int'(w)) ? d[DATA_W-1-8*(i%4)-:BYTE_W] : '0;
+      c = crc7_byte(c, b);
     end
     return c;
   endfunction

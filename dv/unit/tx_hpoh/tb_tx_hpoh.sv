@@ -95,6 +95,9 @@ module tb_tx_hpoh #(
   int reset_frame;  // frame with a core reset in mid traffic, -1 none
   int rewrite_rate;  // per mille of J1 bytes followed by a host change of the path
   int equal_ptr;  // every path at this pointer, none moving, 0 for random
+  int tu3_groups;  // AU-4s of the mix structure whose three TUG-3s carry TU-3s
+  int lo_move_rate;  // per mille of TU-3 pointer frames with a justification
+  int lo_alarm_rate;  // per mille of TU-3 pointer frames sent as TU-3 AIS
 
   // ===========================================================================
   // Line structure and source programs
@@ -108,6 +111,13 @@ module tb_tx_hpoh #(
   bit inc[PATH_NUM];
   bit dec[PATH_NUM];
   int alarm[PATH_NUM];  // 0 none, 1 AIS-P, 2 unequipped
+
+  // TU-3s, by the VC-3 record of their slot
+  bit slot_tu3[STS_NUM];
+  int lo_off[PATH_NUM];
+  bit lo_inc_now[PATH_NUM];
+  bit lo_dec_now[PATH_NUM];
+  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 source fail
 
   // correlator schedule, per frame and path
   int sched_rei[][PATH_NUM];
@@ -128,8 +138,6 @@ module tb_tx_hpoh #(
   byte unsigned bip_prev[PATH_NUM];
   int j1_pos[PATH_NUM];
   byte unsigned j1_msg[PATH_NUM][16];
-  byte unsigned since[PATH_NUM][128];
-  int since_len[PATH_NUM];
   int allowed_bad[PATH_NUM];
   bit change_pending;
   int change_path;
@@ -137,6 +145,7 @@ module tb_tx_hpoh #(
   int hold_code[PATH_NUM];
   int hold_count[PATH_NUM];
   int pend_m[PATH_NUM];
+  bit tu3_ais_m[PATH_NUM];
   int rdi_m[PATH_NUM];
   int erdi_m[PATH_NUM];
 
@@ -157,6 +166,7 @@ module tb_tx_hpoh #(
   int takes;
   int b3_count;
   int alarm_bytes;
+  int tu3_poh;
 
   fzo_tx_word_t exp_q[$];
 
@@ -180,38 +190,25 @@ module tb_tx_hpoh #(
 
   function automatic void model_clear(int p);
     j1_pos[p]     = 0;
-    since_len[p]  = 0;
     hold_code[p]  = 0;
     hold_count[p] = 0;
   endfunction
 
-  // J1 byte of a terminated path, with the CRC over the previous message
-  // CRC-7 of the bytes sent since the last position 0
-  function automatic byte unsigned crc_since(int p);
-    bit [6:0] reg7 = '0;
-    for (int b = 0; b < since_len[p]; b++) begin
-      for (int i = 7; i >= 0; i--) begin
-        bit top = reg7[6];
-        reg7 = {reg7[5:0], 1'b0};
-        if (top ^ since[p][b][i]) reg7 = reg7 ^ 7'b0001001;
-      end
-    end
-    return byte'(reg7);
+  // CRC-7 of the 16-byte message that the trace holds now
+  function automatic byte unsigned crc_trace(int p);
+    byte unsigned msg[16];
+    msg[0] = 8'h80;
+    for (int b = 1; b < 16; b++) msg[b] = trace[p][b] & 8'h7F;
+    return crc7(msg);
   endfunction
 
+  // J1 byte of a terminated path
   function automatic byte unsigned model_j1(int p);
     byte unsigned value;
     int           pos = cfg_j1_64[p] ? j1_pos[p] : j1_pos[p] % 16;
     if (cfg_j1_64[p]) value = trace[p][pos];
-    else if (pos == 0) value = 8'h80 | crc_since(p);
+    else if (pos == 0) value = 8'h80 | crc_trace(p);
     else value = {1'b0, trace[p][pos][6:0]};
-    if (pos == 0) begin
-      since[p][0]  = 8'h80;
-      since_len[p] = 1;
-    end else begin
-      since[p][since_len[p]] = value;
-      since_len[p]++;
-    end
     // a host change of this path follows its J1, far from its other POH bytes
     if (rewrite_rate > 0 && !change_pending && $urandom_range(0, 999) < rewrite_rate) begin
       change_pending = 1'b1;
@@ -265,7 +262,16 @@ module tb_tx_hpoh #(
     bit           toh = (m.soh || m.loh || m.hptr) && !m.spe;
     int           p = int'(m.path);
     bit           proc = m.hopoh && p < PATH_NUM && p % 4 == lane;
+    bit           tu3 = m.conc == CONC_3C && p < STS_NUM;
+    bit           tu3_ais = 1'b0;
+    bit           lo_proc;
     byte unsigned y = x;
+    // TU-3 AIS is read from the H3 byte as it arrives
+    if (tu3) begin
+      if (m.vbyte && m.vbyte_idx == 2) tu3_ais_m[p] = (x == 8'hFF && !m.lo_dec) || m.lo_srv_fail;
+      tu3_ais = tu3_ais_m[p] || m.lo_srv_fail;
+    end
+    lo_proc = m.lopoh && tu3 && !tu3_ais && !toh && p % 4 == lane;
     if (toh) begin
       y = x;
     end else if (t.ho_ais) begin
@@ -278,7 +284,8 @@ module tb_tx_hpoh #(
         y = bip_prev[p];
         b3_count++;
       end
-    end else if (proc && cfg_term[p]) begin
+    end else if ((proc || lo_proc) && cfg_term[p]) begin
+      if (lo_proc && m.poh_row <= 3) tu3_poh++;
       case (m.poh_row)
         0:       y = model_j1(p);
         1: begin
@@ -293,9 +300,20 @@ module tb_tx_hpoh #(
     return y;
   endfunction
 
-  // B3 over the bytes sent, per path in byte order
-  function automatic void model_bip(fzo_lane_mark_t m, byte unsigned y);
+  // B3 over the bytes sent, per path in byte order. A TU-3 byte counts in
+  // its VC-3 and in the AU-4 of its slot.
+  function automatic void model_bip(fzo_lane_mark_t m, byte unsigned y, int s);
     int p = int'(m.path);
+    bit tu3 = m.conc == CONC_3C && p < STS_NUM;
+    if (tu3 && m.vt_spe) begin
+      if (m.lopoh && m.poh_row == 0) begin
+        bip_prev[p] = bip_cur[p];
+        bip_cur[p]  = y;
+      end else begin
+        bip_cur[p] ^= y;
+      end
+    end
+    if (tu3) p = STS_NUM + s % STS3_NUM;
     if (!m.spe || p >= PATH_NUM) return;
     if (m.hoj1) begin
       bip_prev[p] = bip_cur[p];
@@ -356,6 +374,10 @@ module tb_tx_hpoh #(
     end
     for (int p = 0; p < PATH_NUM; p++) path_used[p] = 1'b0;
     for (int s = 0; s < STS_NUM; s++) path_used[slot_path[s]] = 1'b1;
+    for (int s = 0; s < STS_NUM; s++) begin
+      slot_tu3[s] = structure == "mix" && s % STS3_NUM < tu3_groups && s < 3 * STS3_NUM;
+      if (slot_tu3[s]) path_used[s] = 1'b1;
+    end
   endtask
 
   task automatic build_schedule();
@@ -429,6 +451,59 @@ module tb_tx_hpoh #(
   bit running;
   bit done;
 
+  // TU-3 pointer frame from its H3 to the H2 of the next frame
+  function automatic void new_tu3_frame(int p);
+    lo_inc_now[p] = 1'b0;
+    lo_dec_now[p] = 1'b0;
+    if ($urandom_range(0, 999) < lo_move_rate) begin
+      if ($urandom_range(0, 1) == 1) begin
+        lo_inc_now[p] = 1'b1;
+        lo_off[p]     = (lo_off[p] + 1) % 765;
+      end else begin
+        lo_dec_now[p] = 1'b1;
+        lo_off[p]     = (lo_off[p] + 764) % 765;
+      end
+    end
+    lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 2) : 0;
+  endfunction
+
+  // Low-order marks of the VC-4 byte i of a TU-3 slot, as the low-order
+  // interpreter sets them: column 1 holds H1 to H3 and fixed stuff, columns 2
+  // to 86 the 765 positions numbered from the byte after H3
+  function automatic void tu3_mark(ref fzo_lane_mark_t m, input int s, input int i);
+    int vr = i / SPE_COLS;
+    int j = i % SPE_COLS;
+    int pos = -1;
+    if (!slot_tu3[s] || j == 0) return;
+    m.path         = fzo_path_t'(s);
+    m.lo_ptr_state = PTR_NORM;
+    if (j == 1) begin
+      if (vr < 3) begin
+        if (vr == 2) new_tu3_frame(s);
+        m.vbyte     = 1'b1;
+        m.vbyte_idx = 2'(vr);
+      end
+      if (vr == 2) begin
+        m.lo_inc = lo_inc_now[s];
+        m.lo_dec = lo_dec_now[s];
+        if (lo_dec_now[s]) pos = 764;
+      end
+    end else begin
+      pos = 85 * ((vr + 7) % 9) + j - 2;
+      if (lo_inc_now[s] && pos == 0) pos = -1;
+    end
+    if (pos >= 0) begin
+      int k = (pos - lo_off[s] + 765) % 765;
+      m.vt_spe = 1'b1;
+      if (k % 85 == 0) begin
+        m.lopoh    = 1'b1;
+        m.poh_row  = 4'(k / 85);
+        m.lo_start = k == 0;
+      end
+    end
+    m.lo_srv_fail = lo_alarm[s] == 2;
+  endfunction
+
   function automatic fzo_lane_mark_t make_mark(int s, int row, int col);
     fzo_lane_mark_t m = '0;
     int             p = slot_path[s];
@@ -451,6 +526,7 @@ module tb_tx_hpoh #(
             m.hopoh   = 1'b1;
             m.poh_row = 4'(i / SPE_COLS);
           end
+          tu3_mark(m, s, i);
         end
       end
       return m;
@@ -471,6 +547,7 @@ module tb_tx_hpoh #(
           m.poh_row = 4'(i / SPE_COLS);
         end
       end
+      tu3_mark(m, s, i);
     end
     return m;
   endfunction
@@ -491,12 +568,22 @@ module tb_tx_hpoh #(
       w.mark[l]       = make_mark(s, row_in, col_in);
       w.tx[l].ho_ais  = alarm[p] == 1;
       w.tx[l].ho_uneq = alarm[p] == 2;
+      // TU-3 AIS and a failed source are all ones from H3 on, and a live H3
+      // is 0 unless it carries data
+      if (slot_tu3[s] && int'(w.mark[l].path) == s) begin
+        if (lo_alarm[s] != 0) begin
+          w.data[31-8*l-:8] = 8'hFF;
+        end else if (w.mark[l].vbyte && w.mark[l].vbyte_idx == 2) begin
+          if (!w.mark[l].lo_dec) w.data[31-8*l-:8] = 8'h00;
+          else if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
+        end
+      end
     end
     e = w;
     for (int l = 0; l < LANE_NUM; l++) begin
       byte unsigned y = model_byte(l, w.mark[l], w.tx[l], w.data[31-8*l-:8]);
       e.data[31-8*l-:8] = y;
-      model_bip(w.mark[l], y);
+      model_bip(w.mark[l], y, 4 * word_idx_in + l);
     end
   endfunction
 
@@ -735,6 +822,7 @@ module tb_tx_hpoh #(
     takes          = 0;
     b3_count       = 0;
     alarm_bytes    = 0;
+    tu3_poh        = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
       cfg_term[p]    = 1'b0;
       cfg_j1_64[p]   = 1'b0;
@@ -743,6 +831,7 @@ module tb_tx_hpoh #(
       bip_cur[p]     = 0;
       bip_prev[p]    = 0;
       pend_m[p]      = 0;
+      tu3_ais_m[p]   = 1'b1;
       rdi_m[p]       = 0;
       erdi_m[p]      = 0;
       pend_live[p]   = 0;
@@ -753,7 +842,7 @@ module tb_tx_hpoh #(
       rei_sent[p]    = 0;
       rdi_frames[p]  = 0;
       crc_bad[p]     = 0;
-      allowed_bad[p] = 1;
+      allowed_bad[p] = 0;
       model_clear(p);
     end
   endfunction
@@ -824,7 +913,8 @@ module tb_tx_hpoh #(
             cfg_term[p] = !cfg_term[p];
           end
         endcase
-        allowed_bad[p] += 2;
+        // a trace or format change cuts into the message being sent
+        if (action <= 1) allowed_bad[p]++;
         changes++;
         change_pending = 1'b0;
       end
@@ -848,10 +938,11 @@ module tb_tx_hpoh #(
              ));
       if (rdi_mode == 2 && alarm_rate == 0 && rdi_frames[p] != (sdh ? 1 : 20))
         fail($sformatf("path %0d sent RDI in %0d frames", p, rdi_frames[p]));
-      if (clr_rate == 0 && crc_bad[p] > allowed_bad[p])
+      if (crc_bad[p] > allowed_bad[p])
         fail($sformatf("path %0d sent %0d messages with a bad CRC-7", p, crc_bad[p]));
     end
     if (out_words == 0) fail("no output");
+    if (tu3_groups > 0 && tu3_poh == 0) fail("no TU-3 path overhead generated");
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");
@@ -860,8 +951,8 @@ module tb_tx_hpoh #(
     end
 
     $display(
-        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d",
-        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes);
+        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d",
+        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;
@@ -887,6 +978,9 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("rewrite_rate=%d", rewrite_rate)) rewrite_rate = 0;
     if (!$value$plusargs("equal_ptr=%d", equal_ptr)) equal_ptr = 0;
+    if (!$value$plusargs("tu3=%d", tu3_groups)) tu3_groups = 0;
+    if (!$value$plusargs("lo_move_rate=%d", lo_move_rate)) lo_move_rate = 0;
+    if (!$value$plusargs("lo_alarm_rate=%d", lo_alarm_rate)) lo_alarm_rate = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
 
@@ -904,9 +998,13 @@ module tb_tx_hpoh #(
       // a decrement from these pointers puts a POH byte into H3
       if ($urandom_range(0, 3) == 0) ptr[p] = 783 - 87 * $urandom_range(1, 8);
       if (equal_ptr > 0) ptr[p] = equal_ptr;
-      inc[p]   = 1'b0;
-      dec[p]   = 1'b0;
-      alarm[p] = 0;
+      inc[p]        = 1'b0;
+      dec[p]        = 1'b0;
+      alarm[p]      = 0;
+      lo_off[p]     = $urandom_range(0, 764);
+      lo_inc_now[p] = 1'b0;
+      lo_dec_now[p] = 1'b0;
+      lo_alarm[p]   = 1;
     end
     build_structure();
     build_schedule();
