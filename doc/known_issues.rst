@@ -217,6 +217,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
+   * - HP path
+     - With ERDI enabled in SONET mode the B3 count of a record is an errored
+       block, so the REI-P returned for such a path is 1 per errored VC, not
+       the BIP violation number.
    * - TX path overhead
      - A 16-byte J1 message during which a word of its trace is rewritten is
        sent partly old and partly new under the CRC-7 of the old trace, so
@@ -306,14 +310,6 @@ and result seen.
        (a bit error, AIS-P, unequipped and line AIS on the loop) need more
        than the cycle budget that fits CI in the default build, so they have
        been run only behind this first failure.
-   * - ``top_tx_rei_slow_sdh``
-     - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
-       framing and pointers spared, every path terminated, then 8 clean
-       frames
-     - The G1 REI summed at the far end equals the B3 violations of the
-       receive model, path by path
-     - Path 11 sent 5 and received 6, so one error was not reported. The
-       20 ppm fast SONET case passes.
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against

@@ -181,10 +181,13 @@ after a reset is not checked. A structure change does not restart the sums
 ==============================  =========================================
 Mode                            ``bip_err`` of the record
 ==============================  =========================================
-SDH                             1 when any bit differs, else 0 (errored block)
+SDH                             Number of differing bits, 0 to 8
 SONET, ERDI disabled            Number of differing bits, 0 to 8
 SONET, ERDI enabled             1 when any bit differs, else 0
 ==============================  =========================================
+
+The SDH count is the BIP violation number that the source returns in REI-P,
+and the correlator reduces it to an errored block for its own counts.
 
 6 Signal label (C2)
 ===================

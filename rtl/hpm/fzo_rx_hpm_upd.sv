@@ -294,7 +294,7 @@ module fzo_rx_hpm_upd
 
       EV_B3: begin
         rec_o.b3_valid = b3_ok_i;
-        rec_o.b3_cnt   = block_mode ? BIP_CNT_W'(b3_bits != '0) : b3_bits;
+        rec_o.b3_cnt   = (!sdh_i && cfg_i.erdi_en) ? BIP_CNT_W'(b3_bits != '0) : b3_bits;
       end
 
       EV_C2: begin

@@ -313,7 +313,7 @@ function automatic void build_word(int row, int col, int w, longint unsigned sta
       1: begin
         int bits = popcount(r ^ bip_prev[p]);
         m[p].b3_valid = prev_ok[p];
-        m[p].b3_cnt   = block_mode(p) ? (bits != 0) : bits;
+        m[p].b3_cnt   = !sdh && cfg_m[p].erdi_en ? (bits != 0) : bits;
       end
       2:       model_c2(p, r);
       3: begin

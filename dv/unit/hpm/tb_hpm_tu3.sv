@@ -164,7 +164,7 @@ module tb_hpm_tu3;
     endcase
     if (i == 255) begin
       int bip;
-      bip = cfg_glob.sdh ? int'(b3_mask(v) != 0) : popcount(b3_mask(v));
+      bip = popcount(b3_mask(v));
       g1_q.push_back('{cycle: cycle, frame: n, bip: bip});
     end
     return data;
