@@ -1043,7 +1043,7 @@ Trace memory                           4 ``fzo_ram_sp``, 1,024 x 32 bits each (2
 Configuration and records in flops     256 x 11 and 256 x 22 bits (64 x 11, 64 x 22)
 B3 sums and results in flops           4 x 64 x 16 bits (4 x 16 x 16)
 Trace memory sweep after reset         ``STS_NUM * 16 / 3`` cycles (``init_busy_o``)
-Host window acknowledge                at most ``STS_NUM / 3 + 2`` cycles after the
+Host window acknowledge                at most ``2 * STS_NUM / 3 + 2`` cycles after the
                                        request, trace accesses after the sweep
 =====================================  ===============================================
 
@@ -1088,7 +1088,7 @@ and configuration accesses are taken at once. A trace access is taken in a
 cycle in which stage 1 of the lane ``path mod 4`` reads no J1 byte and the
 input word carries no J1 byte in that lane, because a write reads the old
 word in the cycle it is taken and stores the new one in the next. It waits at
-most one J1 byte per entry of the lane. Writes acknowledge with ``rdata`` 0.
+most two cycles per entry of the lane. Writes acknowledge with ``rdata`` 0.
 
 The outcome where a host access and the stream meet on one resource is given
 in the following table.

@@ -15,7 +15,7 @@ module tb_tx_hpoh #(
   localparam int unsigned SPE_COLS = 87;
   localparam int unsigned LATENCY = 5;
   localparam int unsigned WORDS_PER_FRAME = ROW_NUM * COL_NUM * WPC;
-  localparam int unsigned ACK_BOUND = STS_NUM / 3 + 2;
+  localparam int unsigned ACK_BOUND = 2 * STS_NUM / 3 + 2;
   localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : CONC_192C;
   localparam int unsigned SUB_BASE = 32'h18000;
 
