@@ -305,11 +305,25 @@ and result seen.
        frames, one-second period of 4 frames
      - No B3 count in the last completed second at add frame 14
      - Path 0 counts 1 to 3 B3 errors in that second (3 and 1 in the default
-       build, 2 and 1 in the 48-slot build). Whether the transmitted B3 or the
-       receiver is at fault is not isolated. The later phases of the test
-       (a bit error, AIS-P, unequipped and line AIS on the loop) need more
-       than the cycle budget that fits CI in the default build, so they have
-       been run only behind this first failure.
+       build, 2 and 1 in the 48-slot build). The far end on ``line_tx``
+       counts no B3 error, so the transmitted B3 is correct. The receive path
+       monitor checks the first B3 after the pointer is accepted against a
+       span that began at a J1 placed by the held offset of LOP and AIS (803
+       bytes for path 0 in the 48-slot SDH run), so it counts errors that the
+       line does not carry. The path comes up about 7 frames after reset, so
+       that B3 falls in the second checked. Checking no B3 across a J1 that
+       was not in NORM or CONC clears it, but the top-level model counts the
+       same B3 and ``top_pm_bip_*`` then fail, so the rule is left as it is
+   * - ``top_tx_loop_sdh_48`` (later phase)
+     - As above, add bus path 7 sends an all-ones pointer in add frames 20 to
+       23 and pointer 0x6919 again from frame 24
+     - The transmitted pointer of path 7 equals the add side's in every frame
+     - Seen in a run with the receive B3 rule relaxed as above, which gets
+       past the first check. Frame 24 is sent as AIS-P (0xFFFF), because the
+       generator holds AIS-P until the transmit interpreter accepts the
+       returning pointer (section 6.1 of the transmit specification), and the
+       test expects the pointer to pass at once. The test reports only its
+       first failure, so the phases after frame 24 are not known to pass
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
