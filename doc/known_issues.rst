@@ -18,8 +18,6 @@ Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
 Transmit low-order J2, K4 and Z7       J2, K4 and Z7 pass from the add bus unchanged, no
                                        ERDI-V is sent
-Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass from the add
-                                       bus unchanged
 Transmit low-order own pointer         A forced unequipped tributary whose source pointer
                                        fails is sent as AIS-V
 Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
@@ -217,11 +215,25 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
+   * - HP path
+     - With ERDI enabled in SONET mode the B3 count of a record is an errored
+       block, so the REI-P returned for such a path is 1 per errored VC, not
+       the BIP violation number.
    * - TX path overhead
-     - The CRC-7 of a 16-byte J1 is computed over the previous message as
-       sent. The first message after a reset, a channel clear or a format
-       change, and up to two messages after a trace rewrite, carry a wrong
-       CRC-7 that the far end counts as a CRC error.
+     - A 16-byte J1 message during which a word of its trace is rewritten is
+       sent partly old and partly new under the CRC-7 of the old trace, so
+       the far end can count one CRC error. The message after it is correct.
+   * - TX path overhead
+     - The AIS state of a TU-3 is read from its H3 byte as sent, because the
+       low-order stage marks no TU-3 AIS. A TU-3 in AIS whose source
+       decrements in that frame is taken as live, so its VC-3 POH is written
+       over the all-ones bytes for one frame, although its pointer is all
+       ones. A live TU-3 whose source sends 0xFF in an H3 that carries no data
+       gets no POH for that frame.
+   * - TX path overhead
+     - Clears of the low-order interpreter instance do not reach the stage,
+       so the J1 position and RDI hold of a TU-3 record survive a change of
+       the TUG-3 between TU-3 and TUG-2s.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
@@ -283,19 +295,25 @@ and result seen.
        frames, one-second period of 4 frames
      - No B3 count in the last completed second at add frame 14
      - Path 0 counts 1 to 3 B3 errors in that second (3 and 1 in the default
-       build, 2 and 1 in the 48-slot build). Whether the transmitted B3 or the
-       receiver is at fault is not isolated. The later phases of the test
-       (a bit error, AIS-P, unequipped and line AIS on the loop) need more
-       than the cycle budget that fits CI in the default build, so they have
-       been run only behind this first failure.
-   * - ``top_tx_rei_slow_sdh``
-     - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
-       framing and pointers spared, every path terminated, then 8 clean
-       frames
-     - The G1 REI summed at the far end equals the B3 violations of the
-       receive model, path by path
-     - Path 11 sent 5 and received 6, so one error was not reported. The
-       20 ppm fast SONET case passes.
+       build, 2 and 1 in the 48-slot build). The far end on ``line_tx``
+       counts no B3 error, so the transmitted B3 is correct. The receive path
+       monitor checks the first B3 after the pointer is accepted against a
+       span that began at a J1 placed by the held offset of LOP and AIS (803
+       bytes for path 0 in the 48-slot SDH run), so it counts errors that the
+       line does not carry. The path comes up about 7 frames after reset, so
+       that B3 falls in the second checked. Checking no B3 across a J1 that
+       was not in NORM or CONC clears it, but the top-level model counts the
+       same B3 and ``top_pm_bip_*`` then fail, so the rule is left as it is
+   * - ``top_tx_loop_sdh_48`` (later phase)
+     - As above, add bus path 7 sends an all-ones pointer in add frames 20 to
+       23 and pointer 0x6919 again from frame 24
+     - The transmitted pointer of path 7 equals the add side's in every frame
+     - Seen in a run with the receive B3 rule relaxed as above, which gets
+       past the first check. Frame 24 is sent as AIS-P (0xFFFF), because the
+       generator holds AIS-P until the transmit interpreter accepts the
+       returning pointer (section 6.1 of the transmit specification), and the
+       test expects the pointer to pass at once. The test reports only its
+       first failure, so the phases after frame 24 are not known to pass
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
