@@ -16,12 +16,10 @@ the idle values given in the table.
 =====================================  ======================================================
 Part                                   Outputs and registers meanwhile
 =====================================  ======================================================
-Transmit low-order J2, K4 and Z7       J2, K4 and Z7 pass from the add bus unchanged, no
-                                       ERDI-V is sent
 Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass from the add
                                        bus unchanged
-Transmit low-order own pointer         A forced unequipped tributary whose source pointer
-                                       fails is sent as AIS-V
+Transmit TU-3 forced unequipped        ``FORCE_UNEQ`` of the low-order generator has no
+                                       effect on a TU-3, which is sent as it comes or as AIS
 Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
 and degradation                        dEXC, dDEG, SF or SD
 RFI-V back-reporting                   ``rfi`` is 0 in every tributary answer
@@ -228,13 +226,21 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
    * - TX low-order
-     - The RDI hold counts sit in a 1,536 x 5 ``fzo_ram_1r1w`` per lane, which
-       the wrapper tiles into twelve 128 x 64 register-file macros, so most of
-       their width is unused. Packing the counts with other per-tributary
-       state needs a second writer on the configuration memory.
+     - The J2 message buffers cannot be read back by the host, and every host
+       change of the unit bench is made with the stream paused. A commit
+       under a dense run of J2 bytes is covered by reasoning only (the commit
+       and the datapath use separate memory ports).
    * - TX low-order
-     - RFI-V is copied from the correlator answer for every tributary type,
-       and the correlator sends 0 in this release.
+     - The VC size, and with it J2, K4 and the own pointer, is learnt from
+       the bytes between two V bytes, so the first pointer frame after a reset
+       or a structure change generates no J2 or K4 and a forced unequipped
+       tributary with a failed source is sent as AIS-V until then. The unit
+       bench carries VT1.5 only, so the VT2 and VT6 sizes and the RFI-V rule
+       of section 8.5 of the transmit specification are not run.
+   * - TX low-order
+     - The CRC-7 of a J2 commit is one combinational function of the 15
+       staged characters, on the path from the staging registers to the
+       trace memory write. It has not been timed on its own.
    * - TX low-order
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte

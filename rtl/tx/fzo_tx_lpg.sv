@@ -31,7 +31,17 @@ module fzo_tx_lpg
   localparam int unsigned WORDS = STS_NUM / LANE_NUM;
   localparam int unsigned MEM_DEPTH = WORDS * 32;
   localparam int unsigned MEM_AW = $clog2(MEM_DEPTH);
-  localparam int unsigned CFG_W = 6;
+  localparam int unsigned WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int unsigned REC_DEPTH = WORDS * TRIB_PER_STS;
+  localparam int unsigned REC_AW = $clog2(REC_DEPTH);
+  localparam int unsigned TRACE_DEPTH = REC_DEPTH * 4;
+  localparam int unsigned TRACE_AW = $clog2(TRACE_DEPTH);
+  localparam int unsigned CFG_W = 16;
+  localparam logic [CFG_W-1:0] CFG_MASK = 16'hFF7F;
+  localparam int unsigned TRACE_ROW_W = 64;
+  localparam int unsigned MSG_LEN = 16;
+  localparam int unsigned CRC_W = 7;
+  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned K_NUM = TRIB_PER_STS;
   localparam int unsigned PJC_W = 12;
@@ -43,6 +53,8 @@ module fzo_tx_lpg
   localparam logic [14:0] REG_IRQ_CHG = 15'h0001;
   localparam logic [14:0] REG_IRQ_MASK = 15'h0002;
   localparam logic [14:0] REG_MARK_COUNT = 15'h0003;
+  localparam logic [14:0] REG_J2_MSG = 15'h0004;
+  localparam logic [14:0] REG_J2_COMMIT = 15'h0008;
   localparam logic [14:0] DIFF_BASE = 15'h0800;
 
   // Tables by address bits 14:13
@@ -61,8 +73,10 @@ module fzo_tx_lpg
   // Initialization sweep
   // ===========================================================================
 
-  logic              sweep_q;
-  logic [MEM_AW-1:0] sweep_addr_q;
+  // The trace memory is the deepest, the configuration memory is written
+  // again as the low address bits wrap
+  logic                sweep_q;
+  logic [TRACE_AW-1:0] sweep_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,7 +84,7 @@ module fzo_tx_lpg
       sweep_addr_q <= '0;
     end else if (sweep_q) begin
       sweep_addr_q <= sweep_addr_q + 1'b1;
-      if (32'(sweep_addr_q) == MEM_DEPTH - 1) begin
+      if (32'(sweep_addr_q) == TRACE_DEPTH - 1) begin
         sweep_q <= 1'b0;
       end
     end
@@ -110,11 +124,14 @@ module fzo_tx_lpg
   // Host access state
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    HOST_IDLE = 2'd0,
-    HOST_EXEC = 2'd1,
-    HOST_READ = 2'd2,
-    HOST_DONE = 2'd3
+  typedef enum logic [2:0] {
+    HOST_IDLE = 3'd0,
+    HOST_EXEC = 3'd1,
+    HOST_READ = 3'd2,
+    HOST_DONE = 3'd3,
+    HOST_ROW0 = 3'd4,
+    HOST_ROW1 = 3'd5,
+    HOST_ARM  = 3'd6
   } host_state_e;
 
   host_state_e                host_state_q;
@@ -147,7 +164,7 @@ module fzo_tx_lpg
   assign trib_lane = trib_slot[LANE_W-1:0];
   assign trib_addr = MEM_AW'({trib_slot[7:LANE_W], trib_k});
   assign trib_ok = (trib_sel || pjc_sel) && (32'(trib_slot) < STS_NUM) && (32'(trib_k) < K_NUM);
-  assign reg_ok = host_addr_q <= REG_MARK_COUNT;
+  assign reg_ok = host_addr_q <= REG_J2_COMMIT;
 
   always_comb begin
     host_rd = '0;
@@ -161,45 +178,140 @@ module fzo_tx_lpg
   end
 
   // ===========================================================================
+  // J2 message staging and commit
+  // ===========================================================================
+
+  fzo_data_t [  MSG_LEN/4-1:0] msg_q;
+  fzo_byte_t [    MSG_LEN-1:0] msg_sent;
+  logic      [TRACE_ROW_W-1:0] row0;
+  logic      [TRACE_ROW_W-1:0] row1;
+  logic      [TRACE_ROW_W-1:0] row_default;
+  logic      [     REC_AW-1:0] commit_rec;
+  logic      [    WORD_AW-1:0] commit_word;
+  logic      [     LANE_W-1:0] commit_lane;
+  logic                        commit_ok;
+  logic      [   LANE_NUM-1:0] commit_clr;
+  logic      [   LANE_NUM-1:0] commit_set;
+  logic      [   LANE_NUM-1:0] commit_sel;
+  logic                        commit_buf_q;
+  logic                        trace_wr;
+  logic      [   TRACE_AW-1:0] trace_wr_addr;
+  logic      [TRACE_ROW_W-1:0] trace_wr_data;
+  logic      [   LANE_NUM-1:0] trace_wr_lane;
+
+  // CRC-7 of a message whose first byte is 80h
+  function automatic logic [CRC_W-1:0] crc7(fzo_byte_t [MSG_LEN-1:0] msg);
+    logic [CRC_W-1:0] c;
+    logic             f;
+    c = '0;
+    for (int i = 0; i < MSG_LEN; i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        f = c[CRC_W-1] ^ msg[i][b];
+        c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
+      end
+    end
+    return c;
+  endfunction
+
+  // Bit 1 of every character byte is cleared, so only byte 0 has it set
+  always_comb begin
+    msg_sent = '0;
+    for (int i = 1; i < MSG_LEN; i++) begin
+      msg_sent[i] = {1'b0, msg_q[i/4][30-8*(i%4)-:7]};
+    end
+    msg_sent[0] = 8'h80;
+    msg_sent[0] = {1'b1, crc7(msg_sent)};
+    for (int i = 0; i < 8; i++) begin
+      row0[8*i+:8] = msg_sent[i];
+      row1[8*i+:8] = msg_sent[8+i];
+    end
+    row_default = TRACE_ROW_W'({1'b1, crc7({{(MSG_LEN - 1) {8'h00}}, 8'h80})});
+  end
+
+  // The commit word names the tributary as a TRIB offset, 32 * slot + k
+  assign commit_lane = host_wdata_q[5+LANE_W-1:5];
+  assign commit_word = WORD_AW'(host_wdata_q[12:5+LANE_W]);
+  assign commit_rec  = REC_AW'(32'(host_wdata_q[4:0]) * WORDS + 32'(commit_word));
+  assign commit_ok   = (32'(host_wdata_q[12:5]) < STS_NUM) && (32'(host_wdata_q[4:0]) < K_NUM);
+
+  always_comb begin
+    commit_clr = '0;
+    commit_set = '0;
+    if ((host_state_q == HOST_EXEC) && host_write_q && (host_addr_q == REG_J2_COMMIT) &&
+        commit_ok && !sweep_q) begin
+      commit_clr[commit_lane] = 1'b1;
+    end
+    if (host_state_q == HOST_ARM) begin
+      commit_set[commit_lane] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    trace_wr      = sweep_q || (host_state_q == HOST_ROW0) || (host_state_q == HOST_ROW1);
+    trace_wr_lane = sweep_q ? '1 : '0;
+    trace_wr_addr = sweep_addr_q;
+    trace_wr_data = sweep_addr_q[0] ? '0 : row_default;
+    if (!sweep_q) begin
+      trace_wr_lane[commit_lane] = trace_wr;
+      trace_wr_addr = {
+        commit_rec,
+        (host_state_q == HOST_ROW0) ? !commit_sel[commit_lane] : commit_buf_q,
+        host_state_q == HOST_ROW1
+      };
+      trace_wr_data = (host_state_q == HOST_ROW1) ? row1 : row0;
+    end
+  end
+
+  // ===========================================================================
   // Lanes
   // ===========================================================================
 
   logic [LANE_NUM-1:0]             pj_valid;
   logic [LANE_NUM-1:0][MEM_AW-1:0] pj_entry;
   logic [LANE_NUM-1:0][       3:0] pj_count;
+  logic [LANE_NUM-1:0]             rec_busy;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     fzo_tx_lpg_lane #(
         .STS_NUM(STS_NUM),
         .LANE   (l)
     ) u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .sdh_i        (cfg_glob_i.sdh),
-        .lpi_clr_i    (lpi_clr_i),
-        .hpi_clr_i    (hpi_clr_i),
-        .valid_i      (lpi_lpg_word_i.valid),
-        .word_idx_i   (lpi_lpg_word_i.word_idx),
-        .row_i        (lpi_lpg_word_i.row),
-        .data_i       (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
-        .mark_i       (lpi_lpg_word_i.mark[l]),
-        .add_v1_i     (lpi_lpg_word_i.tx[l].add_v1),
-        .data_o       (lane_data[l]),
-        .req_o        (tx_dcpm_trib_req_o[l]),
-        .rsp_i        (dcpm_tx_trib_rsp_i[l]),
-        .cfg_busy_o   (lane_cfg_busy[l]),
-        .host_rd_i    (host_rd[l]),
-        .host_addr_i  (trib_addr),
-        .host_rdata_o (host_rdata[l]),
-        .cfg_wr_i     (cfg_wr[l]),
-        .cfg_wr_addr_i(trib_addr),
-        .cfg_wr_data_i(host_wdata_q[CFG_W-1:0]),
-        .sweep_i      (sweep_q),
-        .sweep_addr_i (sweep_addr_q),
-        .mark_err_o   (lane_mark_err[l]),
-        .pj_valid_o   (pj_valid[l]),
-        .pj_entry_o   (pj_entry[l]),
-        .pj_count_o   (pj_count[l])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .sdh_i          (cfg_glob_i.sdh),
+        .lpi_clr_i      (lpi_clr_i),
+        .hpi_clr_i      (hpi_clr_i),
+        .valid_i        (lpi_lpg_word_i.valid),
+        .word_idx_i     (lpi_lpg_word_i.word_idx),
+        .row_i          (lpi_lpg_word_i.row),
+        .data_i         (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
+        .mark_i         (lpi_lpg_word_i.mark[l]),
+        .add_v1_i       (lpi_lpg_word_i.tx[l].add_v1),
+        .data_o         (lane_data[l]),
+        .req_o          (tx_dcpm_trib_req_o[l]),
+        .rsp_i          (dcpm_tx_trib_rsp_i[l]),
+        .cfg_busy_o     (lane_cfg_busy[l]),
+        .host_rd_i      (host_rd[l]),
+        .host_addr_i    (trib_addr),
+        .host_rdata_o   (host_rdata[l]),
+        .cfg_wr_i       (cfg_wr[l]),
+        .cfg_wr_addr_i  (trib_addr),
+        .cfg_wr_data_i  (host_wdata_q[CFG_W-1:0] & CFG_MASK),
+        .sweep_i        (sweep_q),
+        .sweep_addr_i   (sweep_addr_q[MEM_AW-1:0]),
+        .commit_clr_i   (commit_clr[l]),
+        .commit_set_i   (commit_set[l]),
+        .commit_word_i  (commit_word),
+        .commit_k_i     (host_wdata_q[4:0]),
+        .commit_sel_o   (commit_sel[l]),
+        .trace_wr_i     (trace_wr_lane[l]),
+        .trace_wr_addr_i(trace_wr_addr),
+        .trace_wr_data_i(trace_wr_data),
+        .rec_busy_o     (rec_busy[l]),
+        .mark_err_o     (lane_mark_err[l]),
+        .pj_valid_o     (pj_valid[l]),
+        .pj_entry_o     (pj_entry[l]),
+        .pj_count_o     (pj_count[l])
     );
   end
 
@@ -245,7 +357,7 @@ module fzo_tx_lpg
     end
   end
 
-  assign init_busy_o = sweep_q || pjc_init_busy;
+  assign init_busy_o = sweep_q || pjc_init_busy || (rec_busy != '0);
 
   // PJCS-Gen and PJCDiff of the read entry
   logic        [PJC_NUM-1:0][PJC_W-1:0] pjc_entry;
@@ -337,6 +449,18 @@ module fzo_tx_lpg
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_q <= '0;
+    end else begin
+      for (int i = 0; i < MSG_LEN / 4; i++) begin
+        if (reg_write && (host_addr_q == REG_J2_MSG + 15'(i))) begin
+          msg_q[i] <= host_wdata_q;
+        end
+      end
+    end
+  end
+
   assign irq_o = irq_chg_q && irq_mask_q;
 
   // ===========================================================================
@@ -347,10 +471,14 @@ module fzo_tx_lpg
 
   always_comb begin
     unique case (host_addr_q)
-      REG_STATUS:     reg_rdata = DATA_W'(sweep_q);
+      REG_STATUS:     reg_rdata = DATA_W'(init_busy_o);
       REG_IRQ_CHG:    reg_rdata = DATA_W'(irq_chg_q);
       REG_IRQ_MASK:   reg_rdata = DATA_W'(irq_mask_q);
       REG_MARK_COUNT: reg_rdata = DATA_W'(mark_count_q);
+      15'h0004:       reg_rdata = msg_q[0];
+      15'h0005:       reg_rdata = msg_q[1];
+      15'h0006:       reg_rdata = msg_q[2];
+      15'h0007:       reg_rdata = msg_q[3];
       default:        reg_rdata = '0;
     endcase
   end
@@ -364,6 +492,7 @@ module fzo_tx_lpg
       ack_q        <= 1'b0;
       err_q        <= 1'b0;
       rdata_q      <= '0;
+      commit_buf_q <= 1'b0;
     end else begin
       ack_q <= 1'b0;
       unique case (host_state_q)
@@ -380,6 +509,10 @@ module fzo_tx_lpg
             err_q        <= 1'b1;
             rdata_q      <= '0;
             host_state_q <= HOST_DONE;
+          end else if (host_write_q && (host_addr_q == REG_J2_COMMIT)) begin
+            err_q        <= !commit_ok;
+            rdata_q      <= '0;
+            host_state_q <= commit_ok ? HOST_ROW0 : HOST_DONE;
           end else if (pjc_sel && host_write_q) begin
             err_q        <= 1'b0;
             rdata_q      <= '0;
@@ -394,13 +527,26 @@ module fzo_tx_lpg
             host_state_q <= HOST_READ;
           end
         end
+        HOST_ROW0: begin
+          commit_buf_q <= !commit_sel[commit_lane];
+          host_state_q <= HOST_ROW1;
+        end
+        HOST_ROW1: begin
+          host_state_q <= HOST_ARM;
+        end
+        HOST_ARM: begin
+          host_state_q <= HOST_DONE;
+        end
         HOST_READ: begin
           err_q        <= 1'b0;
           rdata_q      <= pjc_sel ? pjc_word : DATA_W'(host_rdata[trib_lane]);
           host_state_q <= HOST_DONE;
         end
-        default: begin
+        HOST_DONE: begin
           ack_q        <= 1'b1;
+          host_state_q <= HOST_IDLE;
+        end
+        default: begin
           host_state_q <= HOST_IDLE;
         end
       endcase
@@ -411,6 +557,6 @@ module fzo_tx_lpg
 
   logic unused_in;
   assign unused_in = ^{tick_i, cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en,
-      win_req_i.wstrb, win_req_i.addr[WIN_AW-1:15], host_wdata_q[DATA_W-1:CFG_W]};
+      win_req_i.wstrb, win_req_i.addr[WIN_AW-1:15]};
 
 endmodule

@@ -5,13 +5,18 @@
 module fzo_tx_lpg_lane
   import fzo_pkg::*;
 #(
-    parameter  int unsigned STS_NUM   = 192,
-    parameter  int unsigned LANE      = 0,
-    localparam int unsigned WORDS     = STS_NUM / LANE_NUM,
-    localparam int unsigned MEM_DEPTH = WORDS * 32,
-    localparam int unsigned MEM_AW    = $clog2(MEM_DEPTH),
-    localparam int unsigned CFG_W     = 6,
-    localparam int unsigned HOLD_W    = 5
+    parameter  int unsigned STS_NUM     = 192,
+    parameter  int unsigned LANE        = 0,
+    localparam int unsigned WORDS       = STS_NUM / LANE_NUM,
+    localparam int unsigned WORD_AW     = (WORDS > 1) ? $clog2(WORDS) : 1,
+    localparam int unsigned MEM_DEPTH   = WORDS * 32,
+    localparam int unsigned MEM_AW      = $clog2(MEM_DEPTH),
+    localparam int unsigned REC_DEPTH   = WORDS * TRIB_PER_STS,
+    localparam int unsigned REC_AW      = $clog2(REC_DEPTH),
+    localparam int unsigned TRACE_DEPTH = REC_DEPTH * 4,
+    localparam int unsigned TRACE_AW    = $clog2(TRACE_DEPTH),
+    localparam int unsigned CFG_W       = 16,
+    localparam int unsigned TRACE_ROW_W = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,6 +50,17 @@ module fzo_tx_lpg_lane
     input  logic              sweep_i,
     input  logic [MEM_AW-1:0] sweep_addr_i,
 
+    // J2 message commit
+    input  logic                   commit_clr_i,
+    input  logic                   commit_set_i,
+    input  logic [    WORD_AW-1:0] commit_word_i,
+    input  logic [            4:0] commit_k_i,
+    output logic                   commit_sel_o,
+    input  logic                   trace_wr_i,
+    input  logic [   TRACE_AW-1:0] trace_wr_addr_i,
+    input  logic [TRACE_ROW_W-1:0] trace_wr_data_i,
+
+    output logic rec_busy_o,
     output logic mark_err_o,
 
     // justifications of the add stream and those sent, one entry a cycle
@@ -54,77 +70,159 @@ module fzo_tx_lpg_lane
 );
 
   localparam int unsigned K_NUM = TRIB_PER_STS;
-  localparam int unsigned WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int unsigned STS3_WORDS = WORDS / 3;
   localparam int unsigned PIPE = 5;
-  localparam logic [HOLD_W-1:0] HOLD_SONET = HOLD_W'(19);
+  localparam logic [4:0] HOLD_SONET = 5'd19;
   localparam fzo_row_t TU3_H3_ROW = fzo_row_t'(2);
+  localparam logic [2:0] LABEL_EXT = 3'b101;
+
+  // Consecutive words of a lane must alternate record banks
+  if (WORDS % 2 != 0) begin : g_words_odd
+    $error("fzo_tx_lpg_lane needs an even number of words per column");
+  end
 
   typedef enum logic [1:0] {
     MODE_AIS  = 2'd0,
     MODE_PASS = 2'd1,
-    MODE_UNEQ = 2'd2
+    MODE_UNEQ = 2'd2,
+    MODE_OWN  = 2'd3
   } lpg_mode_e;
 
+  // VC size learnt from the tributary bytes between two V bytes
+  typedef enum logic [1:0] {
+    SIZE_NONE = 2'd0,
+    SIZE_VT15 = 2'd1,
+    SIZE_VT2  = 2'd2,
+    SIZE_VT6  = 2'd3
+  } lpg_size_e;
+
   typedef struct packed {
+    logic       erdi;
     logic [2:0] label;
     logic       force_uneq;
     logic       force_ais;
     logic       term;
+  } lpg_cfg_low_t;
+
+  typedef struct packed {
+    logic [7:0]   ext_label;
+    logic         unused;
+    lpg_cfg_low_t low;
   } lpg_cfg_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               in_trib;
-    logic               decide;
-    logic               tu3;
-    logic               v5;
-    logic               v3;
-    logic               lo_inc;
-    logic               lo_dec;
-    logic               v1;
-    logic               vt_spe;
-    logic               srv_fail;
-    logic               add_v1;
-    fzo_byte_t          data;
-    fzo_trib_t          trib;
-    logic [WORD_AW-1:0] word;
-    logic [4:0]         k;
-    lpg_mode_e          mode;
-    logic               pend;
-    logic [1:0]         bip;
+    lpg_mode_e  mode;
+    logic [1:0] bridge;
+    logic [1:0] bip;
+    logic [6:0] sub;
+    lpg_size_e  size;
+    logic [1:0] vidx;
+    logic       vc_run;
+    logic [8:0] vc;
+    logic       poh_gen;
+    logic       k4_ext;
+    logic       k4_bit;
+    logic       z7_en;
+    logic [2:0] code;
+    logic [4:0] hold;
+    logic [3:0] j2_pos;
+    logic [4:0] k4_pos;
+  } lpg_rec_t;
+
+  localparam int unsigned REC_W = $bits(lpg_rec_t);
+
+  typedef struct packed {
+    logic              valid;
+    logic              in_trib;
+    logic              rec_rd;
+    logic              decide;
+    logic              tu3;
+    logic              vbyte;
+    logic [1:0]        vbyte_idx;
+    logic              v5;
+    logic              v3;
+    logic              lo_inc;
+    logic              lo_dec;
+    logic              v1;
+    logic              vt_spe;
+    logic              srv_fail;
+    logic              add_v1;
+    fzo_byte_t         data;
+    fzo_trib_t         trib;
+    logic [MEM_AW-1:0] entry;
+    logic [REC_AW-1:0] rec;
+    logic              pend;
   } lpg_byte_t;
 
   function automatic logic [1:0] bip_of(fzo_byte_t b);
     return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
   endfunction
 
+  function automatic lpg_size_e size_of(logic [6:0] sub);
+    unique case (sub)
+      7'd26:   return SIZE_VT15;
+      7'd35:   return SIZE_VT2;
+      7'd107:  return SIZE_VT6;
+      default: return SIZE_NONE;
+    endcase
+  endfunction
+
+  // VC bytes from V5 to J2
+  function automatic logic [8:0] step_of(lpg_size_e size);
+    unique case (size)
+      SIZE_VT15: return 9'd26;
+      SIZE_VT2:  return 9'd35;
+      SIZE_VT6:  return 9'd107;
+      default:   return 9'd0;
+    endcase
+  endfunction
+
+  // Own pointer V1: NDF disabled, SS bits of the size, offset 0
+  function automatic fzo_byte_t own_v1(lpg_size_e size);
+    unique case (size)
+      SIZE_VT15: return 8'b0110_1100;
+      SIZE_VT2:  return 8'b0110_1000;
+      default:   return 8'b0110_0000;
+    endcase
+  endfunction
+
+  // K4 bit 1 of multiframe position p: alignment signal, 0, label, 0, reserved
+  function automatic logic ext_bit(logic [4:0] p, logic [7:0] label);
+    if (p == 5'd0 || p == 5'd10 || p == 5'd11) return 1'b0;
+    if (p < 5'd10) return 1'b1;
+    if (p >= 5'd12 && p < 5'd20) return label[3'(5'd19-p)];
+    return 1'b0;
+  endfunction
+
   // ===========================================================================
   // Cycle 0, tributary position and reads
   // ===========================================================================
 
-  fzo_slot_t              slot;
-  fzo_trib_t              trib_base;
-  fzo_trib_t              trib_k;
-  lpg_byte_t              byte_in;
-  logic                   dp_rd;
-  logic      [MEM_AW-1:0] dp_addr;
-
-  lpg_mode_e              mode_file [WORDS][K_NUM];
-  logic                   pend_file [WORDS][K_NUM];
-  logic      [       1:0] bip_file  [WORDS][K_NUM];
+  fzo_slot_t               slot;
+  fzo_trib_t               trib_base;
+  fzo_trib_t               trib_k;
+  logic      [WORD_AW-1:0] word;
+  logic      [        4:0] k;
+  lpg_byte_t               byte_in;
+  logic                    dp_rd;
+  logic                    lm_busy;
+  logic                    pend;
 
   assign slot      = fzo_slot_t'({word_idx_i, LANE_W'(LANE)});
   assign trib_base = fzo_trib_t'(slot) * fzo_trib_t'(K_NUM);
   assign trib_k    = mark_i.trib - trib_base;
+  assign word      = word_idx_i[WORD_AW-1:0];
+  assign k         = trib_k[4:0];
 
   always_comb begin
     byte_in = '0;
     byte_in.valid = valid_i;
     byte_in.in_trib  = valid_i && (mark_i.lo_ptr_state != PTR_INIT) &&
         (32'(word_idx_i) < WORDS) && (32'(trib_k) < K_NUM);
+    byte_in.rec_rd = byte_in.in_trib && !sweep_i && !lm_busy;
     byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && (row_i == '0);
     byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && (row_i == TU3_H3_ROW);
+    byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && (row_i == '0);
+    byte_in.vbyte_idx = mark_i.vbyte_idx;
     byte_in.decide = byte_in.v1 || byte_in.tu3;
     byte_in.v5 = byte_in.in_trib && mark_i.lo_start && !mark_i.lopoh;
     byte_in.v3 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd2);
@@ -135,70 +233,104 @@ module fzo_tx_lpg_lane
     byte_in.add_v1 = add_v1_i;
     byte_in.data = data_i;
     byte_in.trib = mark_i.trib;
-    byte_in.word = word_idx_i[WORD_AW-1:0];
-    byte_in.k = trib_k[4:0];
-    if (byte_in.in_trib) begin
-      byte_in.mode = mode_file[byte_in.word][byte_in.k];
-      byte_in.pend = pend_file[byte_in.word][byte_in.k];
-      byte_in.bip  = bip_file[byte_in.word][byte_in.k];
-    end
+    byte_in.entry = {word, k};
+    byte_in.rec = REC_AW'(32'(k) * WORDS + 32'(word));
+    byte_in.pend = byte_in.in_trib && pend;
   end
 
   assign dp_rd      = byte_in.decide || byte_in.v5;
-  assign dp_addr    = {byte_in.word, byte_in.k};
   assign cfg_busy_o = dp_rd;
 
   // ===========================================================================
-  // Configuration and hold memories
+  // Configuration memory and tributary records
   // ===========================================================================
 
-  lpg_cfg_t              cfg_q1;
-  logic     [HOLD_W-1:0] hold_q2;
-  logic                  hold_wr;
-  logic     [MEM_AW-1:0] hold_wr_addr;
-  logic     [HOLD_W-1:0] hold_wr_data;
-  logic                  hold_rd;
-  logic     [MEM_AW-1:0] hold_rd_addr;
+  lpg_cfg_t cfg_q1;
 
   // Host and sweep accesses take only cycles without a datapath read
   fzo_ram_sp #(
       .DEPTH(MEM_DEPTH),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
-      .clk    (clk),
-      .en_i   (dp_rd || host_rd_i || cfg_wr_i || sweep_i),
+      .clk(clk),
+      .en_i(dp_rd || host_rd_i || cfg_wr_i || sweep_i),
       .write_i(!dp_rd && (cfg_wr_i || sweep_i)),
-      .addr_i (dp_rd ? dp_addr : sweep_i ? sweep_addr_i : cfg_wr_i ? cfg_wr_addr_i : host_addr_i),
+      .addr_i (dp_rd ? byte_in.entry : sweep_i ? sweep_addr_i : cfg_wr_i ? cfg_wr_addr_i :
+               host_addr_i),
       .wdata_i(sweep_i ? '0 : cfg_wr_data_i),
       .rdata_o(cfg_q1)
   );
 
   assign host_rdata_o = cfg_q1;
 
-  fzo_ram_1r1w #(
-      .DEPTH(MEM_DEPTH),
-      .WIDTH(HOLD_W)
-  ) u_hold_ram (
-      .clk      (clk),
-      .rd_en_i  (hold_rd),
-      .rd_addr_i(hold_rd_addr),
-      .rd_data_o(hold_q2),
-      .wr_en_i  (sweep_i || hold_wr),
-      .wr_addr_i(sweep_i ? sweep_addr_i : hold_wr_addr),
-      .wr_data_i(sweep_i ? '0 : hold_wr_data)
+  lpg_rec_t              rec_rd_data;
+  logic                  rec_rd_valid;
+  logic                  rec_rd_ready;
+  logic                  rec_drop;
+  logic     [REC_AW-1:0] rec_drop_addr;
+  logic                  rec_host_ack;
+  lpg_rec_t              rec_host_rdata;
+  logic                  rec_wb;
+  logic     [REC_AW-1:0] rec_wb_addr;
+  lpg_rec_t              rec_wb_data;
+
+  // Every tributary byte reads its record and writes it back 4 cycles later.
+  // The next byte of the same tributary is at least WORDS cycles away.
+  fzo_lane_mem #(
+      .DEPTH   (REC_DEPTH),
+      .WIDTH   (REC_W),
+      .INFLIGHT(8)
+  ) u_rec_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_valid_i    (byte_in.rec_rd),
+      .rd_rmw_i      (1'b1),
+      .rd_scrub_i    (1'b0),
+      .rd_addr_i     (byte_in.rec),
+      .rd_ready_o    (rec_rd_ready),
+      .rd_valid_o    (rec_rd_valid),
+      .rd_data_o     (rec_rd_data),
+      .wb_valid_i    (rec_wb),
+      .wb_addr_i     (rec_wb_addr),
+      .wb_data_i     (rec_wb_data),
+      .wb_drop_o     (rec_drop),
+      .wb_drop_addr_o(rec_drop_addr),
+      .host_req_i    (1'b0),
+      .host_write_i  (1'b0),
+      .host_addr_i   ('0),
+      .host_wdata_i  ('0),
+      .host_ack_o    (rec_host_ack),
+      .host_rdata_o  (rec_host_rdata),
+      .init_busy_o   (lm_busy)
   );
 
+  assign rec_busy_o = lm_busy;
+
   // ===========================================================================
-  // Stage 1, mode decision and byte substitution
+  // Stage 1, mode decision, record update and byte substitution
   // ===========================================================================
 
-  lpg_byte_t byte_q1;
-  lpg_mode_e mode_new;
-  lpg_mode_e mode_q1;
-  fzo_byte_t data_sub;
-  logic      gen_v5;
-  logic      term_v5;
-  logic      mark_err;
+  lpg_byte_t                byte_q1;
+  lpg_rec_t                 rec_q1;
+  lpg_rec_t                 rec_next;
+  lpg_mode_e                mode_new;
+  lpg_mode_e                mode_q1;
+  logic                     src_ok;
+  logic                     own_v5;
+  logic                     restart;
+  logic                     acc_byte;
+  logic      [         8:0] vc_pos;
+  logic      [         8:0] step;
+  logic                     j2;
+  logic                     k4;
+  logic                     poh_send;
+  logic                     swap;
+  logic                     sel_q1;
+  logic      [TRACE_AW-1:0] trace_rd_addr;
+  fzo_byte_t                data_sub;
+  logic                     gen_v5;
+  logic                     term_v5;
+  logic                     mark_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,191 +340,302 @@ module fzo_tx_lpg_lane
     end
   end
 
+  assign rec_q1 = (byte_q1.rec_rd && rec_rd_valid) ? rec_rd_data : '0;
+  assign src_ok = !byte_q1.srv_fail;
+
   always_comb begin
-    if (byte_q1.pend || cfg_q1.force_ais) begin
+    if (byte_q1.pend || cfg_q1.low.force_ais) begin
       mode_new = MODE_AIS;
-    end else if (cfg_q1.force_uneq && !byte_q1.tu3) begin
-      mode_new = byte_q1.srv_fail ? MODE_AIS : MODE_UNEQ;
-    end else if (byte_q1.srv_fail) begin
+    end else if (cfg_q1.low.force_uneq && !byte_q1.tu3) begin
+      if (src_ok) begin
+        mode_new = MODE_UNEQ;
+      end else if (rec_q1.size != SIZE_NONE) begin
+        mode_new = MODE_OWN;
+      end else begin
+        mode_new = MODE_AIS;
+      end
+    end else if (!src_ok) begin
       mode_new = MODE_AIS;
     end else begin
       mode_new = MODE_PASS;
     end
+    // A source pointer never follows the own pointer directly
+    if ((mode_new == MODE_PASS || mode_new == MODE_UNEQ) && rec_q1.bridge != '0) begin
+      mode_new = MODE_AIS;
+    end
   end
 
-  assign mode_q1 = byte_q1.decide ? mode_new : byte_q1.mode;
+  assign mode_q1 = byte_q1.decide ? mode_new : rec_q1.mode;
+
+  // Own V5 is the first tributary byte after V2, offset 0
+  assign own_v5 = (mode_q1 == MODE_OWN) && !byte_q1.vbyte && (rec_q1.sub == '0) &&
+      (rec_q1.vidx == 2'd1);
+  assign restart = (mode_q1 == MODE_OWN) ? own_v5 : byte_q1.v5;
+  assign acc_byte = (mode_q1 == MODE_OWN) ? !byte_q1.vbyte : byte_q1.vt_spe;
+
+  // POH positions counted in VC bytes from V5
+  assign step = step_of(rec_q1.size);
+  assign vc_pos = byte_q1.v5 ? '0 : rec_q1.vc + 9'd1;
+  assign j2 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) && (vc_pos == step);
+  assign k4 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) &&
+      (vc_pos == 9'(3 * step));
+  assign poh_send = rec_q1.poh_gen && (mode_q1 == MODE_PASS) && src_ok;
+
+  // A committed message is taken at the start of the next message sent
+  assign swap = j2 && poh_send && (rec_q1.j2_pos == '0) && swap_pend;
+  assign sel_q1 = sel_old ^ swap;
+  assign trace_rd_addr = {byte_q1.rec, sel_q1, rec_q1.j2_pos[3]};
+
+  always_comb begin
+    rec_next = rec_q1;
+    if (byte_q1.decide) begin
+      rec_next.mode = mode_new;
+      if (mode_new == MODE_OWN) begin
+        rec_next.bridge = 2'd3;
+      end else if (mode_new == MODE_AIS && rec_q1.bridge != '0) begin
+        rec_next.bridge = rec_q1.bridge - 2'd1;
+      end
+    end
+
+    if (byte_q1.vbyte) begin
+      rec_next.size = size_of(rec_q1.sub);
+      rec_next.sub  = '0;
+      rec_next.vidx = byte_q1.vbyte_idx;
+    end else if (rec_q1.sub != '1) begin
+      rec_next.sub = rec_q1.sub + 7'd1;
+    end
+
+    if (byte_q1.v5) begin
+      rec_next.vc      = '0;
+      rec_next.vc_run  = 1'b1;
+      rec_next.poh_gen = term_v5;
+      rec_next.k4_ext  = cfg_q1.low.label == LABEL_EXT;
+      rec_next.k4_bit  = ext_bit(rec_q1.k4_pos, cfg_q1.ext_label);
+      rec_next.z7_en   = cfg_q1.low.erdi && !sdh_i;
+    end else if (byte_q1.vt_spe && rec_q1.vc != '1) begin
+      rec_next.vc = vc_pos;
+    end
+
+    if (j2 && poh_send) begin
+      rec_next.j2_pos = rec_q1.j2_pos + 4'd1;
+    end
+    if (k4) begin
+      rec_next.k4_pos = rec_q1.k4_pos + 5'd1;
+    end
+  end
 
   always_comb begin
     data_sub = byte_q1.data;
     if (byte_q1.in_trib) begin
       unique case (mode_q1)
-        MODE_PASS: if (byte_q1.srv_fail) data_sub = '1;
+        MODE_PASS: begin
+          if (byte_q1.srv_fail) begin
+            data_sub = '1;
+          end else if (k4 && poh_send) begin
+            if (rec_q1.k4_ext) begin
+              data_sub[7] = rec_q1.k4_bit;
+            end
+            if (rec_q1.z7_en) begin
+              data_sub[3:1] = rec_q1.code;
+            end
+          end
+        end
         MODE_UNEQ: if (byte_q1.vt_spe) data_sub = '0;
-        default:   data_sub = '1;
+        MODE_OWN:
+        data_sub = (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) ? own_v1(rec_q1.size) : '0;
+        default: data_sub = '1;
       endcase
     end
   end
 
-  assign term_v5 = byte_q1.v5 && (mode_q1 == MODE_PASS) && !byte_q1.srv_fail && cfg_q1.term;
-  assign gen_v5 = term_v5 || (byte_q1.v5 && (mode_q1 == MODE_UNEQ));
-  assign mark_err = byte_q1.in_trib && (mode_q1 != MODE_AIS) && !byte_q1.srv_fail &&
-      (byte_q1.add_v1 != byte_q1.v1);
-
-  assign hold_rd = term_v5;
-  assign hold_rd_addr = {byte_q1.word, byte_q1.k};
+  assign term_v5 = byte_q1.v5 && (mode_q1 == MODE_PASS) && src_ok && cfg_q1.low.term;
+  assign gen_v5 = term_v5 || (byte_q1.v5 && (mode_q1 == MODE_UNEQ)) || own_v5;
+  assign mark_err = byte_q1.in_trib && (mode_q1 == MODE_PASS || mode_q1 == MODE_UNEQ) &&
+      src_ok && (byte_q1.add_v1 != byte_q1.v1);
 
   // ===========================================================================
-  // Clears and mode writes
+  // Posted clears and J2 buffer selects
   // ===========================================================================
 
-  logic [WORDS-1:0][K_NUM-1:0] clr_hit;
+  logic swap_pend;
+  logic sel_old;
 
-  function automatic logic [K_NUM-1:0] clr_mask(fzo_clr_kind_e kind, logic [2:0] group);
-    logic [K_NUM-1:0] mask;
-    mask = '0;
-    if (kind == CLR_VTG) begin
-      for (int m = 0; m < 4; m++) begin
-        if (32'(group) * 4 + m < K_NUM) begin
-          mask[32'(group)*4+m] = 1'b1;
-        end
-      end
-    end else begin
-      mask = '1;
-    end
-    return mask;
-  endfunction
+  fzo_tx_lpg_flags #(
+      .STS_NUM(STS_NUM),
+      .LANE   (LANE)
+  ) u_flags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lpi_clr_i    (lpi_clr_i),
+      .hpi_clr_i    (hpi_clr_i),
+      .rd_word_i    (word),
+      .rd_k_i       (k),
+      .pend_o       (pend),
+      .take_i       (byte_q1.decide),
+      .take_word_i  (byte_q1.entry[MEM_AW-1:5]),
+      .take_k_i     (byte_q1.entry[4:0]),
+      .swap_pend_o  (swap_pend),
+      .sel_o        (sel_old),
+      .swap_i       (swap),
+      .commit_clr_i (commit_clr_i),
+      .commit_set_i (commit_set_i),
+      .commit_word_i(commit_word_i),
+      .commit_k_i   (commit_k_i),
+      .commit_sel_o (commit_sel_o)
+  );
 
-  always_comb begin
-    clr_hit = '0;
-    for (int w = 0; w < WORDS; w++) begin
-      if (lpi_clr_i.valid && (32'(lpi_clr_i.slot) == 4 * w + LANE)) begin
-        clr_hit[w] = clr_hit[w] | clr_mask(lpi_clr_i.kind, lpi_clr_i.group);
-      end
-      if (hpi_clr_i.valid && (hpi_clr_i.kind == CLR_STS3)) begin
-        for (int r = 0; r < 3; r++) begin
-          if (32'(hpi_clr_i.slot) + r * STS3_WORDS * 4 == 4 * w + LANE) begin
-            clr_hit[w] = '1;
-          end
-        end
-      end else if (hpi_clr_i.valid && (32'(hpi_clr_i.slot) == 4 * w + LANE)) begin
-        clr_hit[w] = clr_hit[w] | clr_mask(hpi_clr_i.kind, hpi_clr_i.group);
-      end
-    end
-  end
+  // ===========================================================================
+  // J2 trace memory
+  // ===========================================================================
 
-  lpg_byte_t       byte_q4;
-  logic            bip_wr_q4;
-  logic      [1:0] bip_new;
+  logic [TRACE_ROW_W-1:0] trace_row_q2;
+
+  // Only the commit sequence and the sweep write, so the ports never meet
+  fzo_ram_1r1w #(
+      .DEPTH(TRACE_DEPTH),
+      .WIDTH(TRACE_ROW_W)
+  ) u_trace_ram (
+      .clk      (clk),
+      .rd_en_i  (j2),
+      .rd_addr_i(trace_rd_addr),
+      .rd_data_o(trace_row_q2),
+      .wr_en_i  (trace_wr_i),
+      .wr_addr_i(trace_wr_addr_i),
+      .wr_data_i(trace_wr_data_i)
+  );
+
+  // ===========================================================================
+  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
+  // ===========================================================================
+
+  lpg_byte_t [PIPE-1:2] byte_q;
+  lpg_rec_t  [PIPE-1:2] rec_q;
+  logic      [PIPE-1:2] term_q;
+  logic      [PIPE-1:2] gen_q;
+  logic      [PIPE-1:2] restart_q;
+  logic      [PIPE-1:2] acc_q;
+  lpg_cfg_t  [PIPE-1:2] cfg_q;
+  logic                 j2_q2;
+  logic      [     2:0] j2_col_q2;
+  fzo_byte_t            j2_byte;
+  fzo_byte_t            data_q2;
+  fzo_byte_t            data_q3;
+  fzo_byte_t            data_q4;
+  fzo_byte_t            data_out;
+  fzo_byte_t            data_q5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int w = 0; w < WORDS; w++) begin
-        for (int k = 0; k < K_NUM; k++) begin
-          mode_file[w][k] <= MODE_AIS;
-          pend_file[w][k] <= 1'b0;
-          bip_file[w][k]  <= '0;
-        end
-      end
+      byte_q    <= '0;
+      rec_q     <= '0;
+      term_q    <= '0;
+      gen_q     <= '0;
+      restart_q <= '0;
+      acc_q     <= '0;
+      cfg_q     <= '0;
+      j2_q2     <= 1'b0;
+      j2_col_q2 <= '0;
+      data_q2   <= '0;
+      data_q3   <= '0;
+      data_q4   <= '0;
+      data_q5   <= '0;
     end else begin
-      for (int w = 0; w < WORDS; w++) begin
-        for (int k = 0; k < K_NUM; k++) begin
-          if (clr_hit[w][k]) begin
-            pend_file[w][k] <= 1'b1;
-          end else if (byte_q1.decide && (32'(byte_q1.word) == w) && (32'(byte_q1.k) == k)) begin
-            pend_file[w][k] <= 1'b0;
-          end
-        end
-      end
-      if (byte_q1.decide) begin
-        mode_file[byte_q1.word][byte_q1.k] <= mode_new;
-      end
-      if (bip_wr_q4) begin
-        bip_file[byte_q4.word][byte_q4.k] <= bip_new;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stages 2 to 4, back-reporting lookup and V5
-  // ===========================================================================
-
-  lpg_byte_t [  PIPE-1:2] byte_q;
-  logic      [  PIPE-1:2] term_q;
-  logic      [  PIPE-1:2] gen_q;
-  lpg_cfg_t  [  PIPE-1:2] cfg_q;
-  logic      [HOLD_W-1:0] hold_q3;
-  logic      [HOLD_W-1:0] hold_q4;
-  fzo_byte_t              data_q2;
-  fzo_byte_t              data_q3;
-  fzo_byte_t              data_q4;
-  fzo_byte_t              data_out;
-  fzo_byte_t              data_q5;
-  logic                   rdi_out;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      byte_q  <= '0;
-      term_q  <= '0;
-      gen_q   <= '0;
-      cfg_q   <= '0;
-      hold_q3 <= '0;
-      hold_q4 <= '0;
-      data_q2 <= '0;
-      data_q3 <= '0;
-      data_q4 <= '0;
-      data_q5 <= '0;
-    end else begin
-      byte_q[2] <= byte_q1;
-      term_q[2] <= term_v5;
-      gen_q[2]  <= gen_v5;
-      cfg_q[2]  <= cfg_q1;
+      byte_q[2]    <= byte_q1;
+      rec_q[2]     <= rec_next;
+      term_q[2]    <= term_v5;
+      gen_q[2]     <= gen_v5;
+      restart_q[2] <= restart;
+      acc_q[2]     <= acc_byte;
+      cfg_q[2]     <= cfg_q1;
+      j2_q2        <= j2 && poh_send;
+      j2_col_q2    <= rec_q1.j2_pos[2:0];
       for (int i = 3; i < PIPE; i++) begin
-        byte_q[i] <= byte_q[i-1];
-        term_q[i] <= term_q[i-1];
-        gen_q[i]  <= gen_q[i-1];
-        cfg_q[i]  <= cfg_q[i-1];
+        byte_q[i]    <= byte_q[i-1];
+        rec_q[i]     <= rec_q[i-1];
+        term_q[i]    <= term_q[i-1];
+        gen_q[i]     <= gen_q[i-1];
+        restart_q[i] <= restart_q[i-1];
+        acc_q[i]     <= acc_q[i-1];
+        cfg_q[i]     <= cfg_q[i-1];
       end
-      hold_q3 <= hold_q2;
-      hold_q4 <= hold_q3;
       data_q2 <= data_sub;
-      data_q3 <= data_q2;
+      data_q3 <= j2_q2 ? j2_byte : data_q2;
       data_q4 <= data_q3;
       data_q5 <= data_out;
     end
   end
 
-  assign byte_q4 = byte_q[PIPE-1];
+  // Row byte b sits in bits 8b+7:8b
+  assign j2_byte = trace_row_q2[8*j2_col_q2+:8];
 
   // Request one cycle after the configuration read, answered in stage 4
   assign req_o   = '{valid: term_q[2], take: term_q[2], chan: byte_q[2].trib};
 
-  assign rdi_out = rsp_i.rdi || (hold_q4 != '0);
+  lpg_byte_t       byte_q4;
+  lpg_rec_t        rec_q4;
+  lpg_rec_t        rec_out;
+  logic            rdi_out;
+  logic      [2:0] code_out;
+  logic            rfi_out;
+
+  assign byte_q4 = byte_q[PIPE-1];
+  assign rec_q4  = rec_q[PIPE-1];
+
+  // RDI-V hold and the ERDI code of Z7, decided at each terminated V5
+  always_comb begin
+    rec_out  = rec_q4;
+    code_out = rec_q4.code;
+    rdi_out  = 1'b0;
+    if (term_q[PIPE-1]) begin
+      if (rec_q4.z7_en) begin
+        if (rsp_i.erdi[2]) begin
+          code_out     = rsp_i.erdi;
+          rec_out.hold = HOLD_SONET;
+        end else if (rec_q4.hold != '0) begin
+          rec_out.hold = rec_q4.hold - 5'd1;
+        end else begin
+          code_out = rsp_i.erdi;
+        end
+        rdi_out = code_out[2];
+      end else begin
+        rdi_out = rsp_i.rdi || (rec_q4.hold != '0);
+        if (rsp_i.rdi) begin
+          rec_out.hold = sdh_i ? '0 : HOLD_SONET;
+        end else if (rec_q4.hold != '0) begin
+          rec_out.hold = rec_q4.hold - 5'd1;
+        end
+      end
+      rec_out.code = code_out;
+    end
+  end
+
+  // RFI-V exists in a VT1.5 only, bit 4 is fixed 0 elsewhere
+  assign rfi_out = rsp_i.rfi && (rec_q4.size == SIZE_VT15);
 
   always_comb begin
     data_out = data_q4;
     if (term_q[PIPE-1]) begin
-      data_out = {byte_q4.bip, rsp_i.rei != '0, rsp_i.rfi, cfg_q[PIPE-1].label, rdi_out};
+      data_out = {rec_q4.bip, rsp_i.rei != '0, rfi_out, cfg_q[PIPE-1].low.label, rdi_out};
     end else if (gen_q[PIPE-1]) begin
-      data_out = {byte_q4.bip, 6'd0};
-    end
-  end
-
-  always_comb begin
-    hold_wr      = term_q[PIPE-1];
-    hold_wr_addr = {byte_q4.word, byte_q4.k};
-    if (rsp_i.rdi) begin
-      hold_wr_data = sdh_i ? '0 : HOLD_SONET;
-    end else begin
-      hold_wr_data = (hold_q4 != '0) ? hold_q4 - 1'b1 : '0;
+      data_out = {rec_q4.bip, 6'd0};
     end
   end
 
   // BIP-2 over the bytes as sent, restarted by each V5
-  assign bip_wr_q4  = byte_q4.vt_spe;
-  assign bip_new    = byte_q4.v5 ? bip_of(data_out) : (byte_q4.bip ^ bip_of(data_out));
+  always_comb begin
+    rec_wb_data = rec_out;
+    if (restart_q[PIPE-1]) begin
+      rec_wb_data.bip = bip_of(data_out);
+    end else if (acc_q[PIPE-1]) begin
+      rec_wb_data.bip = rec_q4.bip ^ bip_of(data_out);
+    end
+  end
 
-  assign data_o     = data_q5;
-  assign mark_err_o = mark_err;
+  assign rec_wb      = byte_q4.rec_rd;
+  assign rec_wb_addr = byte_q4.rec;
+
+  assign data_o      = data_q5;
+  assign mark_err_o  = mark_err;
 
   // ===========================================================================
   // Justification counts
@@ -403,7 +646,7 @@ module fzo_tx_lpg_lane
   logic [       3:0] pj_count_q2;
   logic              pj_sent;
 
-  assign pj_sent = (mode_q1 != MODE_AIS) && !byte_q1.srv_fail;
+  assign pj_sent = (mode_q1 == MODE_PASS || mode_q1 == MODE_UNEQ) && src_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,7 +655,7 @@ module fzo_tx_lpg_lane
       pj_count_q2 <= '0;
     end else begin
       pj_valid_q2 <= byte_q1.v3 && (byte_q1.lo_inc || byte_q1.lo_dec);
-      pj_entry_q2 <= {byte_q1.word, byte_q1.k};
+      pj_entry_q2 <= byte_q1.entry;
       pj_count_q2 <= {
         byte_q1.lo_inc && pj_sent, byte_q1.lo_dec && pj_sent, byte_q1.lo_inc, byte_q1.lo_dec
       };
@@ -423,17 +666,14 @@ module fzo_tx_lpg_lane
   assign pj_entry_o = pj_entry_q2;
   assign pj_count_o = pj_count_q2;
 
-  // ERDI in Z7 is not generated
-  logic unused_erdi;
-  assign unused_erdi = ^rsp_i.erdi;
-
+  // No scrub and no host access, so nothing is refused or dropped
   logic unused_mark;
-  assign unused_mark = ^mark_i;
+  assign unused_mark = ^{mark_i, rec_rd_ready, rec_drop, rec_drop_addr, rec_host_ack,
+      rec_host_rdata};
 
-  logic unused_byte;
-  assign unused_byte = ^{byte_q4.valid, byte_q4.decide, byte_q4.tu3, byte_q4.v1, byte_q4.srv_fail,
-      byte_q4.add_v1, byte_q4.data, byte_q4.trib, byte_q4.mode, byte_q4.pend, byte_q4.in_trib,
-      byte_q4.v3, byte_q4.lo_inc, byte_q4.lo_dec,
-      cfg_q[PIPE-1].term, cfg_q[PIPE-1].force_ais, cfg_q[PIPE-1].force_uneq};
+  logic unused_stage;
+  assign unused_stage = ^{byte_q4, cfg_q[PIPE-1].ext_label,
+      cfg_q[PIPE-1].unused, cfg_q[PIPE-1].low.term, cfg_q[PIPE-1].low.force_ais,
+      cfg_q[PIPE-1].low.force_uneq, cfg_q[PIPE-1].low.erdi};
 
 endmodule

@@ -3,7 +3,10 @@ rtl/pkg/fzo_pkg.sv
 rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_ram_1r1w.sv
+rtl/common/fzo_lane_mem.sv
+rtl/tx/fzo_tx_lpg_flags.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv
+dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
 dv/unit/tx_lpg/tb_tx_lpg.sv

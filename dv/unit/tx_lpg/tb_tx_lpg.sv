@@ -74,42 +74,129 @@ module tb_tx_lpg;
     int             just;
   } src_t;
 
-  src_t       src         [TRIBS]                           [PF_MAX];
+  src_t            src         [TRIBS]                           [PF_MAX];
 
   // Host provisioning as the bench wrote it
-  logic       term        [TRIBS];
-  logic       fais        [TRIBS];
-  logic       funeq       [TRIBS];
-  logic [2:0] label       [TRIBS];
+  logic            term        [TRIBS];
+  logic            fais        [TRIBS];
+  logic            funeq       [TRIBS];
+  logic      [2:0] label       [TRIBS];
+  logic            erdi_en     [TRIBS];
+  logic      [7:0] ext_label   [TRIBS];
 
   // Model state
-  int         mode        [TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
-  logic       pend        [TRIBS];
-  int         hold        [TRIBS];
-  int         rei_pend    [TRIBS];
-  logic       rdi_lvl     [TRIBS];
-  int         rei_sent    [TRIBS];
-  int         rdi_sent    [TRIBS];
-  int         rei_blocks  [TRIBS];
-  int         mark_count;
-  logic       bad_v1_trib [TRIBS];
-  int         pjc_gen_inc [TRIBS];
-  int         pjc_gen_dec [TRIBS];
-  int         pjc_add_inc [TRIBS];
-  int         pjc_add_dec [TRIBS];
+  int              mode        [TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
+  logic            pend        [TRIBS];
+  int              hold        [TRIBS];
+  int              rei_pend    [TRIBS];
+  logic            rdi_lvl     [TRIBS];
+  int              rei_sent    [TRIBS];
+  int              rdi_sent    [TRIBS];
+  int              rei_blocks  [TRIBS];
+  int              mark_count;
+  logic            bad_v1_trib [TRIBS];
+  int              pjc_gen_inc [TRIBS];
+  int              pjc_gen_dec [TRIBS];
+  int              pjc_add_inc [TRIBS];
+  int              pjc_add_dec [TRIBS];
+
+  // Tributary byte positions and path overhead state
+  int              sub_m       [TRIBS];
+  int              size_m      [TRIBS];
+  int              vidx_m      [TRIBS];
+  int              vc_m        [TRIBS];
+  logic            vc_run_m    [TRIBS];
+  logic            poh_gen_m   [TRIBS];
+  logic            k4_ext_m    [TRIBS];
+  logic            k4_bit_m    [TRIBS];
+  logic            z7_m        [TRIBS];
+  logic      [2:0] code_m      [TRIBS];
+  int              bridge_m    [TRIBS];
+  int              j2_pos_m    [TRIBS];
+  int              k4_pos_m    [TRIBS];
+  logic            sel_m       [TRIBS];
+  logic            swap_m      [TRIBS];
+  fzo_byte_t       msg_m       [TRIBS]                           [     2] [16];
+  logic      [2:0] erdi_lvl    [TRIBS];
+  logic            rfi_lvl     [TRIBS];
+  int              own_bytes;
+  int              swaps;
+  int              returns;
+  logic            own_seen    [TRIBS];
+  int              j2_bytes;
+  int              k4_bytes;
+  int              z7_bytes;
+
+  // Far-end J2 messages
+  fzo_byte_t       far_msg     [TRIBS]                           [    16];
+  int              far_pos     [TRIBS];
+  int              far_msgs;
 
   // Far-end BIP-2 over the output bytes
-  logic [1:0] far_bip     [TRIBS];
-  logic       far_ok      [TRIBS];
-  int         bip_checked;
-  int         pjc_checked;
-  int         v5_gen;
-  int         ais_bytes;
-  int         uneq_bytes;
+  logic      [1:0] far_bip     [TRIBS];
+  logic            far_ok      [TRIBS];
+  int              bip_checked;
+  int              pjc_checked;
+  int              v5_gen;
+  int              ais_bytes;
+  int              uneq_bytes;
 
   localparam int M_AIS = 0;
   localparam int M_PASS = 1;
   localparam int M_UNEQ = 2;
+  localparam int M_OWN = 3;
+
+  // VT1.5 is the only tributary type of this bench
+  function automatic int size_of(int sub);
+    case (sub)
+      26:      return 1;
+      35:      return 2;
+      107:     return 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int step_of(int size);
+    case (size)
+      1:       return 26;
+      2:       return 35;
+      3:       return 107;
+      default: return 0;
+    endcase
+  endfunction
+
+  // CRC-7 by long division of M(x) * x^7 by x^7 + x^3 + 1, byte 0 as 80h
+  function automatic logic [6:0] crc7_div(fzo_byte_t msg[16]);
+    logic bits[135];
+    logic g   [  8];
+    g = '{1, 0, 0, 0, 1, 0, 0, 1};
+    for (int i = 0; i < 135; i++) bits[i] = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      fzo_byte_t b;
+      b = (i == 0) ? 8'h80 : msg[i];
+      for (int j = 0; j < 8; j++) bits[8*i+j] = b[7-j];
+    end
+    for (int i = 0; i < 128; i++) begin
+      if (bits[i]) for (int j = 0; j < 8; j++) bits[i+j] ^= g[j];
+    end
+    for (int j = 0; j < 7; j++) crc7_div[6-j] = bits[128+j];
+  endfunction
+
+  // Extended label frame of K4 bit 1, position p of 32 multiframes
+  function automatic logic ext_frame_bit(int p, logic [7:0] lab);
+    logic f[32];
+    for (int i = 0; i < 32; i++) f[i] = 1'b0;
+    for (int i = 1; i <= 9; i++) f[i] = 1'b1;
+    for (int i = 0; i < 8; i++) f[12+i] = lab[7-i];
+    return f[p];
+  endfunction
+
+  // Message as sent from 15 characters: CRC in byte 0, bit 1 clear elsewhere
+  task automatic make_msg(input fzo_byte_t chars[16], output fzo_byte_t msg[16]);
+    for (int i = 1; i < 16; i++) msg[i] = {1'b0, chars[i][6:0]};
+    msg[0] = 8'h80;
+    msg[0] = {1'b1, crc7_div(msg)};
+  endtask
 
   function automatic logic [1:0] bip_of(fzo_byte_t b);
     return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
@@ -130,6 +217,7 @@ module tb_tx_lpg;
     logic      v5_uneq[4];
     logic      v5_any[4];
     logic      vt_spe[4];
+    logic      j2[4];
     int        trib[4];
   } exp_t;
 
@@ -140,6 +228,7 @@ module tb_tx_lpg;
     int         chan;
     logic [3:0] rei;
     logic       rdi;
+    logic [2:0] erdi;
     logic       rfi;
   } ans_t;
 
@@ -160,11 +249,12 @@ module tb_tx_lpg;
         t = int'(trib_req[l].chan);
         if ((t % K_NUM == 0 && slot_of(t) == TU3_SLOT) || (int'(slot_of(t)) % 4 != l))
           $fatal(1, "TEST FAILED: request for tributary %0d on lane %0d", t, l);
-        a.rei = 4'(rei_pend[t]);
-        a.rdi = rdi_lvl[t];
-        a.rfi = 1'b0;
+        a.rei  = 4'(rei_pend[t]);
+        a.rdi  = rdi_lvl[t];
+        a.rfi  = rfi_lvl[t];
+        a.erdi = erdi_lvl[t];
         if (trib_req[l].take) rei_pend[t] = 0;
-        e = '{chan: t, rei: a.rei, rdi: a.rdi, rfi: a.rfi};
+        e = '{chan: t, rei: a.rei, rdi: a.rdi, erdi: a.erdi, rfi: a.rfi};
         ans_q[l].push_back(e);
       end
       rsp_pipe[l][1] <= rsp_pipe[l][0];
@@ -206,9 +296,21 @@ module tb_tx_lpg;
           a = ans_q[l].pop_front();
           if (a.chan != t) $fatal(1, "TEST FAILED: request for %0d, V5 of %0d", a.chan, t);
           run = hold[t];
-          if (a.rdi) hold[t] = cfg_glob.sdh ? 0 : 19;
-          else if (hold[t] > 0) hold[t]--;
-          want = {got[7:6], a.rei != 0, a.rfi, label[t], a.rdi || run > 0};
+          if (z7_m[t]) begin
+            if (a.erdi[2]) begin
+              code_m[t] = a.erdi;
+              hold[t]   = 19;
+            end else if (hold[t] > 0) begin
+              hold[t]--;
+            end else begin
+              code_m[t] = a.erdi;
+            end
+            want = {got[7:6], a.rei != 0, a.rfi && size_m[t] == 1, label[t], code_m[t][2]};
+          end else begin
+            if (a.rdi) hold[t] = cfg_glob.sdh ? 0 : 19;
+            else if (hold[t] > 0) hold[t]--;
+            want = {got[7:6], a.rei != 0, a.rfi && size_m[t] == 1, label[t], a.rdi || run > 0};
+          end
           if (a.rei != 0) rei_sent[t]++;
           if (want[0]) rdi_sent[t]++;
           v5_gen++;
@@ -226,6 +328,27 @@ module tb_tx_lpg;
               got,
               want
           );
+        if (e.j2[l]) begin
+          if (got[7]) far_pos[t] = 0;
+          if (far_pos[t] >= 0) begin
+            far_msg[t][far_pos[t]] = got;
+            far_pos[t]++;
+            if (far_pos[t] == 16) begin
+              if (far_msg[t][0][6:0] != crc7_div(far_msg[t]))
+                $fatal(
+                    1,
+                    "TEST FAILED: tributary %0d J2 message with CRC-7 %h, recomputed %h",
+                    t,
+                    far_msg[t][0][6:0],
+                    crc7_div(
+                        far_msg[t]
+                    )
+                );
+              far_msgs++;
+              far_pos[t] = -1;
+            end
+          end
+        end
         if (e.v5_any[l]) begin
           if ((e.v5_term[l] || e.v5_uneq[l]) && far_ok[t]) begin
             if (got[7:6] != far_bip[t])
@@ -357,37 +480,110 @@ module tb_tx_lpg;
     logic decide;
     logic v1;
     logic ok;
+    logic vb;
+    logic v5;
+    logic own_v5;
+    logic j2;
+    logic k4;
+    logic send;
+    int   pos;
+    int   n;
     v1     = m.vbyte && m.vbyte_idx == 0 && row == 0;
     decide = v1 || (m.vbyte && row == 2);
+    vb     = m.vbyte && row == 0;
+    v5     = m.lo_start && !m.lopoh;
     ok     = !m.lo_srv_fail;
     if (decide) begin
-      if (pend[t] || fais[t]) mode[t] = M_AIS;
-      else if (funeq[t] && !tu3) mode[t] = ok ? M_UNEQ : M_AIS;
-      else mode[t] = ok ? M_PASS : M_AIS;
+      int nm;
+      if (pend[t] || fais[t]) nm = M_AIS;
+      else if (funeq[t] && !tu3) nm = ok ? M_UNEQ : (size_m[t] != 0) ? M_OWN : M_AIS;
+      else nm = ok ? M_PASS : M_AIS;
+      if ((nm == M_PASS || nm == M_UNEQ) && bridge_m[t] > 0) nm = M_AIS;
+      if ((nm == M_PASS || nm == M_UNEQ) && own_seen[t]) begin
+        own_seen[t] = 1'b0;
+        returns++;
+      end
+      if (nm == M_OWN) begin
+        bridge_m[t] = 3;
+        own_seen[t] = 1'b1;
+      end else if (nm == M_AIS && bridge_m[t] > 0) bridge_m[t]--;
+      mode[t] = nm;
       pend[t] = 1'b0;
     end
     // justification counts at V3 or TU-3 H3
     if (m.vbyte && m.vbyte_idx == 2 && (m.lo_inc || m.lo_dec)) begin
       logic sent;
-      sent = mode[t] != M_AIS && !m.lo_srv_fail;
+      sent = (mode[t] == M_PASS || mode[t] == M_UNEQ) && !m.lo_srv_fail;
       if (m.lo_inc) pjc_add_inc[t]++;
       if (m.lo_dec) pjc_add_dec[t]++;
       if (m.lo_inc && sent) pjc_gen_inc[t]++;
       if (m.lo_dec && sent) pjc_gen_dec[t]++;
     end
+
+    // POH positions from the state before this byte
+    own_v5      = mode[t] == M_OWN && !vb && sub_m[t] == 0 && vidx_m[t] == 1;
+    n           = step_of(size_m[t]);
+    pos         = v5 ? 0 : vc_m[t] + 1;
+    j2          = m.vt_spe && !v5 && vc_run_m[t] && n != 0 && pos == n;
+    k4          = m.vt_spe && !v5 && vc_run_m[t] && n != 0 && pos == 3 * n;
+    send        = poh_gen_m[t] && mode[t] == M_PASS && ok;
+
     e.trib[l]   = t;
-    e.vt_spe[l] = m.vt_spe;
-    e.v5_any[l] = m.lo_start && !m.lopoh;
+    e.vt_spe[l] = (mode[t] == M_OWN) ? !vb : m.vt_spe;
+    e.v5_any[l] = (mode[t] == M_OWN) ? own_v5 : v5;
+    e.j2[l]     = j2 && send;
     case (mode[t])
       M_PASS:  e.data[l] = m.lo_srv_fail ? 8'hFF : d;
       M_UNEQ:  e.data[l] = m.vt_spe ? 8'h00 : d;
+      M_OWN:   e.data[l] = (vb && m.vbyte_idx == 0) ? {4'b0110, 2'b11, 2'b00} : 8'h00;
       default: e.data[l] = 8'hFF;
     endcase
     if (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail)) ais_bytes++;
     if (mode[t] == M_UNEQ && m.vt_spe) uneq_bytes++;
-    e.v5_term[l] = e.v5_any[l] && mode[t] == M_PASS && ok && term[t];
-    e.v5_uneq[l] = e.v5_any[l] && mode[t] == M_UNEQ;
-    if (mode[t] != M_AIS && ok && (add_v1 != v1)) mark_count++;
+    if (mode[t] == M_OWN) own_bytes++;
+    e.v5_term[l] = v5 && mode[t] == M_PASS && ok && term[t];
+    e.v5_uneq[l] = (v5 && mode[t] == M_UNEQ) || own_v5;
+    if ((mode[t] == M_PASS || mode[t] == M_UNEQ) && ok && (add_v1 != v1)) mark_count++;
+
+    // J2 from the selected buffer, swapped at the start of a message
+    if (j2 && send) begin
+      if (j2_pos_m[t] == 0 && swap_m[t]) begin
+        sel_m[t]  = !sel_m[t];
+        swap_m[t] = 1'b0;
+        swaps++;
+      end
+      e.data[l]   = msg_m[t][sel_m[t]][j2_pos_m[t]];
+      j2_pos_m[t] = (j2_pos_m[t] + 1) % 16;
+      j2_bytes++;
+    end
+    if (k4) begin
+      if (send && k4_ext_m[t]) e.data[l][7] = k4_bit_m[t];
+      if (send && z7_m[t]) begin
+        e.data[l][3:1] = code_m[t];
+        z7_bytes++;
+      end
+      if (send) k4_bytes++;
+      k4_pos_m[t] = (k4_pos_m[t] + 1) % 32;
+    end
+
+    // State after the byte
+    if (v5) begin
+      poh_gen_m[t] = e.v5_term[l];
+      k4_ext_m[t]  = label[t] == 3'b101;
+      k4_bit_m[t]  = ext_frame_bit(k4_pos_m[t], ext_label[t]);
+      z7_m[t]      = erdi_en[t] && !cfg_glob.sdh;
+      vc_m[t]      = 0;
+      vc_run_m[t]  = 1'b1;
+    end else if (m.vt_spe && vc_m[t] < 511) begin
+      vc_m[t] = pos;
+    end
+    if (vb) begin
+      size_m[t] = size_of(sub_m[t]);
+      sub_m[t]  = 0;
+      vidx_m[t] = m.vbyte_idx;
+    end else if (sub_m[t] < 127) begin
+      sub_m[t]++;
+    end
   endtask
 
   // One frame of the stream: slot TU3_SLOT carries a TU-3, every other slot
@@ -463,12 +659,36 @@ module tb_tx_lpg;
     win_req = '0;
   endtask
 
+  function automatic fzo_data_t trib_word(int t);
+    return {16'd0, ext_label[t], 1'b0, erdi_en[t], label[t], funeq[t], fais[t], term[t]};
+  endfunction
+
+  // New J2 characters into the staging registers, then the commit
+  task automatic j2_commit(int t, fzo_byte_t chars[16]);
+    fzo_data_t r;
+    logic      err;
+    fzo_byte_t msg [16];
+    for (int i = 0; i < 4; i++) begin
+      win_access(1'b1, 4 + i, {chars[4*i], chars[4*i+1], chars[4*i+2], chars[4*i+3]}, r, err);
+      if (err) $fatal(1, "TEST FAILED: J2 staging write answered with err");
+    end
+    win_access(1'b1, 8, 32'(32 * (t / K_NUM) + t % K_NUM), r, err);
+    if (err) $fatal(1, "TEST FAILED: J2 commit of %0d answered with err", t);
+    make_msg(chars, msg);
+    msg_m[t][!sel_m[t]] = msg;
+    swap_m[t]           = 1'b1;
+  endtask
+
+  task automatic random_chars(output fzo_byte_t chars[16]);
+    for (int i = 0; i < 16; i++) chars[i] = 8'($urandom_range(32, 126)) | (8'($urandom) & 8'h80);
+  endtask
+
   task automatic trib_write(int t);
     fzo_data_t r;
     logic      err;
     int        a;
     a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
-    win_access(1'b1, a, {26'd0, label[t], funeq[t], fais[t], term[t]}, r, err);
+    win_access(1'b1, a, trib_word(t), r, err);
     if (err) $fatal(1, "TEST FAILED: TRIB write of %0d answered with err", t);
   endtask
 
@@ -478,8 +698,7 @@ module tb_tx_lpg;
     int        a;
     a = TRIB_BASE + 32 * (t / K_NUM) + t % K_NUM;
     win_access(1'b0, a, '0, r, err);
-    if (err || r != {26'd0, label[t], funeq[t], fais[t], term[t]})
-      $fatal(1, "TEST FAILED: TRIB %0d reads %h err %b", t, r, err);
+    if (err || r != trib_word(t)) $fatal(1, "TEST FAILED: TRIB %0d reads %h err %b", t, r, err);
   endtask
 
   // ===========================================================================
@@ -578,6 +797,8 @@ module tb_tx_lpg;
         if (f == 4 || f == 12) begin
           for (int s = 0; s < STS_NUM; s += 3) begin
             for (int k = 0; k < K_NUM; k += 7) begin
+              // tributary 14 keeps forced unequipped after its own pointer
+              if (k == 14 && f == 12) continue;
               t        = s * K_NUM + k;
               funeq[t] = (f == 4);
               trib_write(t);
@@ -589,8 +810,27 @@ module tb_tx_lpg;
       end
       "rdi": begin
         // one answer with RDI for every tributary, in frame 9 or 10
-        if (f == 9) for (int s = 0; s < STS_NUM; s += 7) rdi_lvl[s*K_NUM+4] = 1'b1;
-        if (f == 11) for (int s = 0; s < STS_NUM; s += 7) rdi_lvl[s*K_NUM+4] = 1'b0;
+        if (f == 9 || f == 11) begin
+          for (int s = 0; s < STS_NUM; s += 7) begin
+            rdi_lvl[s*K_NUM+4]   = (f == 9);
+            erdi_lvl[s*K_NUM+4]  = (f == 9) ? 3'b101 : 3'b001;
+            erdi_lvl[s*K_NUM+8]  = (f == 9) ? 3'b110 : 3'b001;
+            erdi_lvl[s*K_NUM+12] = (f == 9) ? 3'b010 : 3'b001;
+            rfi_lvl[s*K_NUM+16]  = (f == 9);
+          end
+        end
+      end
+      "poh": begin
+        // rewrite in the middle of the first message, a second commit
+        // before the first is taken
+        if (f == 20 || f == 21) begin
+          for (t = 0; t < TRIBS; t += (f == 20) ? 10 : 20) begin
+            fzo_byte_t chars[16];
+            if (!term[t] || t / K_NUM == TU3_SLOT) continue;
+            random_chars(chars);
+            j2_commit(t, chars);
+          end
+        end
       end
       "rei": begin
         // V5 of these tributaries in frames 4P+2, so the blocks before
@@ -630,6 +870,35 @@ module tb_tx_lpg;
       pjc_gen_dec[t] = 0;
       pjc_add_inc[t] = 0;
       pjc_add_dec[t] = 0;
+      erdi_en[t]     = (t % 3 == 0);
+      ext_label[t]   = 8'(t * 37 + 11);
+      erdi_lvl[t]    = 3'b001;
+      rfi_lvl[t]     = 1'b0;
+      sub_m[t]       = 0;
+      size_m[t]      = 0;
+      vidx_m[t]      = 0;
+      vc_m[t]        = 0;
+      vc_run_m[t]    = 1'b0;
+      poh_gen_m[t]   = 1'b0;
+      k4_ext_m[t]    = 1'b0;
+      k4_bit_m[t]    = 1'b0;
+      z7_m[t]        = 1'b0;
+      code_m[t]      = '0;
+      bridge_m[t]    = 0;
+      j2_pos_m[t]    = 0;
+      k4_pos_m[t]    = 0;
+      sel_m[t]       = 1'b0;
+      swap_m[t]      = 1'b0;
+      far_pos[t]     = -1;
+      own_seen[t]    = 1'b0;
+      begin
+        fzo_byte_t zero[16];
+        fzo_byte_t msg [16];
+        for (int i = 0; i < 16; i++) zero[i] = 8'h00;
+        make_msg(zero, msg);
+        msg_m[t][0] = msg;
+        msg_m[t][1] = msg;
+      end
     end
     case (test_name)
       "ais": begin
@@ -646,6 +915,7 @@ module tb_tx_lpg;
       "uneq": begin
         for (int s = 0; s < STS_NUM; s += 3) begin
           set_state(s * K_NUM + 7, 1, 3, PTR_LOP);
+          set_state(s * K_NUM + 14, 0, 0, PTR_LOP);
           if (src[s*K_NUM][3].off >= 30) justify_at(s * K_NUM, 3, -1);
         end
       end
@@ -734,6 +1004,7 @@ module tb_tx_lpg;
         end
       end
       "rdi": begin
+        if (z7_bytes == 0) $fatal(1, "TEST FAILED: no Z7 generated");
         for (int s = 0; s < STS_NUM; s += 7) begin
           int t;
           t = s * K_NUM + 4;
@@ -743,7 +1014,26 @@ module tb_tx_lpg;
         end
       end
       "ais":   if (ais_bytes == 0) $fatal(1, "TEST FAILED: no AIS-V byte");
-      "uneq":  if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
+      "uneq": begin
+        if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
+        if (own_bytes == 0 || returns == 0)
+          $fatal(
+              1,
+              "TEST FAILED: %0d own-pointer bytes, %0d returns to the source pointer",
+              own_bytes,
+              returns
+          );
+      end
+      "poh": begin
+        if (far_msgs == 0 || k4_bytes == 0 || swaps == 0)
+          $fatal(
+              1,
+              "TEST FAILED: %0d J2 messages, %0d K4 bytes, %0d trace swaps",
+              far_msgs,
+              k4_bytes,
+              swaps
+          );
+      end
       "marks": if (mark_count == 0) $fatal(1, "TEST FAILED: no mark mismatch");
       default: ;
     endcase
@@ -751,6 +1041,10 @@ module tb_tx_lpg;
     $display("%0d V5 bytes generated, %0d BIP-2 checked, %0d AIS-V bytes, %0d unequipped bytes",
              v5_gen, bip_checked, ais_bytes, uneq_bytes);
     $display("%0d tributaries with justification counts checked", pjc_checked);
+    $display("%0d J2 bytes, %0d far-end J2 messages, %0d trace swaps, %0d K4 bytes", j2_bytes,
+             far_msgs, swaps, k4_bytes);
+    $display("%0d Z7 codes, %0d own-pointer bytes, %0d returns to the source pointer", z7_bytes,
+             own_bytes, returns);
   endtask
 
   initial begin
@@ -766,13 +1060,28 @@ module tb_tx_lpg;
     win_req      = '0;
     idle_pct     = 19;
     cycle        = 0;
+    far_msgs     = 0;
+    own_bytes    = 0;
+    swaps        = 0;
+    returns      = 0;
+    j2_bytes     = 0;
+    k4_bytes     = 0;
+    z7_bytes     = 0;
     rsp_pipe     = '{default: '{default: '0}};
     prepare();
     repeat (4) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
     while (init_busy) idle(1);
-    for (int t = 0; t < TRIBS; t++) if (term[t] || label[t] != 0) trib_write(t);
+    for (int t = 0; t < TRIBS; t++) trib_write(t);
+    if (test_name == "poh") begin
+      for (int t = 0; t < TRIBS; t += 5) begin
+        fzo_byte_t chars[16];
+        if (!term[t] || t / K_NUM == TU3_SLOT) continue;
+        random_chars(chars);
+        j2_commit(t, chars);
+      end
+    end
     idle(20);
     for (int f = 0; f < frames; f++) begin
       between_frames(f);
