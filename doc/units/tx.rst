@@ -842,10 +842,11 @@ Test                  Frames  Time  Content
                                     release superframe, source AIS, LOP, ``CLR_VTG``, ``CLR_TUG3``
                                     and ``CLR_STS3`` clears, forced AIS of the TU-3 released in a
                                     TU-3 justification frame, source AIS of the TU-3
-``tx_lpg_uneq``       32      21 s  Forced unequipped on valid sources and on LOP sources (own
-                                    pointer with BIP-2 checked at the far end, bridge, return to
-                                    the source pointer under forced unequipped and after release),
-                                    released while the source decrements, ``FORCE_UNEQ`` on the TU-3
+``tx_lpg_uneq``       24      21 s  Forced unequipped on valid sources and on LOP sources (own
+                                    pointer with BIP-2 checked at the far end, three bridge
+                                    superframes, return to the source pointer under forced
+                                    unequipped), released while the source decrements,
+                                    ``FORCE_UNEQ`` on the TU-3
 ``tx_lpg_rei``        32      14 s  Errored blocks in separate superframes and two in one superframe
 ``tx_lpg_rdi``        96      51 s  SONET mode, one RDI answer, RDI-V in exactly 20 V5 bytes, ERDI
                                     codes 101, 110 and 010 in Z7 and V5 bit 8, RFI-V

@@ -206,6 +206,8 @@ module fzo_tx_lpg_lane
   logic                    dp_rd;
   logic                    lm_busy;
   logic                    pend;
+  logic                    swap_pend;
+  logic                    sel_old;
 
   assign slot      = fzo_slot_t'({word_idx_i, LANE_W'(LANE)});
   assign trib_base = fzo_trib_t'(slot) * fzo_trib_t'(K_NUM);
@@ -456,9 +458,6 @@ module fzo_tx_lpg_lane
   // ===========================================================================
   // Posted clears and J2 buffer selects
   // ===========================================================================
-
-  logic swap_pend;
-  logic sel_old;
 
   fzo_tx_lpg_flags #(
       .STS_NUM(STS_NUM),
