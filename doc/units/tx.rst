@@ -828,7 +828,8 @@ RFI. The far end recomputes BIP-2 over the bytes that leave the stage and
 checks it in every generated V5, and it collects every J2 message and checks
 its CRC-7 by polynomial long division, independently of the generator's
 register form. The checkers ``dv/chk/fzo_tx_lpg_chk.sv`` and
-``fzo_lane_mem_chk`` are bound into the stage. The tests are listed in the
+``fzo_lane_mem_chk`` are bound into the stage, and the first also holds the
+acknowledge latencies of section 8.11 for register and commit accesses. The tests are listed in the
 following table with their run time on this machine while it was shared with
 other jobs.
 

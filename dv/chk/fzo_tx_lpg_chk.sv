@@ -2,7 +2,9 @@
 // fzo_tx_lpg_chk.sv : low-order generator assertions
 // =============================================================================
 
-module fzo_tx_lpg_chk (
+module fzo_tx_lpg_chk #(
+    parameter int unsigned STS_NUM = 192
+) (
     input logic clk,
     input logic rst_n,
 
@@ -70,9 +72,40 @@ module fzo_tx_lpg_chk (
   a_sweep_err :
   assert property (win_rsp.ack && init_busy |-> win_rsp.err);
 
+  // A request starts in the first cycle it is seen after the last acknowledge
+  logic host_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_busy_q <= 1'b0;
+    end else if (win_rsp.ack) begin
+      host_busy_q <= 1'b0;
+    end else if (win_req.req) begin
+      host_busy_q <= 1'b1;
+    end
+  end
+
+  logic host_start;
+  logic commit_start;
+  logic reg_start;
+
+  assign host_start = win_req.req && !host_busy_q && !win_rsp.ack && !init_busy;
+  assign commit_start = host_start && win_req.write && (win_req.addr[14:0] == 15'h0008) &&
+      (32'(win_req.wdata[12:5]) < STS_NUM) && (32'(win_req.wdata[4:0]) < TRIB_PER_STS);
+  assign reg_start = host_start && (win_req.addr[14:0] < 15'h0008);
+
+  // A J2 commit never waits for the stream
+  a_commit_latency :
+  assert property (commit_start |-> ##6 (win_rsp.ack && !win_rsp.err));
+
+  a_reg_latency :
+  assert property (reg_start |-> ##3 (win_rsp.ack && !win_rsp.err));
+
 endmodule
 
-bind fzo_tx_lpg fzo_tx_lpg_chk u_fzo_tx_lpg_chk (
+bind fzo_tx_lpg fzo_tx_lpg_chk #(
+    .STS_NUM(STS_NUM)
+) u_fzo_tx_lpg_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .init_busy(init_busy_o),
