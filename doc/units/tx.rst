@@ -830,32 +830,31 @@ its CRC-7 by polynomial long division, independently of the generator's
 register form. The checkers ``dv/chk/fzo_tx_lpg_chk.sv`` and
 ``fzo_lane_mem_chk`` are bound into the stage, and the first also holds the
 acknowledge latencies of section 8.11 for register and commit accesses. The tests are listed in the
-following table with their run time on this machine while it was shared with
-other jobs.
+following table with the process time of each simulation on this machine.
 
 ====================  ======  ====  ==================================================================
 Test                  Frames  Time  Content
 ====================  ======  ====  ==================================================================
-``tx_lpg_pass``       16      12 s  Offsets 0 and 30 to 57, every fourth tributary justifying once
+``tx_lpg_pass``       16      9 s   Offsets 0 and 30 to 57, every fourth tributary justifying once
                                     in every superframe, terminated and pass-through tributaries,
                                     generated J2 and K4
-``tx_lpg_ais``        24      15 s  Forced AIS set and released while the source increments in the
+``tx_lpg_ais``        24      12 s  Forced AIS set and released while the source increments in the
                                     release superframe, source AIS, LOP, ``CLR_VTG``, ``CLR_TUG3``
                                     and ``CLR_STS3`` clears, forced AIS of the TU-3 released in a
                                     TU-3 justification frame, source AIS of the TU-3
-``tx_lpg_uneq``       24      21 s  Forced unequipped on valid sources and on LOP sources (own
+``tx_lpg_uneq``       24      13 s  Forced unequipped on valid sources and on LOP sources (own
                                     pointer with BIP-2 checked at the far end, three bridge
                                     superframes, return to the source pointer under forced
                                     unequipped), released while the source decrements,
                                     ``FORCE_UNEQ`` on the TU-3
-``tx_lpg_rei``        32      14 s  Errored blocks in separate superframes and two in one superframe
-``tx_lpg_rdi``        96      51 s  SONET mode, one RDI answer, RDI-V in exactly 20 V5 bytes, ERDI
+``tx_lpg_rei``        32      18 s  Errored blocks in separate superframes and two in one superframe
+``tx_lpg_rdi``        96      55 s  SONET mode, one RDI answer, RDI-V in exactly 20 V5 bytes, ERDI
                                     codes 101, 110 and 010 in Z7 and V5 bit 8, RFI-V
-``tx_lpg_marks``      12      10 s  Two tributaries with a missing V1 mark, ``MARK_COUNT`` and
+``tx_lpg_marks``      12      6 s   Two tributaries with a missing V1 mark, ``MARK_COUNT`` and
                                     ``IRQ_CHG``
-``tx_lpg_dense``      12      6 s   Every V1 and V5 in the phase-0 frame, next to each other, J2
+``tx_lpg_dense``      12      5 s   Every V1 and V5 in the phase-0 frame, next to each other, J2
                                     and K4 likewise, no idle word in a frame
-``tx_lpg_poh``        72      44 s  J2 messages committed before traffic, rewritten in the middle of
+``tx_lpg_poh``        72      36 s  J2 messages committed before traffic, rewritten in the middle of
                                     the first message and committed twice before the swap, far-end
                                     CRC-7 of every message, K4 extended label frame bits 1 to 18
 ====================  ======  ====  ==================================================================
