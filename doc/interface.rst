@@ -355,4 +355,10 @@ the J2 byte of the same tributary               cycles after the byte is at the 
                                                 otherwise (``rx_lpm`` unit specification).
 AIS-V lookup and the byte it replaces           The answer read ``BACK_LAT`` cycles after the lookup is
                                                 applied to exactly the byte that was looked up.
+Transmit J2 commit and byte 0 of a message      The byte sends the committed message when it is on the
+of the same tributary                           low-order generator's input no earlier than 2 cycles before
+                                                the commit's acknowledge. Otherwise it sends a message
+                                                committed before, and the new one waits for the next
+                                                message. Every message sent is whole, with its own CRC-7
+                                                (transmit specification, section 8.6).
 ==============================================  ===============================================================

@@ -77,7 +77,9 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   with their justifications in the same frame, AIS-P and AIS-V for forced
   AIS and failed source pointers, forced unequipped with a valid BIP, H4 from
   the add V1 marks, J1, B3, C2 and G1 with REI and RDI held for each
-  standard's minimum, V5 with BIP-2, REI-V and RDI-V, A1/A2, J0, B1 over the
+  standard's minimum, V5 with BIP-2, REI-V, RFI-V and RDI-V, J2 with its own
+  CRC-7, the K4 extended label, SONET Z7 ERDI-V, an own VT pointer under
+  forced unequipped, A1/A2, J0, B1 over the
   scrambled line, B2, K1/K2 with AIS-L and RDI-L, M0/M1 REI-L in both
   options, S1, DCC and order-wire add ports, scrambling, generated
   justification counts.
@@ -85,8 +87,7 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   reset can tear, global registers, one-second snapshots.
 
 The correlator's tributary defect table (status, interrupts, SF/SD, dDEG and
-dEXC per tributary) and the transmit J2, K4, Z7 and TU-3 path overhead are
-not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
+dEXC per tributary) and the transmit TU-3 path overhead are not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
 left and every failing test.
 
 ## Build and test
