@@ -213,14 +213,38 @@ module fzo_tx_lpg
     return c;
   endfunction
 
+  // CRC-7 share of staging word w alone, the rest of the message zero
+  function automatic logic [CRC_W-1:0] crc7_word(int unsigned w, fzo_data_t data);
+    fzo_byte_t [MSG_LEN-1:0] msg;
+    msg = '0;
+    for (int j = 0; j < 4; j++) begin
+      if (4 * w + j != 0) begin
+        msg[4*w+j] = {1'b0, data[30-8*j-:7]};
+      end
+    end
+    return crc7(msg);
+  endfunction
+
+  // The CRC-7 is linear, so each staging write keeps the share of its word
+  // and a commit only adds the four shares. This keeps the CRC off the
+  // commit path.
+  logic [MSG_LEN/4-1:0][CRC_W-1:0] crc_part_q;
+  logic [    CRC_W-1:0]            crc_msg;
+
+  always_comb begin
+    crc_msg = crc7({{(MSG_LEN - 1) {8'h00}}, 8'h80});
+    for (int i = 0; i < MSG_LEN / 4; i++) begin
+      crc_msg = crc_msg ^ crc_part_q[i];
+    end
+  end
+
   // Bit 1 of every character byte is cleared, so only byte 0 has it set
   always_comb begin
     msg_sent = '0;
     for (int i = 1; i < MSG_LEN; i++) begin
       msg_sent[i] = {1'b0, msg_q[i/4][30-8*(i%4)-:7]};
     end
-    msg_sent[0] = 8'h80;
-    msg_sent[0] = {1'b1, crc7(msg_sent)};
+    msg_sent[0] = {1'b1, crc_msg};
     for (int i = 0; i < 8; i++) begin
       row0[8*i+:8] = msg_sent[i];
       row1[8*i+:8] = msg_sent[8+i];
@@ -451,11 +475,13 @@ module fzo_tx_lpg
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      msg_q <= '0;
+      msg_q      <= '0;
+      crc_part_q <= '0;
     end else begin
       for (int i = 0; i < MSG_LEN / 4; i++) begin
         if (reg_write && (host_addr_q == REG_J2_MSG + 15'(i))) begin
-          msg_q[i] <= host_wdata_q;
+          msg_q[i]      <= host_wdata_q;
+          crc_part_q[i] <= crc7_word(i, host_wdata_q);
         end
       end
     end

@@ -489,6 +489,27 @@ module fzo_tx_lpg_lane
 
   logic [TRACE_ROW_W-1:0] trace_row_q2;
 
+  logic                   trace_wr_q;
+  logic [   TRACE_AW-1:0] trace_wr_addr_q;
+  logic [TRACE_ROW_W-1:0] trace_wr_data_q;
+
+  // The write port is registered in each lane to cut the fanout of the
+  // sweep and commit signals to the macros. It lags the commit sequence by
+  // one cycle, which is still before the swap can be taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_wr_q      <= 1'b0;
+      trace_wr_addr_q <= '0;
+      trace_wr_data_q <= '0;
+    end else begin
+      trace_wr_q <= trace_wr_i;
+      if (trace_wr_i) begin
+        trace_wr_addr_q <= trace_wr_addr_i;
+        trace_wr_data_q <= trace_wr_data_i;
+      end
+    end
+  end
+
   // Only the commit sequence and the sweep write, so the ports never meet
   fzo_ram_1r1w #(
       .DEPTH(TRACE_DEPTH),
@@ -498,9 +519,9 @@ module fzo_tx_lpg_lane
       .rd_en_i  (j2),
       .rd_addr_i(trace_rd_addr),
       .rd_data_o(trace_row_q2),
-      .wr_en_i  (trace_wr_i),
-      .wr_addr_i(trace_wr_addr_i),
-      .wr_data_i(trace_wr_data_i)
+      .wr_en_i  (trace_wr_q),
+      .wr_addr_i(trace_wr_addr_q),
+      .wr_data_i(trace_wr_data_q)
   );
 
   // ===========================================================================
