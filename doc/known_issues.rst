@@ -238,9 +238,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
        bench carries VT1.5 only, so the VT2 and VT6 sizes and the RFI-V rule
        of section 8.5 of the transmit specification are not run.
    * - TX low-order
-     - The CRC-7 of a J2 commit is one combinational function of the 15
-       staged characters, on the path from the staging registers to the
-       trace memory write. It has not been timed on its own.
+     - Timing is not met before placement. The last synthesis of the stage
+       (192 slots) failed by 16,360 ps on the J2 memory ports, since
+       registered and not timed again, and by 1,897 ps from the stage-1
+       entry to the per-tributary flag flops (pending clear, J2 swap and
+       select), which still needs a registered decode or the flags in RAM.
    * - TX low-order
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte

@@ -487,7 +487,23 @@ module fzo_tx_lpg_lane
   // J2 trace memory
   // ===========================================================================
 
-  logic [TRACE_ROW_W-1:0] trace_row_q2;
+  logic [TRACE_ROW_W-1:0] trace_row_q3;
+  logic                   trace_rd_q2;
+  logic [   TRACE_AW-1:0] trace_rd_addr_q2;
+
+  // The read is issued from stage 2 to keep the record logic off the
+  // macro address pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_rd_q2      <= 1'b0;
+      trace_rd_addr_q2 <= '0;
+    end else begin
+      trace_rd_q2 <= j2;
+      if (j2) begin
+        trace_rd_addr_q2 <= trace_rd_addr;
+      end
+    end
+  end
 
   logic                   trace_wr_q;
   logic [   TRACE_AW-1:0] trace_wr_addr_q;
@@ -516,9 +532,9 @@ module fzo_tx_lpg_lane
       .WIDTH(TRACE_ROW_W)
   ) u_trace_ram (
       .clk      (clk),
-      .rd_en_i  (j2),
-      .rd_addr_i(trace_rd_addr),
-      .rd_data_o(trace_row_q2),
+      .rd_en_i  (trace_rd_q2),
+      .rd_addr_i(trace_rd_addr_q2),
+      .rd_data_o(trace_row_q3),
       .wr_en_i  (trace_wr_q),
       .wr_addr_i(trace_wr_addr_q),
       .wr_data_i(trace_wr_data_q)
@@ -537,6 +553,8 @@ module fzo_tx_lpg_lane
   lpg_cfg_t  [PIPE-1:2] cfg_q;
   logic                 j2_q2;
   logic      [     2:0] j2_col_q2;
+  logic                 j2_q3;
+  logic      [     2:0] j2_col_q3;
   fzo_byte_t            j2_byte;
   fzo_byte_t            data_q2;
   fzo_byte_t            data_q3;
@@ -555,6 +573,8 @@ module fzo_tx_lpg_lane
       cfg_q     <= '0;
       j2_q2     <= 1'b0;
       j2_col_q2 <= '0;
+      j2_q3     <= 1'b0;
+      j2_col_q3 <= '0;
       data_q2   <= '0;
       data_q3   <= '0;
       data_q4   <= '0;
@@ -578,15 +598,17 @@ module fzo_tx_lpg_lane
         acc_q[i]     <= acc_q[i-1];
         cfg_q[i]     <= cfg_q[i-1];
       end
-      data_q2 <= data_sub;
-      data_q3 <= j2_q2 ? j2_byte : data_q2;
-      data_q4 <= data_q3;
-      data_q5 <= data_out;
+      data_q2   <= data_sub;
+      j2_q3     <= j2_q2;
+      j2_col_q3 <= j2_col_q2;
+      data_q3   <= data_q2;
+      data_q4   <= j2_q3 ? j2_byte : data_q3;
+      data_q5   <= data_out;
     end
   end
 
   // Row byte b sits in bits 8b+7:8b
-  assign j2_byte = trace_row_q2[8*j2_col_q2+:8];
+  assign j2_byte = trace_row_q3[8*j2_col_q3+:8];
 
   // Request one cycle after the configuration read, answered in stage 4
   assign req_o   = '{valid: term_q[2], take: term_q[2], chan: byte_q[2].trib};

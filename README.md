@@ -171,7 +171,9 @@ before their count tables moved to RAM.
 | `fzo_tx_regs` | 116,463 | not kept | 0 | 0 | +1,332 ps | +32 ps |
 | `fzo_tx_hpoh` | 79,673 | not kept | 16 | 131,072 | +1,386 ps | +29 ps |
 | `fzo_tx_toh` | 20,496 | not kept | 0 | 0 | +1,223 ps | +31 ps |
+| `fzo_tx_lpg` | 173,393 | 21,073 | 336 | 2,752,512 | -16,360 ps | +23 ps |
 
-The low-order path monitor, the transmit low-order generator, the transmit
-unit as a whole and the correlator with its low-order layer and
+The `fzo_tx_lpg` row was taken before its J2 memory ports were registered,
+and that stage has not been synthesized again since (transmit specification,
+section 8.13). The low-order path monitor, the transmit unit as a whole and the correlator with its low-order layer and
 back-reporting have not been synthesized. The whole design (`make synth`) was last synthesized before this rework, at -941 ps on the path monitor's record memory, a path that no longer exists. A new whole-design run did not finish within the time these figures were taken. The layout flow (`make pnr`) has not been run.
