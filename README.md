@@ -77,7 +77,9 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   with their justifications in the same frame, AIS-P and AIS-V for forced
   AIS and failed source pointers, forced unequipped with a valid BIP, H4 from
   the add V1 marks, J1, B3, C2 and G1 with REI and RDI held for each
-  standard's minimum (also for the VC-3 of a TU-3), V5 with BIP-2, REI-V and RDI-V, A1/A2, J0, B1 over the
+  standard's minimum (also for the VC-3 of a TU-3), V5 with BIP-2, REI-V, RFI-V and RDI-V, J2 with its own
+  CRC-7, the K4 extended label, SONET Z7 ERDI-V, an own VT pointer under
+  forced unequipped, A1/A2, J0, B1 over the
   scrambled line, B2, K1/K2 with AIS-L and RDI-L, M0/M1 REI-L in both
   options, S1, DCC and order-wire add ports, scrambling, generated
   justification counts.
@@ -85,7 +87,7 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   reset can tear, global registers, one-second snapshots.
 
 The correlator's tributary defect table (status, interrupts, SF/SD, dDEG and
-dEXC per tributary) and the transmit J2, K4 and Z7 are not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
+dEXC per tributary) is not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
 left and every failing test.
 
 ## Build and test
@@ -169,7 +171,9 @@ before their count tables moved to RAM.
 | `fzo_tx_regs` | 116,463 | not kept | 0 | 0 | +1,332 ps | +32 ps |
 | `fzo_tx_hpoh` | 79,673 | not kept | 16 | 131,072 | +1,386 ps | +29 ps |
 | `fzo_tx_toh` | 20,496 | not kept | 0 | 0 | +1,223 ps | +31 ps |
+| `fzo_tx_lpg` | 173,393 | 21,073 | 336 | 2,752,512 | -16,360 ps | +23 ps |
 
-The low-order path monitor, the transmit low-order generator, the transmit
-unit as a whole and the correlator with its low-order layer and
+The `fzo_tx_lpg` row was taken before its J2 memory ports were registered,
+and that stage has not been synthesized again since (transmit specification,
+section 8.13). The low-order path monitor, the transmit unit as a whole and the correlator with its low-order layer and
 back-reporting have not been synthesized. The whole design (`make synth`) was last synthesized before this rework, at -941 ps on the path monitor's record memory, a path that no longer exists. A new whole-design run did not finish within the time these figures were taken. The layout flow (`make pnr`) has not been run.
