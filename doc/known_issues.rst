@@ -170,9 +170,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        1,344 valid words. The stated bound is measured at 81% and 100% valid
        cycles and is not proven for every valid pattern.
    * - Transmit front
-     - The add ``V1`` marks are used only to align H4. They are not checked
-       against the tributary pointers of the low-order interpreter instance.
-   * - Transmit front
      - The H4 regeneration follows a copy of the SLOT mode writes that the
        low-order instance acknowledged, not the instance's own register, so
        the two differ if the instance acknowledges a write it does not apply.

@@ -153,7 +153,7 @@ Stage                       Job                                            Cycle
 ``fzo_rx_hpi`` instance     AU/STS pointer marks of the add stream         5
 ``fzo_tx_h4``               H4 bits 7 and 8 from the add V1 marks          1
 ``fzo_rx_lpi`` instance     H4 multiframe and tributary marks (``LO_EN``)  6
-``fzo_tx_lpg``               Low-order pointers and V5 (``LO_EN``)          5
+``fzo_tx_lpg``              Low-order pointers and POH (``LO_EN``)         5
 ``fzo_tx_hptr``             High-order pointer generator                   2
 ``fzo_tx_hpoh``             High-order path overhead                       own
 ``fzo_tx_toh``              Transport overhead, B1, scrambler              own
