@@ -174,8 +174,11 @@ sum, and every TU-3 byte with ``vt_spe`` to the VC-3 sum, which its
 ``lopoh`` J1 restarts. The two entries of one byte always differ.
 
 The B3 byte is compared with the saved sum of the previous VC. A result is
-valid only when that VC was summed from its J1 on, so the first B3 of a record
-after a reset is not checked. A structure change does not restart the sums
+valid only when that VC was summed from a J1 that arrived while the pointer
+was in NORM or CONC (for a TU-3, while its pointer was in NORM). The first B3
+of a record after a reset is therefore not checked, and neither is the first
+B3 after a pointer is accepted, because the VC before it began at a J1 placed
+by the offset held through LOP or AIS. A structure change does not restart the sums
 (section 9.3). The count in the record is given in the following table.
 
 ==============================  =========================================

@@ -55,6 +55,8 @@ module fzo_rx_hpm_b3
   logic      [LANE_NUM-1:0]                lo_restart;
   logic      [LANE_NUM-1:0]                check;
   logic      [LANE_NUM-1:0]                all_group;
+  logic      [LANE_NUM-1:0]                ho_locked;
+  logic      [LANE_NUM-1:0]                lo_locked;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     // A byte of a TU-3 carries its own slot's record in path, and its AU-4
@@ -78,6 +80,10 @@ module fzo_rx_hpm_b3
     // VC-3 of a TU-3, summed in its own record beside the AU-4
     assign lo_add[l] = top_b3_word_q1_i.valid && tu3[l] && mark[l].vt_spe;
     assign lo_restart[l] = lo_add[l] && mark[l].lopoh && mark[l].poh_row == POH_J1;
+
+    // A J1 placed by a held offset in LOP or AIS starts no checked VC
+    assign ho_locked[l] = mark[l].ptr_state inside {PTR_NORM, PTR_CONC};
+    assign lo_locked[l] = mark[l].lo_ptr_state == PTR_NORM;
 
     assign check[l] = top_b3_word_q1_i.valid && mark[l].poh_row == POH_B3
                     && (mark[l].hopoh || (mark[l].lopoh && tu3[l]))
@@ -106,11 +112,11 @@ module fzo_rx_hpm_b3
         prev_ok_q[l] <= '0;
       end else begin
         if (restart[l]) begin
-          started_q[l][ho_entry[l]] <= 1'b1;
+          started_q[l][ho_entry[l]] <= ho_locked[l];
           prev_ok_q[l][ho_entry[l]] <= started_q[l][ho_entry[l]];
         end
         if (lo_restart[l]) begin
-          started_q[l][entry[l]] <= 1'b1;
+          started_q[l][entry[l]] <= lo_locked[l];
           prev_ok_q[l][entry[l]] <= started_q[l][entry[l]];
         end
       end
