@@ -277,6 +277,28 @@ unit that does not answer within the bound given in the host specification
 completes with PSLVERR and has no effect. The register tables of each unit are
 in its own specification, and ``sw/fzo_regs.h`` gives them to software.
 
+Every interrupt source is reached in at most four reads. The correlator's
+sources, the largest group, are found with the reads of the following table
+(correlator specification, section 7.2). Offsets are word offsets in the
+correlator's window.
+
+=====  =======================================  ==========================================
+Read   Register                                 Result
+=====  =======================================  ==========================================
+1      Global IRQ_SUMMARY                       Bit 8 set for the correlator
+2      Correlator IRQ_SUMMARY (``0x000``)       Bit 0 RS, bit 1 MS, bit 2 a tributary, bit
+                                                ``8 + g`` the path leaf word ``g``
+3      IRQ_LEAF ``g`` (``0x010 + g``)           Bit ``i`` for path ``32 g + i``
+3      TRIB_NEXT (``0x01B``)                    Bit 31 set, tributary ``t`` in bits 12:0
+4      PATH_CHANGE (``0x1400 + p``) or          Change bits, written back to clear them
+       TRIB_CHANGE (``0xC000 + t``)
+=====  =======================================  ==========================================
+
+TRIB_NEXT gives the lowest tributary with a change bit enabled in
+IRQ_MASK_LP. After the write that clears it, the next read of TRIB_NEXT
+gives the next one. A read of RS_CHANGE or MS_CHANGE follows read 2
+directly.
+
 6. Event layers
 ===============
 
@@ -355,4 +377,9 @@ the J2 byte of the same tributary               cycles after the byte is at the 
                                                 otherwise (``rx_lpm`` unit specification).
 AIS-V lookup and the byte it replaces           The answer read ``BACK_LAT`` cycles after the lookup is
                                                 applied to exactly the byte that was looked up.
+Correlator TRIB_STATUS or TRIB_CHANGE access    The access waits for a cycle without a record in the
+during a run of low-order records in its lane   tributary's lane, and is acknowledged 3 cycles after the
+                                                first such cycle (correlator specification, section 9.4).
+Tributary record and a TRIB_CHANGE write of     Both are applied in order in the tributary's table entry. A
+the same tributary                              change set by the record stays set.
 ==============================================  ===============================================================

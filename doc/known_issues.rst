@@ -22,9 +22,6 @@ Transmit TU-3 path overhead            J1, B3, C2 and G1 of a TU-3's VC-3 pass f
                                        bus unchanged
 Transmit low-order own pointer         A forced unequipped tributary whose source pointer
                                        fails is sent as AIS-V
-Correlator tributary defect table      No tributary status, change bits, interrupt leaves,
-and degradation                        dEXC, dDEG, SF or SD
-RFI-V back-reporting                   ``rfi`` is 0 in every tributary answer
 =====================================  ======================================================
 
 2. Weaknesses found and left
@@ -67,14 +64,36 @@ the design against its specification, or by reasoning, and are not fixed yet.
        and the wrapper reset needs a new port on ``fzo_ram_sp``.
    * - Correlator
      - A tributary keeps its last AIS action, class and pending REI until its
-       next record or a clear. Unlike the paths, tributaries are not aged out,
-       so the low-order path monitor's scrub must keep sending them.
+       next record or a clear. Its defect table entry is aged out after a
+       second without records, but these flop arrays are not, so the
+       low-order path monitor's scrub must keep sending them.
    * - Correlator
-     - The tributary AIS and class bits and pending REI are flop arrays per
-       lane (4,032 and 1,344 bits in the default build), below the 4,096-bit
-       limit, instead of SRAM. The tributary defect vectors and counts, which
-       need SRAM and the lane banking, are not built. The tributary count tables
-       are in RAM through ``fzo_cnt_table``.
+     - The tributary AIS and class bits, pending REI, RFI level, pending
+       clear and interrupt leaf bits are five flop arrays per lane (4,032 and
+       4 x 1,344 bits in the default build), each below the 4,096-bit limit,
+       beside the tributary defect table in RAM.
+   * - Correlator
+     - The tributary defect table update (RAM read, window close, judgement,
+       SF, change bits) is done in one cycle after the read, about three
+       13- to 16-bit adder delays. ``make synth UNIT=fzo_dcpm STS_NUM=192`` was
+       not run on it, so its slack at 384 MHz is not known.
+   * - Correlator
+     - The tributary SONET window rules are those of a VT1.5. A VT2 or VT6,
+       whose BIP-2 covers more bits, declares dEXC and dDEG at a lower ratio,
+       because the records carry no tributary size.
+   * - Correlator
+     - A tributary SF or SD event waits for a visit of its entry in a cycle
+       granted to its lane and left free by the path scan. The bound of one
+       sweep period holds only while path events leave the grant cycles free,
+       and is measured in the unit bench, not proven. The TRIB_STATUS and
+       TRIB_CHANGE wait rests on the low-order path monitor sending at most
+       ``T / 4`` records in a row on one lane.
+   * - Correlator
+     - Seconds and window blocks are numbered by one parity bit in each
+       tributary entry, so a tributary not visited for two seconds would miss
+       one. The sweep period (at most a few thousand cycles) is far shorter,
+       and a clear and a second tick on one tributary in one cycle are applied
+       clear first, which the bench model does not cover.
    * - Section monitor
      - The channel mismatch check is exercised only through the loopback of
        the transmit overhead stage's unit testbench. The section monitor's
@@ -234,7 +253,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        state needs a second writer on the configuration memory.
    * - TX low-order
      - RFI-V is copied from the correlator answer for every tributary type,
-       and the correlator sends 0 in this release.
+       and V5 bit 4 is defined as RFI for a VT1.5 (TU-11) only.
    * - TX low-order
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte

@@ -59,6 +59,7 @@ rtl/es/fzo_es_rd.sv
 rtl/es/fzo_es_drop.sv
 rtl/es/fzo_es_pm.sv
 rtl/es/fzo_es.sv
+rtl/dcpm/fzo_dcpm_pkg.sv
 rtl/dcpm/fzo_dcpm_ber.sv
 rtl/dcpm/fzo_dcpm_degm.sv
 rtl/dcpm/fzo_dcpm_line.sv
@@ -66,6 +67,8 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm_back.sv
+rtl/dcpm/fzo_dcpm_tlane.sv
+rtl/dcpm/fzo_dcpm_tfind.sv
 rtl/dcpm/fzo_dcpm_trib.sv
 rtl/dcpm/fzo_dcpm.sv
 rtl/tx/fzo_tx_hpoh_pkg.sv

@@ -23,10 +23,9 @@ record. The provisioning of a path (PT or NIM and the AIS choices) arrives in
 every record, and the unit keeps no provisioning register of its own.
 
 Each tributary keeps its AIS action, its defect class and its pending REI in
-a tributary table (section 4.4), and its one-second counts and defect seconds
-in count tables (section 8). The tributary defect vectors with their status
-and change bits, the tributary dEXC and dDEG, tributary SF and SD and the
-tributary leaves of the interrupt tree are not built in this release.
+flop arrays (section 4.4), its defect vector, status, change bits and
+detector states in a tributary defect table in RAM (section 3.4), and its
+one-second counts and defect seconds in count tables (section 8).
 
 SONET or SDH rules follow the ``sdh`` bit of the global configuration. The
 rules follow the "Regenerator Section", "Multiplex Section", "Administrative
@@ -45,7 +44,10 @@ File                       Contents
 ``fzo_dcpm_ber.sv``        SONET dEXC and dDEG window detectors
 ``fzo_dcpm_degm.sv``       SDH dDEG from one-second counts
 ``fzo_dcpm_back.sv``       Line and path REI counts, back-reporting lookups
-``fzo_dcpm_trib.sv``       Tributary table, AIS and back-reporting lookups
+``fzo_dcpm_trib.sv``       Tributary actions, lookups, timers, host access
+``fzo_dcpm_tlane.sv``      Tributary defect table of one lane
+``fzo_dcpm_tfind.sv``      Lowest tributary with a masked change
+``fzo_dcpm_pkg.sv``        Window rules and persistence steps, shared
 =========================  ==================================================
 
 2 Ports
@@ -193,6 +195,75 @@ cleared path on the inputs in the same cycle as the clear is dropped, because
 it can still belong to the old structure. A record one cycle later is
 accepted.
 
+3.4 Tributary defect table
+--------------------------
+
+Every lane holds the defect state of its ``T / 4`` tributaries in one
+one-read, one-write RAM (``fzo_ram_1r1w``), at the lane entry of section 3.1.
+One read-modify-write is started in every cycle. A record takes the cycle in
+which it leaves the intake register, a host access to TRIB_STATUS or
+TRIB_CHANGE takes a cycle without a record, and a sweep takes a cycle
+without either, in one cycle of four. The entry is read in the cycle of the
+start and written back one cycle later. The word written last is kept in a
+register and replaces the RAM data when the next start reads the same entry,
+because the RAM returns the old word for a read in the cycle of the write.
+Every lane therefore takes a record in every cycle, and the 1,344 records
+of one lane at four a cycle (all tributaries of a full line with equal V
+pointers) are applied without a stall. The table is sized in the following
+table.
+
+=====================  ==================  ====================
+Item                   48-slot build       Default build
+=====================  ==================  ====================
+Entries per lane       336                 1,344
+Bits per entry         125                 125
+RAM per lane           42,000 bits         168,000 bits
+ASAP7 tiles per lane   6 of 128 x 64       22 of 128 x 64
+Flops per lane         3 x 336             3 x 1,344
+=====================  ==================  ====================
+
+An entry holds the defect vector (``DEF_LP_AIS`` to ``DEF_LP_INIT``), the
+provisioning of the last record, ``present``, the status and change bits of
+section 7.1, the values last sent on ``dcpm_prot_o``, the RFI state, the
+near-end count and dDEG state of the running second and the two window
+detectors of section 6.1. The flops per lane are a pending clear bit, an
+interrupt leaf bit and the RFI level of every entry.
+
+A visit applies, in this order: a pending clear, the close of a second that
+has ended since the entry's last visit (section 6.2, RFI of section 11.2 and
+age expiry), the close of a window block that has ended (section 6.1), the
+record, and then derives SF, SD, the status and the change bits. A record on
+the input in cycle *n* is in the table from cycle *n* + 2. A record accepted
+by section 3.1 sets ``present``, replaces the defect vector and the
+provisioning and adds to the running counts. While the tables sweep after
+reset, a record is applied only to the action tables of section 4.4.
+
+A channel clear sets the pending bits of every tributary it hits (section
+3.3) in the cycle after it is on the input, and the next visit of each entry
+returns it to its initial state before anything else. A record in the same
+cycle as the clear of its tributary is dropped. The defect vector, the
+provisioning, ``present``, the RFI state and the detector states are
+cleared, and the change bits of every status bit that was set are set. The
+near-end count of the running second and the values last sent are kept.
+
+The sweep visits every entry of a lane in turn, so every entry is visited
+at least once in ``T`` cycles plus the cycles taken by records and host
+accesses of the lane (5,376 and 1,344 cycles in the two builds without
+records). The sweep applies pending clears, closes seconds and blocks,
+takes a change of ``sdh`` or of IRQ_MASK_LP into the status and the leaf
+bit, and sends protection events (section 5). Seconds and blocks are
+numbered by one parity bit each, so a visit per second and per block is
+needed, and both are far longer than the sweep period.
+
+A tributary that stops sending records is dropped as a path is. A second
+that ends without a record of a present tributary, while the stored RS
+vector shows neither LOS nor LOF at its close, clears ``present``, the
+defect vector and RFI, and the change bits of the defects cleared are set.
+The low-order path monitor sends a record of every live tributary in every
+multiframe, so a live tributary is never dropped. The AIS action, class and
+pending REI of section 4.4 are not aged, because a tributary outside the
+structure has no bytes to replace and no back-reporting lookup.
+
 4 Consequent actions
 ====================
 
@@ -262,7 +333,9 @@ The AIS action and the class (3 bits) and the pending REI (1 bit) are held
 in two flop arrays per lane, of ``T / 4`` entries each (1,344 in the
 default build, 336 in the 48-slot build). Both stay below 4,096 bits per
 lane, so they are flops with their own read ports, and every lane takes one
-record, one AIS lookup and one back-reporting lookup in every cycle.
+record, one AIS lookup and one back-reporting lookup in every cycle. The
+RFI level of section 11.2 is a third flop array of one bit per entry,
+written by every visit of the defect table.
 
 4.5 Elastic store output
 ------------------------
@@ -295,6 +368,8 @@ Path, SDH PT       Also UNEQ, TIM, PLM
 Path, SDH NIM      Also UNEQ, TIM, VC-AIS
 Path, SONET PT     Also PLM
 Path, SONET NIM    Also UNEQ, PDI
+Tributary          As a path of the same standard and mode, without the line AIS
+                   action and PDI
 =================  ===================================================================
 
 ``dcpm_line_sf_o`` and ``dcpm_line_sd_o`` are the MS SF and SD. A record on
@@ -310,6 +385,16 @@ of changes therefore leaves at one event a cycle, and no change is lost. An
 event carries the state at its sending, so a change that is undone before
 its channel is visited sends nothing. An SF or SD change is sent at most
 ``P + 4`` cycles after it was stored. After reset every value last sent is 0.
+
+A tributary sends its SF and SD (``layer`` ``LAYER_LP``, ``chan`` the
+tributary number) from a visit of the defect table that finds them
+different from the values last sent. Lane ``l`` may send in a cycle whose
+number modulo 4 is ``l`` when the scan has no path event in that cycle, and
+its sweep runs in the cycle before, so a sweep visit can always send what
+it finds unless a path event takes the cycle. The event leaves in the cycle
+after the visit. A tributary change is therefore sent at the first granted
+visit after it, within one sweep period (section 3.4) when no path event
+meets the grant.
 
 6 Degradation
 =============
@@ -357,6 +442,28 @@ x    B3                  B2, 48 slots        B2, 192 slots
 The detectors also run with ``sdh`` = 1, but their results are used only with
 ``sdh`` = 0. A change of *x* applies from the next block end and keeps ``S``.
 
+Every tributary runs the same two detectors on its V5 BIP-2 violations,
+with the rules of the following table for *x* from BER_LP and block
+lengths of whole multiframes. The rules assume a VT1.5 (416 bits per BIP-2
+parity bit), and a VT2 or VT6 at the same ratio settles at a higher sum and
+declares earlier. The block timers are shared by all tributaries. A block
+is closed for an entry at its first visit after the block end, so dEXC and
+dDEG change at most one sweep period after the end. A record on the input
+in the cycle of the ``tick_i.sys_frame`` pulse or later counts in the new
+block.
+
+===  =======================
+x    V5 ``B`` / SET / CLR
+===  =======================
+3    56 / 32 / 16
+4    400 / 32 / 16
+5    3864 / 32 / 16
+6    38476 / 32 / 16
+7    384632 / 32 / 16
+8    3846168 / 32 / 16
+9    38461552 / 32 / 16
+===  =======================
+
 6.2 SDH dDEG
 ------------
 
@@ -373,6 +480,13 @@ four lane count tables one entry a cycle, starting two cycles after
 ``tick_i.sec``. A path's dDEG shows at most ``P / 4 + 4`` cycles after the
 tick, plus one cycle for every host counter read in that time, because a
 host read takes the bank port first.
+
+Every tributary evaluates its seconds with DEGTHR and DEGM from DEG_LP.
+Its near-end errored blocks are kept in the defect table as in the NE
+counter, and a second is closed at the first visit of the entry after the
+swap, so a tributary's dDEG shows at most one sweep period after the tick.
+A record on the input in the cycle of ``tick_i.sec`` or before counts in the
+second that ends.
 
 7 Interrupts
 ============
@@ -398,7 +512,10 @@ Bit   Path                                RS and MS
 ====  ==================================  ================================
 
 A change bit counts in the interrupt tree when its bit in the mask of the
-layer (IRQ_MASK_RS, IRQ_MASK_MS, IRQ_MASK_HP) is set.
+layer (IRQ_MASK_RS, IRQ_MASK_MS, IRQ_MASK_HP, IRQ_MASK_LP) is set. A
+tributary has the bits of a path, from its ``DEF_LP_*`` vector. Its change
+bits are set at a visit of the defect table (section 3.4), and a record on
+the input in cycle *n* sets them in cycle *n* + 2.
 
 7.2 Tree
 --------
@@ -417,10 +534,25 @@ Software finds a source with the reads of the following table.
 Read   Register                   Result
 =====  =========================  ==============================================
 1      Global IRQ_SUMMARY         Bit 8 shows this unit
-2      IRQ_SUMMARY (000h)         RS, MS or the leaf word ``g`` of a path
+2      IRQ_SUMMARY (000h)         RS, MS, the leaf word ``g`` of a path, or bit
+                                  2 for a tributary
 3      IRQ_LEAF ``g``             Path ``p = 32 g + i`` (skipped for RS and MS)
+3      TRIB_NEXT (01Bh)           Tributary ``t``, the lowest with a masked change
 4      PATH_CHANGE ``p``          Changed bits, then written back to clear
+4      TRIB_CHANGE ``t``          Changed bits, then written back to clear
 =====  =========================  ==============================================
+
+Every tributary has one leaf bit, set while its change word has a bit
+enabled in IRQ_MASK_LP. The leaf bit is rewritten at every visit of the
+entry, so a change of IRQ_MASK_LP reaches every leaf within one sweep
+period. TRIB_NEXT holds in bit 31 the OR of all leaf bits and in bits 12:0
+the lowest tributary number whose leaf bit is set, found by a three-stage
+priority tree. IRQ_SUMMARY bit 2 is bit 31 of TRIB_NEXT. A change bit set
+in cycle *n* shows in TRIB_NEXT in cycle *n* + 4, in IRQ_SUMMARY in cycle
+*n* + 5 and on ``irq_o`` in cycle *n* + 6, and a write to TRIB_CHANGE is
+seen by any access taken after its acknowledge. Software that has cleared
+one tributary reads TRIB_NEXT again for the next, so every tributary source
+costs four reads.
 
 8 One-second counts
 ===================
@@ -536,6 +668,10 @@ Offset                      Name         Access  Content
 00Ah                        DEG_MS       RW      DEGTHR in 15:0, DEGM in 19:16, reset 70960h
 00Bh                        DEG_HP       RW      As DEG_MS for every path
 010h + ``g``                IRQ_LEAF     RO      Leaf word ``g``
+018h                        IRQ_MASK_LP  RW      Bits 17:0, reset 0
+019h                        BER_LP       RW      As BER_MS for every tributary
+01Ah                        DEG_LP       RW      DEGTHR in 15:0, DEGM in 19:16, reset 70258h
+01Bh                        TRIB_NEXT    RO      Section 7.2
 020h                        RS_PM0       RO      NE in bits 15:0
 021h                        RS_PM1       RO      NDS bit 0, OFS bit 2
 024h                        MS_PM0       RO      NE in bits 15:0, FE in bits 31:16
@@ -545,6 +681,8 @@ Offset                      Name         Access  Content
 2000h + 4 ``p``             PATH_PM0     RO      NE in bits 15:0, FE in bits 31:16
 2000h + 4 ``p`` + 1         PATH_PM1     RO      PJI in bits 15:0, PJD in bits 31:16
 2000h + 4 ``p`` + 2         PATH_PM2     RO      NDS bit 0, FDS bit 1
+8000h + ``t``               TRIB_STATUS  RO      Section 9.2
+C000h + ``t``               TRIB_CHANGE  W1C     Change bits of tributary ``t``
 20000h + 4 ``t``            TRIB_PM0     RO      NE in bits 15:0, FE in bits 31:16
 20000h + 4 ``t`` + 1        TRIB_PM1     RO      PJI in bits 15:0, PJD in bits 31:16
 20000h + 4 ``t`` + 2        TRIB_PM2     RO      NDS bit 0, FDS bit 1
@@ -566,6 +704,9 @@ PATH_STATUS holds bits 17:0 of section 7.1, the path AIS-P action in bit 18,
 ``present`` in bit 19 and the stored provisioning in bits 26:20. Bits 31:27
 read 0. The provisioning fields are listed in the following table. They are
 set by the path's last record and cleared by reset and by a channel clear.
+TRIB_STATUS holds the same fields for a tributary, with its RFI level of
+section 11.2 in bit 18 in place of the AIS-P action. Its provisioning is not
+cleared by an age expiry.
 
 =====  ============  =====================================================
 Bits   Field         Meaning
@@ -591,6 +732,15 @@ A request is taken in the first cycle in which ``req`` is high and no request
 is being served. ``ack`` is high for exactly one cycle, three cycles after
 that first cycle. A write takes effect two cycles after it is taken.
 
+A read of TRIB_STATUS and a read or write of TRIB_CHANGE are served by a
+visit of the tributary's defect table entry. The visit starts in the first
+cycle from two cycles after the take in which the lane has no record, and
+``ack`` follows three cycles after that start, so five cycles after the take
+on a quiet lane. The wait is the run of consecutive records on the lane's
+port, at most ``T / 4`` cycles in a full run of V3 records (1,349 cycles to
+``ack`` in the default build), inside the host block's 4,096-cycle bound. A
+write to TRIB_STATUS is ignored and answered three cycles after its take.
+
 9.5 Requests that meet
 ----------------------
 
@@ -608,6 +758,9 @@ sweep                                  one cycle
 Clear and record of the same path on   The clear wins and the record is dropped
 the inputs in one cycle
 Clear and age expiry in one cycle      The clear wins
+Tributary change bit set in the visit  The bit stays set
+that clears it
+TRIB_PM0 read around ``tick_i.sec``    As PM0, section 8.2
 =====================================  ==============================================
 
 11 Back-reporting
@@ -678,7 +831,18 @@ None            None of the above                               ``001``
 The ERDI code is that of the first class that applies, in the order of the
 table. ``rdi`` is set in SDH for the server and connectivity classes, and
 in SONET for the server class only. VC-AIS and PDI give no RDI, and ``rfi``
-is always 0. ``dcpm_tx_line_rdi_o`` is the line AIS action of section 4.1.
+of a path is always 0. ``dcpm_tx_line_rdi_o`` is the line AIS action of
+section 4.1.
+
+RFI of a tributary is the failure form of its RDI. A second is bad when a
+record in it, or the stored vector at its close, gives ``rdi`` by the rule
+above. RFI is declared at the close of the third bad second in a row and
+cleared at the close of the tenth second in a row that is not bad, which
+gives the 2.5 s declaration and 10 s clearing of a failure to the nearest
+second. A clear or an age expiry sets RFI to 0. The answer carries ``rfi``
+for every tributary, and the V5 bit 4 that carries it exists only in a
+VT1.5 (TU-11). A change of RFI at a visit in cycle *m* is seen by a lookup
+made in cycle *m* + 1 or later.
 
 11.3 Timing
 -----------
@@ -703,17 +867,21 @@ LP record or clear, every field        Tributary lookup in cycle *m* + 1
 A core reset clears every table, mask, change bit, detector, block timer and
 value last sent, and sets BER_MS, BER_HP, DEG_MS and DEG_HP to their reset
 values. No path is present and no action is raised until records arrive.
-The count tables then sweep their RAMs for ``P / 4`` cycles with
-``init_busy_o`` high (16 in the 48-slot build, 64 in the default build).
+The count tables then sweep their RAMs for ``P / 4`` cycles (16 in the
+48-slot build, 64 in the default build), and ``init_busy_o`` is high until
+the tributary tables have swept as well.
 During the sweep records are applied to the defect tables as usual but add
 nothing to the counts, and counter reads return 0. The host block answers
 every access with PSLVERR during the sweep. The unit's own window answers
 every request after reset like any other.
 
-The tributary count tables sweep for ``T / 4`` cycles after reset (336 in
-the 48-slot build, 1,344 in the default build). This sweep is not shown on
-``init_busy_o``, so the host block's wait after reset stays short. Until it
-ends, tributary records add nothing to the counts and TRIB_PM reads return 0.
+The tributary count tables and defect tables sweep for ``T / 4`` cycles
+after reset (336 in the 48-slot build, 1,344 in the default build), and
+``init_busy_o`` stays high until they end, so it is high for ``T / 4``
+cycles in all. Until it ends, tributary records are applied only to the
+action tables of section 4.4, add nothing to the counts and TRIB_PM reads
+return 0. Every defect table word is written to 0, and the second and block
+numbers start at 0, so no word relies on the RAM contents at power-up.
 
 12 Verification
 ===============
@@ -760,7 +928,24 @@ trib_pm (192)     Tributary counts and defect seconds of every tributary (every
 trib_full (192)   Four records a cycle for 1,344 cycles in both standards, a lookup
                   with or without take on every lane in every cycle, then every
                   tributary read back and taken and every one-second count read
+trib_state (192)  Every tributary at four records a cycle with a status read
+                  waiting behind the run, random records and clears, in both
+                  standards with and without NIM, then every status and change
+                  word (every seventh in the default build), the last SF and
+                  SD event of every tributary, and the interrupt walk
+trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI over sixteen
+                  seconds of AIS, UNEQ and clean seconds with lookups, age expiry
+trib_ber          SONET dEXC and dDEG of four tributaries at 10^-3 then 10^-5,
+                  status after every block
 ================  ====================================================================
+
+The tributary tests compare with a model of sections 3.4, 6, 7 and 11.2
+kept in the bench. Every tributary event on ``dcpm_prot_o`` must differ
+from the last one of its tributary, and after the idle time of two sweep
+periods the last event of every tributary must equal the model's SF and
+SD. The interrupt walk starts at ``irq_o``, reads IRQ_SUMMARY, TRIB_NEXT and
+TRIB_CHANGE, checks each against the model and writes the change word back,
+so every source is reached in four reads.
 
 The back-reporting tests compare every lookup answer and ``dcpm_lpm_ais_o``
 in every cycle with a model written from sections 4.4 and 11. The checker

@@ -100,7 +100,13 @@ table. ``rdi`` is set in SDH for the server and connectivity classes and in
 SONET for the server class only. LOM of the high-order path reaches the
 tributaries as SRV. VC-AIS and PDI give no RDI. RDI-L
 (``dcpm_tx_line_rdi_o``) is the line AIS action of the correlator (LOS,
-LOF, TIM with ``DEF_RS_TIM_AIS``, or AIS-L). ``rfi`` is 0 in this release.
+LOF, TIM with ``DEF_RS_TIM_AIS``, or AIS-L).
+
+``rfi`` of a path is 0. ``rfi`` of a tributary is set at the close of the
+third second in a row in which the tributary's RDI level was set, and
+cleared at the close of the tenth second in a row in which it was not
+(correlator specification, section 11.2). It is meant for V5 bit 4 of a
+VT1.5 (TU-11) only.
 
 2.2 Update timing
 -----------------

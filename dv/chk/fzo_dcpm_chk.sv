@@ -7,7 +7,8 @@ module fzo_dcpm_chk
 #(
     parameter  int unsigned STS_NUM  = 192,
     localparam int unsigned PATH_NUM = STS_NUM * 4 / 3,
-    localparam int unsigned KEEP_W   = DEF_HP_INIT + 1
+    localparam int unsigned KEEP_W   = DEF_HP_INIT + 1,
+    localparam int unsigned TRIB_NUM = STS_NUM * TRIB_PER_STS
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -27,7 +28,8 @@ module fzo_dcpm_chk
     input fzo_back_req_t [    LANE_NUM-1:0]             tx_dcpm_path_req_i,
     input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_path_rsp_o,
     input fzo_back_req_t [    LANE_NUM-1:0]             tx_dcpm_trib_req_i,
-    input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_trib_rsp_o
+    input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_trib_rsp_o,
+    input fzo_prot_t     [    LANE_NUM-1:0]             trib_lane_event
 );
 
   // ===========================================================================
@@ -186,6 +188,23 @@ module fzo_dcpm_chk
   assert property (@(posedge clk) disable iff (!rst_n) win_rsp_o.err |-> win_rsp_o.ack)
   else $error("err without ack");
 
+  // A tributary table access waits at most one full run of a lane's records
+  localparam int unsigned WAIT_BOUND = TRIB_NUM / LANE_NUM + 8;
+
+  int unsigned wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 0;
+    end else begin
+      wait_q <= (outstanding_q && !win_rsp_o.ack) ? wait_q + 1 : 0;
+    end
+  end
+
+  ack_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_BOUND)
+  else $error("window access not answered within %0d cycles", WAIT_BOUND);
+
   // ===========================================================================
   // Protection events
   // ===========================================================================
@@ -194,8 +213,19 @@ module fzo_dcpm_chk
   assert property (@(posedge clk) disable iff (!rst_n) dcpm_prot_o.valid |->
       ((dcpm_prot_o.layer == LAYER_HP) && (32'(dcpm_prot_o.chan) < PATH_NUM)) ||
       (((dcpm_prot_o.layer == LAYER_RS) || (dcpm_prot_o.layer == LAYER_MS)) &&
-       (dcpm_prot_o.chan == '0)))
+       (dcpm_prot_o.chan == '0)) ||
+      ((dcpm_prot_o.layer == LAYER_LP) && (32'(dcpm_prot_o.chan) < TRIB_NUM)))
   else $error("protection event names no channel");
+
+  logic [LANE_NUM-1:0] trib_event_valid;
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_event
+    assign trib_event_valid[l] = trib_lane_event[l].valid;
+  end
+
+  one_trib_event_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trib_event_valid))
+  else $error("two tributary lanes send in one cycle");
 
   // ===========================================================================
   // Back-reporting
@@ -277,5 +307,6 @@ bind fzo_dcpm fzo_dcpm_chk #(
     .tx_dcpm_path_req_i    (tx_dcpm_path_req_i),
     .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o),
     .tx_dcpm_trib_req_i    (tx_dcpm_trib_req_i),
-    .dcpm_tx_trib_rsp_o    (dcpm_tx_trib_rsp_o)
+    .dcpm_tx_trib_rsp_o    (dcpm_tx_trib_rsp_o),
+    .trib_lane_event       (u_trib.lane_event)
 );

@@ -57,6 +57,7 @@ module fzo_dcpm
   localparam int unsigned DEG_W = 20;
   localparam logic [BER_W-1:0] BER_RESET = 8'h63;
   localparam logic [DEG_W-1:0] DEG_RESET = 20'h70960;
+  localparam logic [DEG_W-1:0] DEG_LP_RESET = 20'h70258;
 
   // Window regions, PADDR[19:12] of the word address
   localparam logic [7:0] REGION_REG = 8'h00;
@@ -76,6 +77,10 @@ module fzo_dcpm
   localparam logic [9:0] REG_BER_HP = 10'h009;
   localparam logic [9:0] REG_DEG_MS = 10'h00A;
   localparam logic [9:0] REG_DEG_HP = 10'h00B;
+  localparam logic [9:0] REG_MASK_LP = 10'h018;
+  localparam logic [9:0] REG_BER_LP = 10'h019;
+  localparam logic [9:0] REG_DEG_LP = 10'h01A;
+  localparam logic [9:0] REG_TRIB_NEXT = 10'h01B;
   localparam logic [9:0] REG_LEAF = 10'h010;
   localparam logic [9:0] REG_RS_PM0 = 10'h020;
   localparam logic [9:0] REG_RS_PM1 = 10'h021;
@@ -94,7 +99,9 @@ module fzo_dcpm
     TGT_LINE1  = 4'd9,
     TGT_TPM0   = 4'd10,
     TGT_TPM1   = 4'd11,
-    TGT_TPM2   = 4'd12
+    TGT_TPM2   = 4'd12,
+    TGT_TSTAT  = 4'd13,
+    TGT_TCHG   = 4'd14
   } target_e;
 
   logic sdh;
@@ -166,6 +173,11 @@ module fzo_dcpm
   logic      [  STAT_W-1:0]       mask_rs_q;
   logic      [  STAT_W-1:0]       mask_ms_q;
   logic      [  STAT_W-1:0]       mask_hp_q;
+  logic      [  STAT_W-1:0]       mask_lp_q;
+  logic      [   BER_W-1:0]       ber_lp_q;
+  logic      [   DEG_W-1:0]       deg_lp_q;
+  logic                           trib_next_valid;
+  fzo_trib_t                      trib_next;
   logic      [   BER_W-1:0]       ber_ms_q;
   logic      [   BER_W-1:0]       ber_hp_q;
   logic      [   DEG_W-1:0]       deg_ms_q;
@@ -216,6 +228,14 @@ module fzo_dcpm
           direct = 32'(deg_ms_q);
         end else if (offset == REG_DEG_HP) begin
           direct = 32'(deg_hp_q);
+        end else if (offset == REG_MASK_LP) begin
+          direct = 32'(mask_lp_q);
+        end else if (offset == REG_BER_LP) begin
+          direct = 32'(ber_lp_q);
+        end else if (offset == REG_DEG_LP) begin
+          direct = 32'(deg_lp_q);
+        end else if (offset == REG_TRIB_NEXT) begin
+          direct = {trib_next_valid, 18'd0, trib_next};
         end else if ((offset >= REG_LEAF) && (32'(offset - REG_LEAF) < LEAF_NUM)) begin
           direct = path_leaf[offset[LEAF_IDX_W-1:0]];
         end else if ((offset == REG_RS_PM0) || (offset == REG_MS_PM0)) begin
@@ -243,6 +263,20 @@ module fzo_dcpm
       end
       default:       target = TGT_ERROR;
     endcase
+
+    // Tributary status and change words, a write to a status word is ignored
+    if (addr_q1[17:14] == 4'b0010) begin
+      direct = '0;
+      if (32'(addr_q1[13:0]) >= TRIB_NUM) begin
+        target = TGT_ERROR;
+      end else begin
+        target = write_q1 ? TGT_DIRECT : TGT_TSTAT;
+      end
+    end
+    if (addr_q1[17:14] == 4'b0011) begin
+      direct = '0;
+      target = (32'(addr_q1[13:0]) >= TRIB_NUM) ? TGT_ERROR : TGT_TCHG;
+    end
 
     // Tributary counts fill the upper half of the window
     if (addr_q1[17]) begin
@@ -277,6 +311,7 @@ module fzo_dcpm
       mask_rs_q <= '0;
       mask_ms_q <= '0;
       mask_hp_q <= '0;
+      mask_lp_q <= '0;
     end else if (host_write && (region == REGION_REG)) begin
       if (offset == REG_MASK_RS) begin
         mask_rs_q <= wdata_q1[STAT_W-1:0];
@@ -287,6 +322,9 @@ module fzo_dcpm
       if (offset == REG_MASK_HP) begin
         mask_hp_q <= wdata_q1[STAT_W-1:0];
       end
+      if (offset == REG_MASK_LP) begin
+        mask_lp_q <= wdata_q1[STAT_W-1:0];
+      end
     end
   end
 
@@ -296,6 +334,8 @@ module fzo_dcpm
       ber_hp_q <= BER_RESET;
       deg_ms_q <= DEG_RESET;
       deg_hp_q <= DEG_RESET;
+      ber_lp_q <= BER_RESET;
+      deg_lp_q <= DEG_LP_RESET;
     end else if (host_write && (region == REGION_REG)) begin
       if (offset == REG_BER_MS) begin
         ber_ms_q <= wdata_q1[BER_W-1:0];
@@ -308,6 +348,12 @@ module fzo_dcpm
       end
       if (offset == REG_DEG_HP) begin
         deg_hp_q <= wdata_q1[DEG_W-1:0];
+      end
+      if (offset == REG_BER_LP) begin
+        ber_lp_q <= wdata_q1[BER_W-1:0];
+      end
+      if (offset == REG_DEG_LP) begin
+        deg_lp_q <= wdata_q1[DEG_W-1:0];
       end
     end
   end
@@ -334,18 +380,27 @@ module fzo_dcpm
   logic      [       3:2][PM_W-1:0] trib_copy_q;
   logic      [       1:0]           trib_ds_copy_q;
   fzo_data_t                        rdata;
+  logic                             trib_op;
+  logic                             trib_op_q2;
+  logic                             trib_done;
+  fzo_data_t                        trib_rdata;
+
+  // Tributary status and change accesses wait for a free cycle of the lane
+  assign trib_op = valid_q1 && ((target == TGT_TSTAT) || (target == TGT_TCHG));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q2  <= 1'b0;
-      write_q2  <= 1'b0;
-      target_q2 <= TGT_ERROR;
-      direct_q2 <= '0;
+      valid_q2   <= 1'b0;
+      trib_op_q2 <= 1'b0;
+      write_q2   <= 1'b0;
+      target_q2  <= TGT_ERROR;
+      direct_q2  <= '0;
     end else begin
-      valid_q2  <= valid_q1;
-      write_q2  <= write_q1;
-      target_q2 <= target;
-      direct_q2 <= direct;
+      valid_q2   <= valid_q1;
+      trib_op_q2 <= trib_op;
+      write_q2   <= write_q1;
+      target_q2  <= target;
+      direct_q2  <= direct;
     end
   end
 
@@ -393,9 +448,13 @@ module fzo_dcpm
     if (!rst_n) begin
       win_rsp_o <= '0;
     end else begin
-      win_rsp_o.ack   <= valid_q2;
-      win_rsp_o.err   <= valid_q2 && (target_q2 == TGT_ERROR);
-      win_rsp_o.rdata <= (valid_q2 && !write_q2) ? rdata : '0;
+      win_rsp_o.ack <= (valid_q2 && !trib_op_q2) || trib_done;
+      win_rsp_o.err <= valid_q2 && !trib_op_q2 && (target_q2 == TGT_ERROR);
+      if (trib_done) begin
+        win_rsp_o.rdata <= write_q1 ? '0 : trib_rdata;
+      end else begin
+        win_rsp_o.rdata <= (valid_q2 && !write_q2 && !trib_op_q2) ? rdata : '0;
+      end
     end
   end
 
@@ -546,12 +605,10 @@ module fzo_dcpm
       .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o)
   );
 
-  logic trib_init;
-  logic unused_trib_init;
-
-  // The tributary tables sweep longer than the path tables after reset and
-  // are left out of init_busy_o, so the host block's wait is not lengthened.
-  assign unused_trib_init = trib_init;
+  logic      trib_init;
+  logic      path_init;
+  logic      path_prot_busy;
+  fzo_prot_t trib_event;
 
   fzo_dcpm_trib #(
       .STS_NUM(STS_NUM)
@@ -566,6 +623,22 @@ module fzo_dcpm
       .trib_host_count_o  (trib_count),
       .trib_host_ds_o     (trib_ds),
       .init_busy_o        (trib_init),
+      .sys_frame_i        (tick_i.sys_frame),
+      .line_live_i        (line_live),
+      .ber_lp_i           (ber_lp_q),
+      .deg_lp_i           (deg_lp_q),
+      .mask_lp_i          (mask_lp_q),
+      .host_op_i          (trib_op),
+      .host_op_write_i    (write_q1),
+      .host_op_change_i   (target == TGT_TCHG),
+      .host_op_trib_i     (addr_q1[TRIB_W-1:0]),
+      .host_op_wmask_i    (wdata_q1[STAT_W-1:0]),
+      .host_op_done_o     (trib_done),
+      .host_op_rdata_o    (trib_rdata),
+      .path_busy_i        (path_prot_busy),
+      .trib_event_o       (trib_event),
+      .trib_next_valid_o  (trib_next_valid),
+      .trib_next_o        (trib_next),
       .lpm_dcpm_event_i   (lpm_dcpm_event_i),
       .hpi_all_clr_i      (hpi_all_clr_i),
       .lpi_all_clr_i      (lpi_all_clr_i),
@@ -582,15 +655,17 @@ module fzo_dcpm
   fzo_dcpm_prot #(
       .STS_NUM(STS_NUM)
   ) u_prot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rs_sf_i    (rs_sf),
-      .rs_sd_i    (rs_sd),
-      .ms_sf_i    (ms_sf),
-      .ms_sd_i    (ms_sd),
-      .path_sf_i  (path_sf),
-      .path_sd_i  (path_sd),
-      .dcpm_prot_o(dcpm_prot_o)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rs_sf_i     (rs_sf),
+      .rs_sd_i     (rs_sd),
+      .ms_sf_i     (ms_sf),
+      .ms_sd_i     (ms_sd),
+      .path_sf_i   (path_sf),
+      .path_sd_i   (path_sd),
+      .trib_event_i(trib_event),
+      .path_busy_o (path_prot_busy),
+      .dcpm_prot_o (dcpm_prot_o)
   );
 
   // ===========================================================================
@@ -630,8 +705,10 @@ module fzo_dcpm
       .second_valid_o      (second_valid),
       .second_chan_o       (second_chan),
       .second_count_o      (second_count),
-      .init_busy_o         (init_busy_o)
+      .init_busy_o         (path_init)
   );
+
+  assign init_busy_o = path_init || trib_init;
 
   // ===========================================================================
   // Degradation
@@ -763,6 +840,7 @@ module fzo_dcpm
     summary_d    = '0;
     summary_d[0] = rs_leaf_q;
     summary_d[1] = ms_leaf_q;
+    summary_d[2] = trib_next_valid;
     for (int unsigned g = 0; g < LEAF_NUM; g++) begin
       summary_d[8+g] = |path_leaf[g];
     end

@@ -4,6 +4,7 @@
 
 module fzo_dcpm_ber
   import fzo_pkg::*;
+  import fzo_dcpm_pkg::*;
 #(
     parameter  int unsigned STS_NUM  = 192,
     parameter  int unsigned CHAN_NUM = 256,
@@ -27,59 +28,10 @@ module fzo_dcpm_ber
     output logic [CHAN_NUM-1:0] deg_o
 );
 
-  localparam int unsigned BLOCK_W = 21;
-  localparam int unsigned COUNT_W = 10;
-  localparam int unsigned SUM_W = 13;
+  localparam int unsigned COUNT_W = BER_COUNT_W;
+  localparam int unsigned SUM_W = BER_SUM_W;
   localparam int unsigned DET_NUM = 2;
-
-  typedef struct packed {
-    logic [BLOCK_W-1:0] block;
-    logic [SUM_W-1:0]   set;
-    logic [SUM_W-1:0]   clear;
-  } ber_rule_t;
-
-  // ===========================================================================
-  // Rule table
-  // ===========================================================================
-
-  // Block length in system frames and window thresholds in BIP violations per
-  // x. The window sum settles near 64 at a ratio of 10^-x, so declaring at
-  // half and clearing at a quarter of it separates 10^-x from 10^-(x+1).
-  function automatic ber_rule_t rule(logic [3:0] x);
-    logic [3:0] xc;
-    xc = (x < 4'd3) ? 4'd3 : ((x > 4'd9) ? 4'd9 : x);
-    if (!LINE) begin
-      case (xc)
-        4'd3:    return '{block: 21'd3, set: 13'd37, clear: 13'd18};
-        4'd4:    return '{block: 21'd14, set: 13'd32, clear: 13'd16};
-        4'd5:    return '{block: 21'd129, set: 13'd32, clear: 13'd16};
-        4'd6:    return '{block: 21'd1278, set: 13'd32, clear: 13'd16};
-        4'd7:    return '{block: 21'd12772, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 21'd127715, set: 13'd32, clear: 13'd16};
-        default: return '{block: 21'd1277140, set: 13'd32, clear: 13'd16};
-      endcase
-    end else if (STS_NUM == 48) begin
-      case (xc)
-        4'd3:    return '{block: 21'd1, set: 13'd613, clear: 13'd306};
-        4'd4:    return '{block: 21'd1, set: 13'd113, clear: 13'd56};
-        4'd5:    return '{block: 21'd3, set: 13'd36, clear: 13'd18};
-        4'd6:    return '{block: 21'd26, set: 13'd32, clear: 13'd16};
-        4'd7:    return '{block: 21'd260, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 21'd2601, set: 13'd32, clear: 13'd16};
-        default: return '{block: 21'd26009, set: 13'd32, clear: 13'd16};
-      endcase
-    end else begin
-      case (xc)
-        4'd3:    return '{block: 21'd1, set: 13'd2454, clear: 13'd1227};
-        4'd4:    return '{block: 21'd1, set: 13'd454, clear: 13'd227};
-        4'd5:    return '{block: 21'd1, set: 13'd48, clear: 13'd24};
-        4'd6:    return '{block: 21'd7, set: 13'd34, clear: 13'd17};
-        4'd7:    return '{block: 21'd65, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 21'd650, set: 13'd32, clear: 13'd16};
-        default: return '{block: 21'd6502, set: 13'd32, clear: 13'd16};
-      endcase
-    end
-  endfunction
+  localparam ber_kind_e KIND = LINE ? BER_B2 : BER_B3;
 
   ber_rule_t [DET_NUM-1:0] rule_q;
 
@@ -87,8 +39,8 @@ module fzo_dcpm_ber
     if (!rst_n) begin
       rule_q <= '0;
     end else begin
-      rule_q[0] <= rule(exc_x_i);
-      rule_q[1] <= rule(deg_x_i);
+      rule_q[0] <= ber_rule(KIND, STS_NUM, exc_x_i);
+      rule_q[1] <= ber_rule(KIND, STS_NUM, deg_x_i);
     end
   end
 
@@ -96,9 +48,9 @@ module fzo_dcpm_ber
   // Block timers
   // ===========================================================================
 
-  logic [DET_NUM-1:0][BLOCK_W-1:0] frames_q;
-  logic [DET_NUM-1:0]              block_end;
-  logic [DET_NUM-1:0]              judge_q;
+  logic [DET_NUM-1:0][BER_BLOCK_W-1:0] frames_q;
+  logic [DET_NUM-1:0]                  block_end;
+  logic [DET_NUM-1:0]                  judge_q;
 
   for (genvar d = 0; d < DET_NUM; d++) begin : g_timer
     assign block_end[d] = sys_frame_i && (frames_q[d] + 1'b1 >= rule_q[d].block);
@@ -138,10 +90,6 @@ module fzo_dcpm_ber
         inc_amount_i[PORT][COUNT_W-1:0];
 
     for (genvar d = 0; d < DET_NUM; d++) begin : g_det
-      logic [COUNT_W:0] count_sum;
-
-      assign count_sum = {1'b0, count_q[d]} + {1'b0, amount};
-
       // A block end closes the count into the window, and a record in the
       // same cycle opens the next block.
       always_ff @(posedge clk or negedge rst_n) begin
@@ -153,9 +101,9 @@ module fzo_dcpm_ber
           sum_q[d]   <= '0;
         end else if (block_end[d]) begin
           count_q[d] <= hit ? amount : '0;
-          sum_q[d]   <= sum_q[d] - (sum_q[d] >> 3) + SUM_W'(count_q[d]);
+          sum_q[d]   <= ber_close(sum_q[d], count_q[d]);
         end else if (hit) begin
-          count_q[d] <= count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
+          count_q[d] <= ber_add(count_q[d], amount);
         end
       end
 
@@ -165,11 +113,7 @@ module fzo_dcpm_ber
         end else if (clear_i[c]) begin
           state_q[d] <= 1'b0;
         end else if (judge_q[d]) begin
-          if (sum_q[d] >= rule_q[d].set) begin
-            state_q[d] <= 1'b1;
-          end else if (sum_q[d] < rule_q[d].clear) begin
-            state_q[d] <= 1'b0;
-          end
+          state_q[d] <= ber_judge(sum_q[d], state_q[d], rule_q[d].set, rule_q[d].clear);
         end
       end
     end

@@ -2,7 +2,9 @@
 // fzo_dcpm_degm.sv : SDH dDEG from one-second errored blocks
 // =============================================================================
 
-module fzo_dcpm_degm #(
+module fzo_dcpm_degm
+  import fzo_dcpm_pkg::*;
+#(
     parameter  int unsigned CHAN_NUM = 256,
     parameter  int unsigned PORT_NUM = 4,
     parameter  int unsigned PM_W     = 16,
@@ -25,7 +27,7 @@ module fzo_dcpm_degm #(
 
   logic [3:0] degm;
 
-  assign degm = (degm_i < 4'd2) ? 4'd2 : ((degm_i > 4'd10) ? 4'd10 : degm_i);
+  assign degm = degm_clamp(degm_i);
 
   for (genvar c = 0; c < CHAN_NUM; c++) begin : g_chan
     localparam int unsigned PORT = c % PORT_NUM;
@@ -38,8 +40,6 @@ module fzo_dcpm_degm #(
     assign hit = second_valid_i[PORT] && (32'(second_chan_i[PORT]) == c);
     assign bad = second_count_i[PORT] >= degthr_i;
 
-    // The run counts seconds that disagree with the state and restarts on a
-    // second that agrees.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         run_q   <= '0;
@@ -48,14 +48,7 @@ module fzo_dcpm_degm #(
         run_q   <= '0;
         state_q <= 1'b0;
       end else if (hit) begin
-        if (bad == state_q) begin
-          run_q <= '0;
-        end else if (run_q + 1'b1 >= degm) begin
-          run_q   <= '0;
-          state_q <= bad;
-        end else begin
-          run_q <= run_q + 1'b1;
-        end
+        {run_q, state_q} <= persist_step(run_q, state_q, bad, degm, degm);
       end
     end
 

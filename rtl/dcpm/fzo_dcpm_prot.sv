@@ -20,6 +20,10 @@ module fzo_dcpm_prot
     input logic [PATH_NUM-1:0] path_sf_i,
     input logic [PATH_NUM-1:0] path_sd_i,
 
+    // tributary events take the cycles without a path event
+    input  fzo_prot_t trib_event_i,
+    output logic      path_busy_o,
+
     output fzo_prot_t dcpm_prot_o
 );
 
@@ -33,11 +37,12 @@ module fzo_dcpm_prot
   logic                visit_sd;
   logic                pending;
 
-  assign sf_all   = {path_sf_i, ms_sf_i, rs_sf_i};
-  assign sd_all   = {path_sd_i, ms_sd_i, rs_sd_i};
-  assign visit_sf = sf_all[scan_q];
-  assign visit_sd = sd_all[scan_q];
-  assign pending  = (visit_sf != sent_sf_q[scan_q]) || (visit_sd != sent_sd_q[scan_q]);
+  assign sf_all      = {path_sf_i, ms_sf_i, rs_sf_i};
+  assign sd_all      = {path_sd_i, ms_sd_i, rs_sd_i};
+  assign visit_sf    = sf_all[scan_q];
+  assign visit_sd    = sd_all[scan_q];
+  assign pending     = (visit_sf != sent_sf_q[scan_q]) || (visit_sd != sent_sd_q[scan_q]);
+  assign path_busy_o = pending;
 
   // ===========================================================================
   // Scan
@@ -68,6 +73,8 @@ module fzo_dcpm_prot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dcpm_prot_o <= '0;
+    end else if (!pending) begin
+      dcpm_prot_o <= trib_event_i;
     end else begin
       dcpm_prot_o.valid <= pending;
       dcpm_prot_o.sf    <= visit_sf;

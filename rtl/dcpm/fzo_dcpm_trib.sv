@@ -1,20 +1,29 @@
 // =============================================================================
-// fzo_dcpm_trib.sv : tributary actions and back-reporting table
+// fzo_dcpm_trib.sv : tributary tables, actions and back-reporting
 // =============================================================================
 
 module fzo_dcpm_trib
   import fzo_pkg::*;
+  import fzo_dcpm_pkg::*;
 #(
     parameter  int unsigned STS_NUM    = 192,
     localparam int unsigned TRIB_NUM   = STS_NUM * TRIB_PER_STS,
     localparam int unsigned SLOT_NUM   = STS_NUM / LANE_NUM,
     localparam int unsigned SLOT_IDX_W = $clog2(SLOT_NUM),
-    localparam int unsigned PM_W       = 16
+    localparam int unsigned PM_W       = 16,
+    localparam int unsigned STAT_W     = 18
 ) (
     input logic clk,
     input logic rst_n,
     input logic sdh_i,
     input logic swap_i,
+    input logic sys_frame_i,
+    input logic line_live_i,
+
+    // host registers of the layer
+    input logic [       7:0] ber_lp_i,
+    input logic [      19:0] deg_lp_i,
+    input logic [STAT_W-1:0] mask_lp_i,
 
     input fzo_event_t [LANE_NUM-1:0] lpm_dcpm_event_i,
     input fzo_clr_t                  hpi_all_clr_i,
@@ -35,7 +44,25 @@ module fzo_dcpm_trib
     input  logic                      host_rd_i,
     output logic      [3:0][PM_W-1:0] trib_host_count_o,
     output logic      [1:0]           trib_host_ds_o,
-    output logic                      init_busy_o
+
+    // host status and change access, answered when the lane is free
+    input  logic                   host_op_i,
+    input  logic                   host_op_write_i,
+    input  logic                   host_op_change_i,
+    input  fzo_trib_t              host_op_trib_i,
+    input  logic      [STAT_W-1:0] host_op_wmask_i,
+    output logic                   host_op_done_o,
+    output logic      [      31:0] host_op_rdata_o,
+
+    // protection events, sent in cycles the path scan leaves free
+    input  logic      path_busy_i,
+    output fzo_prot_t trib_event_o,
+
+    // interrupt search
+    output logic      trib_next_valid_o,
+    output fzo_trib_t trib_next_o,
+
+    output logic init_busy_o
 );
 
   localparam int unsigned MEMBER_W = 5;
@@ -175,47 +202,158 @@ module fzo_dcpm_trib
   assign unused_hpi_group = ^hpi_clr_q1.group;
 
   // ===========================================================================
+  // Second and block numbers
+  // ===========================================================================
+
+  ber_rule_t [      1:0]                  ber_rule_q;
+  logic      [      1:0][BER_BLOCK_W-1:0] frames_q;
+  logic      [      1:0]                  block_end;
+  logic      [      1:0]                  blk_tag_q;
+  logic                                   sec_tag_q;
+  logic      [RUN_W-1:0]                  degm;
+
+  assign degm = degm_clamp(deg_lp_i[19:16]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ber_rule_q <= '0;
+    end else begin
+      ber_rule_q[0] <= ber_rule(BER_V5, STS_NUM, ber_lp_i[3:0]);
+      ber_rule_q[1] <= ber_rule(BER_V5, STS_NUM, ber_lp_i[7:4]);
+    end
+  end
+
+  for (genvar d = 0; d < 2; d++) begin : g_timer
+    assign block_end[d] = sys_frame_i && (frames_q[d] + 1'b1 >= ber_rule_q[d].block);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frames_q[d]  <= '0;
+        blk_tag_q[d] <= 1'b0;
+      end else if (sys_frame_i) begin
+        frames_q[d]  <= block_end[d] ? '0 : frames_q[d] + 1'b1;
+        blk_tag_q[d] <= blk_tag_q[d] ^ block_end[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_tag_q <= 1'b0;
+    end else if (swap_i) begin
+      sec_tag_q <= !sec_tag_q;
+    end
+  end
+
+  // ===========================================================================
+  // Sweep slots and protection grant
+  // ===========================================================================
+
+  // Lane l sweeps in the cycle before its grant, so a sweep visit can always
+  // send the event it finds.
+  logic [LANE_W-1:0] token_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_q <= '0;
+    end else begin
+      token_q <= token_q + LANE_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Host status and change access
+  // ===========================================================================
+
+  logic                           host_pend_q;
+  logic                           host_write_q;
+  logic                           host_change_q;
+  logic      [  LANE_W-1:0]       host_op_lane_q;
+  logic      [ ENTRY_W-1:0]       host_op_entry_q;
+  fzo_trib_t                      host_op_trib_q;
+  logic      [  STAT_W-1:0]       host_wmask_q;
+  logic      [LANE_NUM-1:0]       lane_issue;
+  logic      [LANE_NUM-1:0]       lane_done;
+  logic      [LANE_NUM-1:0][31:0] lane_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_pend_q <= 1'b0;
+    end else if (host_op_i || (|lane_issue)) begin
+      host_pend_q <= host_op_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_write_q    <= 1'b0;
+      host_change_q   <= 1'b0;
+      host_op_lane_q  <= '0;
+      host_op_entry_q <= '0;
+      host_op_trib_q  <= '0;
+      host_wmask_q    <= '0;
+    end else if (host_op_i) begin
+      host_write_q                      <= host_op_write_i;
+      host_change_q                     <= host_op_change_i;
+      {host_op_lane_q, host_op_entry_q} <= locate_host(host_op_trib_i);
+      host_op_trib_q                    <= host_op_trib_i;
+      host_wmask_q                      <= host_op_wmask_i;
+    end
+  end
+
+  assign host_op_done_o  = |lane_done;
+  assign host_op_rdata_o = lane_rdata[host_op_lane_q];
+
+  // ===========================================================================
   // Lane tables
   // ===========================================================================
 
-  logic [LANE_NUM-1:0]                        inc_valid;
-  logic [LANE_NUM-1:0][ENTRY_W-1:0]           inc_entry;
-  logic [LANE_NUM-1:0][        3:0][PM_W-1:0] inc_count;
-  logic [LANE_NUM-1:0]                        ds_valid;
-  logic [LANE_NUM-1:0][        1:0][     0:0] ds_amount;
-  logic [LANE_NUM-1:0][ENTRY_W-1:0]           host_entry;
-  logic [LANE_NUM-1:0][        3:0][PM_W-1:0] lane_count;
-  logic [LANE_NUM-1:0][        1:0][     0:0] lane_ds;
-  logic [  LANE_W-1:0]                        host_lane_q1;
-  logic [ ENTRY_W-1:0]                        host_entry_q1;
-  logic [  LANE_W-1:0]                        host_lane_q2;
+  logic      [LANE_NUM-1:0]                          inc_valid;
+  logic      [LANE_NUM-1:0][  ENTRY_W-1:0]           inc_entry;
+  logic      [LANE_NUM-1:0][          3:0][PM_W-1:0] inc_count;
+  logic      [LANE_NUM-1:0]                          ds_valid;
+  logic      [LANE_NUM-1:0][          1:0][     0:0] ds_amount;
+  logic      [LANE_NUM-1:0][  ENTRY_W-1:0]           host_entry;
+  logic      [LANE_NUM-1:0][          3:0][PM_W-1:0] lane_count;
+  logic      [LANE_NUM-1:0][          1:0][     0:0] lane_ds;
+  logic      [  LANE_W-1:0]                          host_lane_q1;
+  logic      [ ENTRY_W-1:0]                          host_entry_q1;
+  logic      [  LANE_W-1:0]                          host_lane_q2;
+  logic      [LANE_NUM-1:0][ENTRY_NUM-1:0]           lane_leaf;
+  logic      [LANE_NUM-1:0]                          lane_init;
+  fzo_prot_t [LANE_NUM-1:0]                          lane_event;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     // verilator lint_off UNUSEDSIGNAL
-    fzo_event_t                                     event_in;
+    fzo_event_t                                        event_in;
     // verilator lint_on UNUSEDSIGNAL
 
-    locate_t                                        rec_where;
-    logic                                           rec_valid_q1;
-    locate_t                                        rec_where_q1;
-    act_t                                           rec_act_q1;
-    logic                                           rec_rei_q1;
-    locate_t                                        ais_where_q1;
-    locate_t                                        req_where;
-    logic                                           req_valid_q1;
-    logic                                           req_take_q1;
-    locate_t                                        req_where_q1;
-    logic                                           ais_q2;
-    fzo_back_rsp_t                                  rsp_d;
-    fzo_back_rsp_t                                  rsp_q2;
+    locate_t                                           rec_where;
+    logic                                              rec_valid_q1;
+    locate_t                                           rec_where_q1;
+    act_t                                              rec_act_q1;
+    logic                                              rec_rei_q1;
+    fzo_trib_t                                         rec_trib_q1;
+    logic          [     KEEP_W-1:0]                   rec_defect_q1;
+    fzo_prov_t                                         rec_prov_q1;
+    logic          [BER_COUNT_W-1:0]                   rec_bip_q1;
+    logic          [  ENTRY_NUM-1:0]                   rfi_q;
+    locate_t                                           ais_where_q1;
+    locate_t                                           req_where;
+    logic                                              req_valid_q1;
+    logic                                              req_take_q1;
+    locate_t                                           req_where_q1;
+    logic                                              ais_q2;
+    fzo_back_rsp_t                                     rsp_d;
+    fzo_back_rsp_t                                     rsp_q2;
 
-    act_t          [SLOT_NUM-1:0][TRIB_PER_STS-1:0] act_q;
-    logic          [SLOT_NUM-1:0][TRIB_PER_STS-1:0] rei_q;
-    logic          [SLOT_NUM-1:0]                   slot_clear;
-    logic          [SLOT_NUM-1:0][  VT_GRP_NUM-1:0] group_clear;
+    act_t          [   SLOT_NUM-1:0][TRIB_PER_STS-1:0] act_q;
+    logic          [   SLOT_NUM-1:0][TRIB_PER_STS-1:0] rei_q;
+    logic          [   SLOT_NUM-1:0]                   slot_clear;
+    logic          [   SLOT_NUM-1:0][  VT_GRP_NUM-1:0] group_clear;
 
     // The range check is folded into the valid bits
-    logic                                           unused_where_ok;
+    logic                                              unused_where_ok;
     assign unused_where_ok = rec_where_q1.ok ^ req_where_q1.ok;
 
     assign event_in        = lpm_dcpm_event_i[l];
@@ -225,15 +363,24 @@ module fzo_dcpm_trib
     // record intake
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rec_valid_q1 <= 1'b0;
-        rec_where_q1 <= '0;
-        rec_act_q1   <= '0;
-        rec_rei_q1   <= 1'b0;
+        rec_valid_q1  <= 1'b0;
+        rec_where_q1  <= '0;
+        rec_act_q1    <= '0;
+        rec_rei_q1    <= 1'b0;
+        rec_trib_q1   <= '0;
+        rec_defect_q1 <= '0;
+        rec_prov_q1   <= '0;
+        rec_bip_q1    <= '0;
       end else begin
         rec_valid_q1 <= event_in.valid && (event_in.layer == LAYER_LP) && rec_where.ok;
         rec_where_q1 <= rec_where;
-        rec_act_q1   <= action(event_in.defect[KEEP_W-1:0], event_in.prov, sdh_i);
-        rec_rei_q1   <= !event_in.prov.nim && event_in.bip_valid && (event_in.bip_err != '0);
+        rec_act_q1 <= action(event_in.defect[KEEP_W-1:0], event_in.prov, sdh_i);
+        rec_rei_q1 <= !event_in.prov.nim && event_in.bip_valid && (event_in.bip_err != '0);
+        rec_trib_q1 <= event_in.chan;
+        rec_defect_q1 <= event_in.defect[KEEP_W-1:0];
+        rec_prov_q1 <= event_in.prov;
+        rec_bip_q1   <= !event_in.bip_valid ? '0 :
+            ((event_in.bip_err > CNT_W'({BER_COUNT_W{1'b1}})) ? '1 : event_in.bip_err[BER_COUNT_W-1:0]);
       end
     end
 
@@ -333,6 +480,7 @@ module fzo_dcpm_trib
       rsp_d = '0;
       if (req_valid_q1) begin
         rsp_d.rei = 4'(rei_q[req_where_q1.slot_idx][req_where_q1.member]);
+        rsp_d.rfi = rfi_q[entry_of(req_where_q1.slot_idx, req_where_q1.member)];
         case (act_q[req_where_q1.slot_idx][req_where_q1.member].class_code)
           CLASS_PAYLOAD: rsp_d.erdi = 3'b010;
           CLASS_SERVER:  rsp_d.erdi = 3'b101;
@@ -357,6 +505,48 @@ module fzo_dcpm_trib
 
     assign dcpm_lpm_ais_o[l]     = ais_q2;
     assign dcpm_tx_trib_rsp_o[l] = rsp_q2;
+
+    // defect table
+    fzo_dcpm_tlane #(
+        .STS_NUM(STS_NUM),
+        .LANE   (l)
+    ) u_lane (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .sdh_i        (sdh_i),
+        .line_live_i  (line_live_i),
+        .sec_tag_i    (sec_tag_q),
+        .blk_tag_i    (blk_tag_q),
+        .ber_rule_i   (ber_rule_q),
+        .degthr_i     (deg_lp_i[PM_W-1:0]),
+        .degm_i       (degm),
+        .mask_i       (mask_lp_i),
+        .rec_valid_i  (rec_valid_q1),
+        .rec_slot_i   (rec_where_q1.slot_idx),
+        .rec_member_i (rec_where_q1.member),
+        .rec_trib_i   (rec_trib_q1),
+        .rec_defect_i (rec_defect_q1),
+        .rec_prov_i   (rec_prov_q1),
+        .rec_ne_i     (count_q1[0]),
+        .rec_bip_i    (rec_bip_q1),
+        .slot_clear_i (slot_clear),
+        .group_clear_i(group_clear),
+        .host_req_i   (host_pend_q && (host_op_lane_q == LANE_W'(l))),
+        .host_write_i (host_write_q),
+        .host_change_i(host_change_q),
+        .host_entry_i (host_op_entry_q),
+        .host_trib_i  (host_op_trib_q),
+        .host_wmask_i (host_wmask_q),
+        .host_issue_o (lane_issue[l]),
+        .host_done_o  (lane_done[l]),
+        .host_rdata_o (lane_rdata[l]),
+        .sweep_slot_i (token_q + LANE_W'(1) == LANE_W'(l)),
+        .grant_i      ((token_q == LANE_W'(l)) && !path_busy_i),
+        .event_o      (lane_event[l]),
+        .leaf_o       (lane_leaf[l]),
+        .rfi_o        (rfi_q),
+        .init_busy_o  (lane_init[l])
+    );
   end
 
   // ===========================================================================
@@ -402,7 +592,39 @@ module fzo_dcpm_trib
       .init_busy_o (ds_init)
   );
 
-  assign init_busy_o = count_init || ds_init;
+  assign init_busy_o = count_init || ds_init || (|lane_init);
+
+  // ===========================================================================
+  // Protection events and interrupt search
+  // ===========================================================================
+
+  // At most one lane holds the grant in a cycle
+  always_comb begin
+    trib_event_o = '0;
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      if (lane_event[l].valid) begin
+        trib_event_o = lane_event[l];
+      end
+    end
+  end
+
+  // Leaf bits in tributary order
+  logic [TRIB_NUM-1:0] leaf;
+
+  for (genvar t = 0; t < TRIB_NUM; t++) begin : g_leaf
+    localparam int unsigned SLOT = t / TRIB_PER_STS;
+    assign leaf[t] = lane_leaf[SLOT%LANE_NUM][(SLOT/LANE_NUM)*TRIB_PER_STS+t%TRIB_PER_STS];
+  end
+
+  fzo_dcpm_tfind #(
+      .TRIB_NUM(TRIB_NUM)
+  ) u_find (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .leaf_i      (leaf),
+      .next_valid_o(trib_next_valid_o),
+      .next_trib_o (trib_next_o)
+  );
 
   // host read address, located at the request
   always_ff @(posedge clk or negedge rst_n) begin

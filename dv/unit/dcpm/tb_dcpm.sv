@@ -35,9 +35,15 @@ module tb_dcpm;
   localparam int unsigned A_CHANGE = 'h1400;
   localparam int unsigned A_CFG = 'h1800;
   localparam int unsigned GROUP_NUM = STS_NUM / 3;
-  localparam int unsigned INIT_CYCLES = PATH_NUM / LANE_NUM;
+  localparam int unsigned INIT_CYCLES = STS_NUM * 28 / LANE_NUM;
   localparam int unsigned A_PM = 'h2000;
   localparam int unsigned A_TPM = 'h20000;
+  localparam int unsigned A_MASK_LP = 'h018;
+  localparam int unsigned A_BER_LP = 'h019;
+  localparam int unsigned A_DEG_LP = 'h01A;
+  localparam int unsigned A_TRIB_NEXT = 'h01B;
+  localparam int unsigned A_TSTATUS = 'h8000;
+  localparam int unsigned A_TCHANGE = 'hC000;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -1378,26 +1384,48 @@ module tb_dcpm;
   localparam int unsigned CLS_SERVER = 2;
   localparam int unsigned CLS_CONN = 3;
 
-  logic                m_t_ais        [TRIB_NUM];
-  int unsigned         m_t_class      [TRIB_NUM];
-  logic                m_t_rei        [TRIB_NUM];
-  logic          [6:0] m_t_prov       [TRIB_NUM];
-  int unsigned         m_p_rei        [PATH_NUM];
+  logic              m_t_ais       [TRIB_NUM];
+  int unsigned       m_t_class     [TRIB_NUM];
+  logic              m_t_rei       [TRIB_NUM];
+  logic        [6:0] m_t_prov      [TRIB_NUM];
+  int unsigned       m_p_rei       [PATH_NUM];
   // tributary counts of the running second and of the last one ended
-  int unsigned         m_t_cnt        [TRIB_NUM] [4];
-  logic          [1:0] m_t_ds         [TRIB_NUM];
-  int unsigned         m_t_last_cnt   [TRIB_NUM] [4];
-  logic          [1:0] m_t_last_ds    [TRIB_NUM];
-  int unsigned         m_p_class_seen [PATH_NUM];
+  int unsigned       m_t_cnt       [TRIB_NUM] [4];
+  logic        [1:0] m_t_ds        [TRIB_NUM];
+  int unsigned       m_t_last_cnt  [TRIB_NUM] [4];
+  logic        [1:0] m_t_last_ds   [TRIB_NUM];
+  int unsigned       m_p_class_seen[PATH_NUM];
 
-  fzo_back_rsp_t       exp_path       [LANE_NUM];
-  fzo_back_rsp_t       exp_trib       [LANE_NUM];
-  logic                exp_ais        [LANE_NUM];
-  fzo_back_rsp_t       exp_path_q     [LANE_NUM];
-  fzo_back_rsp_t       exp_trib_q     [LANE_NUM];
-  logic                exp_ais_q      [LANE_NUM];
-  int unsigned         back_checks;
-  logic                back_on = 1'b0;
+  localparam int unsigned STAT_W = 18;
+  localparam int unsigned RFI_SET = 3;
+  localparam int unsigned RFI_CLEAR = 10;
+
+  logic          [KEEP_W-1:0] m_s_def          [TRIB_NUM];
+  logic                       m_s_present      [TRIB_NUM];
+  logic          [       6:0] m_s_prov         [TRIB_NUM];
+  logic          [STAT_W-1:0] m_s_change       [TRIB_NUM];
+  logic                       m_s_seen         [TRIB_NUM];
+  logic                       m_s_rdi_seen     [TRIB_NUM];
+  logic                       m_s_rfi          [TRIB_NUM];
+  int unsigned                m_s_rfi_run      [TRIB_NUM];
+  logic                       m_s_sdh_deg      [TRIB_NUM];
+  int unsigned                m_s_deg_run      [TRIB_NUM];
+  int unsigned                m_s_ne           [TRIB_NUM];
+  ber_det_t                   m_s_ber          [TRIB_NUM] [2];
+  logic          [       1:0] m_s_sent         [TRIB_NUM];
+  int unsigned                m_degthr = 'h258;
+  int unsigned                m_degm = 7;
+  int unsigned                trib_events;
+  int unsigned                trib_ack_max;
+
+  fzo_back_rsp_t              exp_path         [LANE_NUM];
+  fzo_back_rsp_t              exp_trib         [LANE_NUM];
+  logic                       exp_ais          [LANE_NUM];
+  fzo_back_rsp_t              exp_path_q       [LANE_NUM];
+  fzo_back_rsp_t              exp_trib_q       [LANE_NUM];
+  logic                       exp_ais_q        [LANE_NUM];
+  int unsigned                back_checks;
+  logic                       back_on = 1'b0;
 
   // Lane of a tributary is the lane of its slot
   function automatic int unsigned trib_lane(int unsigned t);
@@ -1471,6 +1499,7 @@ module tb_dcpm;
       m_t_prov[t]    = '0;
       m_t_ds[t]      = '0;
       m_t_last_ds[t] = '0;
+      model_trib_state_reset(t);
       for (int unsigned c = 0; c < 4; c++) begin
         m_t_cnt[t][c]      = 0;
         m_t_last_cnt[t][c] = 0;
@@ -1510,6 +1539,7 @@ module tb_dcpm;
     m_t_ais[t]   = 1'b0;
     m_t_class[t] = CLS_NONE;
     m_t_rei[t]   = 1'b0;
+    model_trib_state_clear(t);
   endtask
 
   task automatic model_path_clear(int unsigned p);
@@ -1535,8 +1565,10 @@ module tb_dcpm;
         exp_path[l] = m_level(m_p_class_seen[p], m_p_rei[p]);
       exp_trib[l] = '0;
       t           = int'(trib_req[l].chan);
-      if (trib_req[l].valid && t < TRIB_NUM && trib_lane(t) == l)
-        exp_trib[l] = m_level(m_t_class[t], int'(m_t_rei[t]));
+      if (trib_req[l].valid && t < TRIB_NUM && trib_lane(t) == l) begin
+        exp_trib[l]     = m_level(m_t_class[t], int'(m_t_rei[t]));
+        exp_trib[l].rfi = m_s_rfi[t];
+      end
       t          = int'(lpm_ais_trib[l]);
       exp_ais[l] = (t < TRIB_NUM && trib_lane(t) == l) ? m_t_ais[t] : 1'b0;
     end
@@ -1570,11 +1602,13 @@ module tb_dcpm;
         m_t_class[t] = m_class(lpm_ev[l].defect[KEEP_W-1:0], lpm_ev[l].prov.nim, 1'b0);
         if (!lpm_ev[l].prov.nim && lpm_ev[l].bip_valid && lpm_ev[l].bip_err != 0) m_t_rei[t] = 1'b1;
         model_trib_counts(lpm_ev[l]);
+        if (!m_trib_clear_hit(hpi_clr, lpi_clr, t)) model_trib_record(lpm_ev[l]);
       end
     end
 
     // a record in the tick cycle counts in the second that ends
     if (tick.sec) begin
+      for (int unsigned u = 0; u < TRIB_NUM; u++) model_trib_second(u);
       for (int unsigned u = 0; u < TRIB_NUM; u++) begin
         m_t_last_cnt[u] = m_t_cnt[u];
         m_t_last_ds[u]  = m_t_ds[u];
@@ -2050,6 +2084,453 @@ module tb_dcpm;
     if (rdata !== '0) fail("tributary PM3 not zero");
   endtask
 
+
+  // ===========================================================================
+  // Tributary defect table model
+  // ===========================================================================
+
+  // A record in the cycle of its tributary's clear is dropped
+  function automatic bit m_trib_clear_hit(fzo_clr_t hpi, fzo_clr_t lpi, int unsigned t);
+    int unsigned slot;
+    slot = t / 28;
+    if (hpi.valid && hpi.kind == CLR_STS3 && hpi.slot < GROUP_NUM) begin
+      if (slot == hpi.slot || slot == hpi.slot + GROUP_NUM || slot == hpi.slot + 2 * GROUP_NUM)
+        return 1;
+    end
+    if (lpi.valid && lpi.kind == CLR_TUG3 && lpi.slot < STS_NUM && slot == lpi.slot) return 1;
+    if (lpi.valid && lpi.kind == CLR_VTG && lpi.slot < STS_NUM && lpi.group < 7 &&
+        slot == lpi.slot && (t % 28) / 4 == lpi.group)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic logic m_t_server(logic [KEEP_W-1:0] d);
+    return d[DEF_LP_AIS] | d[DEF_LP_LOP] | d[DEF_LP_SRV] | d[DEF_LP_INIT];
+  endfunction
+
+  function automatic logic m_t_rdi(logic [KEEP_W-1:0] d, logic nim);
+    return !nim && (m_t_server(d) || (m_sdh && (d[DEF_LP_UNEQ] || d[DEF_LP_TIM])));
+  endfunction
+
+  function automatic logic m_s_exc(int unsigned t);
+    return !m_sdh && m_s_ber[t][0].state;
+  endfunction
+
+  function automatic logic m_s_deg(int unsigned t);
+    return m_sdh ? m_s_sdh_deg[t] : m_s_ber[t][1].state;
+  endfunction
+
+  // Tributary SF, as a path's without the line AIS action
+  function automatic logic m_s_sf(int unsigned t);
+    logic [KEEP_W-1:0] d;
+    logic              nim;
+    logic              extra;
+    if (!m_s_present[t]) return 1'b0;
+    d   = m_s_def[t];
+    nim = m_s_prov[t][0];
+    if (m_sdh && !nim) extra = d[DEF_LP_UNEQ] | d[DEF_LP_TIM] | d[DEF_LP_PLM];
+    else if (m_sdh) extra = d[DEF_LP_UNEQ] | d[DEF_LP_TIM] | d[DEF_LP_VCAIS];
+    else if (!nim) extra = d[DEF_LP_PLM];
+    else extra = d[DEF_LP_UNEQ];
+    return m_t_server(d) | extra | m_s_exc(t);
+  endfunction
+
+  function automatic logic [STAT_W-1:0] m_s_status(int unsigned t);
+    return {m_s_deg(t), m_s_exc(t), m_s_present[t] & m_s_deg(t), m_s_sf(t), m_s_def[t]};
+  endfunction
+
+  function automatic logic [31:0] m_s_word(int unsigned t);
+    return {5'd0, m_s_prov[t], m_s_present[t], m_s_rfi[t], m_s_status(t)};
+  endfunction
+
+  task automatic persist(inout int unsigned run, inout logic state, input logic bad,
+                         input int unsigned set_len, input int unsigned clear_len);
+    if (bad == state) begin
+      run = 0;
+    end else if (run + 1 >= (state ? clear_len : set_len)) begin
+      run   = 0;
+      state = bad;
+    end else begin
+      run++;
+    end
+  endtask
+
+  task automatic model_trib_mode(logic sdh);
+    logic [STAT_W-1:0] old[TRIB_NUM];
+    for (int unsigned t = 0; t < TRIB_NUM; t++) old[t] = m_s_status(t);
+    m_sdh = sdh;
+    for (int unsigned t = 0; t < TRIB_NUM; t++) m_s_change[t] |= old[t] ^ m_s_status(t);
+  endtask
+
+  task automatic model_trib_state_reset(int unsigned t);
+    m_s_def[t]      = '0;
+    m_s_present[t]  = 1'b0;
+    m_s_prov[t]     = '0;
+    m_s_change[t]   = '0;
+    m_s_seen[t]     = 1'b0;
+    m_s_rdi_seen[t] = 1'b0;
+    m_s_rfi[t]      = 1'b0;
+    m_s_rfi_run[t]  = 0;
+    m_s_sdh_deg[t]  = 1'b0;
+    m_s_deg_run[t]  = 0;
+    m_s_ne[t]       = 0;
+    m_s_sent[t]     = '0;
+    for (int d = 0; d < 2; d++) m_s_ber[t][d] = '{count: 0, sum: 0, state: 1'b0};
+  endtask
+
+  task automatic model_trib_state_clear(int unsigned t);
+    logic [STAT_W-1:0] old;
+    old             = m_s_status(t);
+    m_s_def[t]      = '0;
+    m_s_prov[t]     = '0;
+    m_s_present[t]  = 1'b0;
+    m_s_seen[t]     = 1'b0;
+    m_s_rdi_seen[t] = 1'b0;
+    m_s_rfi[t]      = 1'b0;
+    m_s_rfi_run[t]  = 0;
+    m_s_sdh_deg[t]  = 1'b0;
+    m_s_deg_run[t]  = 0;
+    for (int d = 0; d < 2; d++) m_s_ber[t][d] = '{count: 0, sum: 0, state: 1'b0};
+    m_s_change[t] |= old ^ m_s_status(t);
+  endtask
+
+  task automatic model_trib_record(fzo_event_t e);
+    int unsigned              t;
+    logic        [STAT_W-1:0] old;
+    t               = int'(e.chan);
+    old             = m_s_status(t);
+    m_s_def[t]      = e.defect[KEEP_W-1:0];
+    m_s_prov[t]     = 7'(e.prov);
+    m_s_present[t]  = 1'b1;
+    m_s_seen[t]     = 1'b1;
+    m_s_rdi_seen[t] = m_s_rdi_seen[t] | m_t_rdi(m_s_def[t], e.prov.nim);
+    if (e.bip_valid) begin
+      m_s_ne[t] = sat16(m_s_ne[t] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
+      for (int d = 0; d < 2; d++)
+      m_s_ber[t][d].count = (m_s_ber[t][d].count + int'(e.bip_err) > 1023) ? 1023 :
+          m_s_ber[t][d].count + int'(e.bip_err);
+    end
+    m_s_change[t] |= old ^ m_s_status(t);
+  endtask
+
+  // Second close: dDEG, RFI persistence and age expiry
+  task automatic model_trib_second(int unsigned t);
+    logic [STAT_W-1:0] old;
+    old = m_s_status(t);
+    persist(m_s_deg_run[t], m_s_sdh_deg[t], m_s_ne[t] >= m_degthr, m_degm, m_degm);
+    persist(m_s_rfi_run[t], m_s_rfi[t], m_s_rdi_seen[t] || m_t_rdi(m_s_def[t], m_s_prov[t][0]),
+            RFI_SET, RFI_CLEAR);
+    if (m_s_present[t] && !m_s_seen[t]) begin
+      m_s_present[t] = 1'b0;
+      m_s_def[t]     = '0;
+      m_s_rfi[t]     = 1'b0;
+      m_s_rfi_run[t] = 0;
+    end
+    m_s_seen[t]     = 1'b0;
+    m_s_rdi_seen[t] = 1'b0;
+    m_s_ne[t]       = 0;
+    m_s_change[t] |= old ^ m_s_status(t);
+  endtask
+
+  // Protection events of tributaries: each one a change of what was last
+  // sent for the tributary
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && prot.valid && prot.layer == LAYER_LP) begin
+      if (int'(prot.chan) >= TRIB_NUM) fail($sformatf("event of tributary %0d", prot.chan));
+      if (back_on && {prot.sd, prot.sf} == m_s_sent[prot.chan])
+        fail($sformatf("tributary %0d event repeats %b", prot.chan, {prot.sd, prot.sf}));
+      if (back_on) m_s_sent[prot.chan] = {prot.sd, prot.sf};
+      trib_events++;
+    end
+  end
+
+  // Tributary status and change accesses wait for a free cycle of the lane
+  task automatic host_trib(input logic write, input int unsigned addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata);
+    int unsigned wait_cycles;
+    win_req       = '0;
+    win_req.req   = 1'b1;
+    win_req.write = write;
+    win_req.addr  = WIN_AW'(addr);
+    win_req.wdata = wdata;
+    wait_cycles   = 0;
+    do begin
+      step();
+      wait_cycles++;
+      if (wait_cycles > LANE_TRIBS + 8) fail($sformatf("no ack for address %h", addr));
+    end while (!win_rsp.ack);
+    if (win_rsp.err) fail($sformatf("access to %h answered err", addr));
+    if (wait_cycles > trib_ack_max) trib_ack_max = wait_cycles;
+    rdata = win_rsp.rdata;
+    step();
+    win_req = '0;
+    step();
+  endtask
+
+  task automatic check_trib_state(int unsigned t, string where);
+    logic [31:0] rdata;
+    host_trib(1'b0, A_TSTATUS + t, '0, rdata);
+    if (rdata !== m_s_word(t))
+      fail($sformatf("%s: tributary %0d status %h expected %h", where, t, rdata, m_s_word(t)));
+    host_trib(1'b0, A_TCHANGE + t, '0, rdata);
+    if (rdata !== 32'(m_s_change[t]))
+      fail($sformatf("%s: tributary %0d change %h expected %h", where, t, rdata, m_s_change[t]));
+  endtask
+
+  task automatic check_trib_events(string where);
+    for (int unsigned t = 0; t < TRIB_NUM; t++) begin
+      if (m_s_sent[t] !== {m_s_present[t] & m_s_deg(t), m_s_sf(t)})
+        fail($sformatf(
+             "%s: tributary %0d last event %b expected %b",
+             where,
+             t,
+             m_s_sent[t],
+             {
+               m_s_present[t] & m_s_deg(t), m_s_sf(t)
+             }
+             ));
+    end
+  endtask
+
+  function automatic int unsigned m_next_source(logic [STAT_W-1:0] mask);
+    for (int unsigned t = 0; t < TRIB_NUM; t++) if ((m_s_change[t] & mask) != 0) return t;
+    return TRIB_NUM;
+  endfunction
+
+  // Walks the tree from irq to the change word of each source, four reads
+  // a source, and clears the source
+  task automatic trib_irq_walk(input logic [STAT_W-1:0] mask, input int unsigned sources);
+    logic        [31:0] rdata;
+    int unsigned        t;
+    int unsigned        reads;
+    for (int unsigned k = 0; k < sources; k++) begin
+      t     = m_next_source(mask);
+      reads = 1;
+      if (irq !== (t < TRIB_NUM)) fail($sformatf("irq %b with next source %0d", irq, t));
+      if (t == TRIB_NUM) break;
+      host_read(A_SUMMARY, rdata);
+      reads++;
+      if (rdata[2] !== 1'b1) fail("summary bit 2 clear with a tributary source");
+      host_read(A_TRIB_NEXT, rdata);
+      reads++;
+      if (rdata !== ((32'd1 << 31) | 32'(t)))
+        fail($sformatf("TRIB_NEXT %h expected tributary %0d", rdata, t));
+      host_trib(1'b0, A_TCHANGE + t, '0, rdata);
+      reads++;
+      if (rdata !== 32'(m_s_change[t]))
+        fail($sformatf("walk: tributary %0d change %h expected %h", t, rdata, m_s_change[t]));
+      host_trib(1'b1, A_TCHANGE + t, rdata, rdata);
+      m_s_change[t] = '0;
+      if (reads != 4) fail("source not reached in four reads");
+      settle(4);
+    end
+  endtask
+
+  // Defect table: records at four a cycle and at random, clears, status and
+  // change words, SF events and the interrupt walk, both standards
+  task automatic test_trib_state();
+    logic        [31:0] rdata;
+    int unsigned        t;
+    int unsigned        stride;
+    model_back_reset();
+    trib_ack_max = 0;
+    stride       = (STS_NUM == 48) ? 1 : 7;
+    host_write(A_MASK_LP, 32'h3ffff);
+    for (int unsigned round = 0; round < 4; round++) begin
+      // a change of standard reaches every status at the entry's next visit
+      model_trib_mode(round[0]);
+      cfg_glob.sdh = m_sdh;
+      back_idle(2 * TRIB_NUM + 64);
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : 7'($urandom());
+
+      // every tributary once at four records a cycle, with a status read
+      // waiting behind the burst
+      fork
+        begin
+          for (int unsigned e = 0; e < LANE_TRIBS; e++) begin
+            clear_inputs();
+            for (int unsigned l = 0; l < LANE_NUM; l++)
+            lpm_ev[l] = make_lp(lane_trib(l, e), random_defect(), 0);
+            step();
+          end
+          lpm_ev = '0;
+        end
+        begin
+          repeat (20) step();
+          host_trib(1'b0, A_TSTATUS + lane_trib(2, LANE_TRIBS - 1), '0, rdata);
+        end
+      join
+      back_idle(4);
+
+      // random records and clears
+      for (int unsigned i = 0; i < 3000; i++) begin
+        clear_inputs();
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          lpm_ev[l] = '0;
+          if ($urandom_range(2) == 0) begin
+            t              = random_trib(l);
+            lpm_ev[l]      = make_lp(t < TRIB_NUM ? t : 0, random_defect(), 0);
+            lpm_ev[l].chan = CHAN_W'(t);
+          end
+        end
+        case ($urandom_range(
+            300
+        ))
+          0: begin
+            lpi_clr.valid = 1'b1;
+            lpi_clr.kind  = CLR_VTG;
+            lpi_clr.slot  = SLOT_W'(int'(lpm_ev[0].chan) / 28);
+            lpi_clr.group = 3'($urandom_range(6));
+          end
+          1: begin
+            lpi_clr.valid = 1'b1;
+            lpi_clr.kind  = CLR_TUG3;
+            lpi_clr.slot  = SLOT_W'($urandom_range(STS_NUM - 1));
+          end
+          2: begin
+            hpi_clr.valid = 1'b1;
+            hpi_clr.kind  = CLR_STS3;
+            hpi_clr.slot  = SLOT_W'($urandom_range(GROUP_NUM - 1));
+          end
+          default: ;
+        endcase
+        back_step();
+      end
+
+      // a sweep applies the clears and the mode and sends the events
+      back_idle(2 * TRIB_NUM + 64);
+      check_trib_events($sformatf("round %0d", round));
+      for (int unsigned u = round % stride; u < TRIB_NUM; u += stride) check_trib_state(u, "table");
+      trib_irq_walk(18'h3ffff, 24);
+      back_idle(8);
+    end
+
+    // the mask selects the change bits that count
+    host_write(A_MASK_LP, 32'(1 << DEF_LP_AIS));
+    back_idle(2 * TRIB_NUM + 64);
+    trib_irq_walk(18'(1 << DEF_LP_AIS), 16);
+    host(1'b0, A_TSTATUS + TRIB_NUM, '0, rdata, err_flag);
+    if (!err_flag) fail("status beyond the table without err");
+    host(1'b0, A_TCHANGE + TRIB_NUM, '0, rdata, err_flag);
+    if (!err_flag) fail("change beyond the table without err");
+    $display("FIGURE dcpm_trib_ack_max %0d", trib_ack_max);
+    $display("FIGURE dcpm_trib_events %0d", trib_events);
+  endtask
+
+  // Tributaries checked by the second and window tests, one per lane
+  function automatic int unsigned probe_trib(int unsigned l);
+    return lane_trib(l, (LANE_TRIBS - 1) * l / 3);
+  endfunction
+
+  // One second of records for the probe tributaries, then the tick
+  task automatic trib_second(input int unsigned errored[LANE_NUM], input logic [KEEP_W-1:0] d,
+                             input logic [LANE_NUM-1:0] silent);
+    for (int unsigned k = 0; k < 40; k++) begin
+      clear_inputs();
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        lpm_ev[l] = '0;
+        if (!silent[l]) lpm_ev[l] = make_lp(probe_trib(l), d, (k < errored[l]) ? 1 : 0);
+      end
+      back_step();
+      lpm_ev = '0;
+      back_step();
+    end
+    back_idle(4);
+    tick.sec = 1'b1;
+    back_step();
+    back_idle(2 * TRIB_NUM + 64);
+  endtask
+
+  // SDH dDEG, RFI and age expiry of tributaries from the second counts
+  task automatic test_trib_seconds();
+    int unsigned errored[LANE_NUM];
+    model_back_reset();
+    m_sdh        = 1'b1;
+    cfg_glob.sdh = 1'b1;
+    m_degthr     = 5;
+    m_degm       = 3;
+    host_write(A_DEG_LP, 32'h30005);
+    host_write(A_MASK_LP, 32'h3ffff);
+
+    // errored blocks per second around DEGTHR
+    for (int unsigned sec = 0; sec < 12; sec++) begin
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        errored[l] = (((sec + l) % 7) < 4) ? 4 + $urandom_range(3) : $urandom_range(4);
+      end
+      trib_second(errored, '0, '0);
+      for (int unsigned l = 0; l < LANE_NUM; l++) check_trib_state(probe_trib(l), "dDEG");
+      check_trib_events("dDEG");
+    end
+
+    // RFI after three seconds with RDI and gone ten seconds after
+    for (int unsigned l = 0; l < LANE_NUM; l++) errored[l] = 0;
+    for (int unsigned sec = 0; sec < 16; sec++) begin
+      logic [KEEP_W-1:0] d;
+      d = '0;
+      if (sec < 4) d[DEF_LP_AIS] = 1'b1;
+      else if (sec < 6) d[DEF_LP_UNEQ] = 1'b1;
+      trib_second(errored, d, '0);
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        trib_req[l]       = '0;
+        trib_req[l].valid = 1'b1;
+        trib_req[l].chan  = CHAN_W'(probe_trib(l));
+      end
+      back_step();
+      back_idle(3);
+      check_trib_state(probe_trib(sec % LANE_NUM), "RFI");
+    end
+
+    // a tributary without records is dropped at the end of a second
+    trib_second(errored, '0, 4'b0101);
+    trib_second(errored, '0, 4'b0101);
+    for (int unsigned l = 0; l < LANE_NUM; l++) check_trib_state(probe_trib(l), "age");
+    check_trib_events("age");
+  endtask
+
+  // SONET dEXC and dDEG of tributaries by the window, 10^-3 then 10^-5
+  task automatic test_trib_ber();
+    localparam int unsigned FRAME_CYCLES = 40;
+    localparam int unsigned BLOCK = 56;
+    int unsigned frames;
+    int unsigned blocks;
+    model_back_reset();
+    m_sdh        = 1'b0;
+    cfg_glob.sdh = 1'b0;
+    host_write(A_BER_LP, 32'h33);
+    host_write(A_MASK_LP, 32'h3ffff);
+    frames = 0;
+    blocks = 0;
+    for (int unsigned n = 0; n < 34 * BLOCK; n++) begin
+      // one record per multiframe, with V5 violations drawn at the ratio
+      for (int unsigned c = 0; c < FRAME_CYCLES; c++) begin
+        clear_inputs();
+        lpm_ev = '0;
+        if (c == 10 && n % 4 == 0) begin
+          for (int unsigned l = 0; l < LANE_NUM; l++)
+          lpm_ev[l] = make_lp(probe_trib(l), '0, bip_draw(2, 416, (blocks < 12) ? 3 : 5));
+        end
+        if (c == FRAME_CYCLES - 1) tick.sys_frame = 1'b1;
+        back_step();
+      end
+      clear_inputs();
+      frames++;
+      if (frames == BLOCK) begin
+        frames = 0;
+        blocks++;
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          for (int d = 0; d < 2; d++) ber_close(m_s_ber[probe_trib(l)][d], 32, 16);
+          // the status read closes the block of its tributary
+          check_trib_state(probe_trib(l), $sformatf("block %0d", blocks));
+        end
+      end
+    end
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      if (m_s_ber[probe_trib(l)][0].state) fail("dEXC not cleared at 10^-5");
+    end
+    check_trib_events("window");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2091,6 +2572,9 @@ module tb_dcpm;
       "trib_actions": test_trib_actions();
       "trib_full":    test_trib_full();
       "trib_pm":      test_trib_pm();
+      "trib_state":   test_trib_state();
+      "trib_seconds": test_trib_seconds();
+      "trib_ber":     test_trib_ber();
       default:        fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");

@@ -1,0 +1,128 @@
+// =============================================================================
+// fzo_dcpm_pkg.sv : correlator error-rate and persistence rules
+// =============================================================================
+
+package fzo_dcpm_pkg;
+
+  localparam int unsigned BER_BLOCK_W = 26;
+  localparam int unsigned BER_COUNT_W = 10;
+  localparam int unsigned BER_SUM_W = 13;
+  localparam int unsigned RUN_W = 4;
+
+  typedef enum logic [1:0] {
+    BER_B3 = 2'd0,
+    BER_B2 = 2'd1,
+    BER_V5 = 2'd2
+  } ber_kind_e;
+
+  typedef struct packed {
+    logic [BER_BLOCK_W-1:0] block;
+    logic [BER_SUM_W-1:0]   set;
+    logic [BER_SUM_W-1:0]   clear;
+  } ber_rule_t;
+
+  // ===========================================================================
+  // Window rules
+  // ===========================================================================
+
+  // Block length in system frames and window thresholds per x. The window
+  // sum settles near 64 at a ratio of 10^-x, so declaring at half and
+  // clearing at a quarter of it separates 10^-x from 10^-(x+1). V5 blocks
+  // are whole multiframes of a VT1.5, 416 bits per BIP-2 parity bit.
+  function automatic ber_rule_t ber_rule(ber_kind_e kind, int unsigned sts_num, logic [3:0] x);
+    logic [3:0] xc;
+    xc = (x < 4'd3) ? 4'd3 : ((x > 4'd9) ? 4'd9 : x);
+    if (kind == BER_B3) begin
+      case (xc)
+        4'd3:    return '{block: 26'd3, set: 13'd37, clear: 13'd18};
+        4'd4:    return '{block: 26'd14, set: 13'd32, clear: 13'd16};
+        4'd5:    return '{block: 26'd129, set: 13'd32, clear: 13'd16};
+        4'd6:    return '{block: 26'd1278, set: 13'd32, clear: 13'd16};
+        4'd7:    return '{block: 26'd12772, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd127715, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd1277140, set: 13'd32, clear: 13'd16};
+      endcase
+    end else if (kind == BER_V5) begin
+      case (xc)
+        4'd3:    return '{block: 26'd56, set: 13'd32, clear: 13'd16};
+        4'd4:    return '{block: 26'd400, set: 13'd32, clear: 13'd16};
+        4'd5:    return '{block: 26'd3864, set: 13'd32, clear: 13'd16};
+        4'd6:    return '{block: 26'd38476, set: 13'd32, clear: 13'd16};
+        4'd7:    return '{block: 26'd384632, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd3846168, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd38461552, set: 13'd32, clear: 13'd16};
+      endcase
+    end else if (sts_num == 48) begin
+      case (xc)
+        4'd3:    return '{block: 26'd1, set: 13'd613, clear: 13'd306};
+        4'd4:    return '{block: 26'd1, set: 13'd113, clear: 13'd56};
+        4'd5:    return '{block: 26'd3, set: 13'd36, clear: 13'd18};
+        4'd6:    return '{block: 26'd26, set: 13'd32, clear: 13'd16};
+        4'd7:    return '{block: 26'd260, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd2601, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd26009, set: 13'd32, clear: 13'd16};
+      endcase
+    end else begin
+      case (xc)
+        4'd3:    return '{block: 26'd1, set: 13'd2454, clear: 13'd1227};
+        4'd4:    return '{block: 26'd1, set: 13'd454, clear: 13'd227};
+        4'd5:    return '{block: 26'd1, set: 13'd48, clear: 13'd24};
+        4'd6:    return '{block: 26'd7, set: 13'd34, clear: 13'd17};
+        4'd7:    return '{block: 26'd65, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd650, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd6502, set: 13'd32, clear: 13'd16};
+      endcase
+    end
+  endfunction
+
+  // ===========================================================================
+  // Window steps
+  // ===========================================================================
+
+  function automatic logic [BER_SUM_W-1:0] ber_close(logic [BER_SUM_W-1:0] sum,
+                                                     logic [BER_COUNT_W-1:0] count);
+    return sum - (sum >> 3) + BER_SUM_W'(count);
+  endfunction
+
+  function automatic logic ber_judge(logic [BER_SUM_W-1:0] sum, logic state,
+                                     logic [BER_SUM_W-1:0] set, logic [BER_SUM_W-1:0] clear);
+    if (sum >= set) begin
+      return 1'b1;
+    end else if (sum < clear) begin
+      return 1'b0;
+    end
+    return state;
+  endfunction
+
+  function automatic logic [BER_COUNT_W-1:0] ber_add(logic [BER_COUNT_W-1:0] count,
+                                                     logic [BER_COUNT_W-1:0] amount);
+    logic [BER_COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, amount};
+    return sum[BER_COUNT_W] ? '1 : sum[BER_COUNT_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Persistence
+  // ===========================================================================
+
+  function automatic logic [3:0] degm_clamp(logic [3:0] degm);
+    return (degm < 4'd2) ? 4'd2 : ((degm > 4'd10) ? 4'd10 : degm);
+  endfunction
+
+  // The run counts evaluations that disagree with the state and restarts on
+  // one that agrees. The state flips when the run reaches the length given
+  // for the new state.
+  function automatic logic [RUN_W:0] persist_step(logic [RUN_W-1:0] run, logic state, logic bad,
+                                                  logic [RUN_W-1:0] set_len,
+                                                  logic [RUN_W-1:0] clear_len);
+    logic [RUN_W-1:0] length;
+    length = state ? clear_len : set_len;
+    if (bad == state) begin
+      return {RUN_W'(0), state};
+    end else if (run + 1'b1 >= length) begin
+      return {RUN_W'(0), bad};
+    end
+    return {run + 1'b1, state};
+  endfunction
+
+endpackage

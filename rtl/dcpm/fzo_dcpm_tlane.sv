@@ -1,0 +1,520 @@
+// =============================================================================
+// fzo_dcpm_tlane.sv : tributary defect table of one lane
+// =============================================================================
+
+module fzo_dcpm_tlane
+  import fzo_pkg::*;
+  import fzo_dcpm_pkg::*;
+#(
+    parameter  int unsigned STS_NUM    = 192,
+    parameter  int unsigned LANE       = 0,
+    localparam int unsigned SLOT_NUM   = STS_NUM / LANE_NUM,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOT_NUM),
+    localparam int unsigned MEMBER_W   = 5,
+    localparam int unsigned ENTRY_NUM  = SLOT_NUM * TRIB_PER_STS,
+    localparam int unsigned ENTRY_W    = $clog2(ENTRY_NUM),
+    localparam int unsigned KEEP_W     = DEF_LP_INIT + 1,
+    localparam int unsigned STAT_W     = 18,
+    localparam int unsigned PM_W       = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sdh_i,
+    input logic line_live_i,
+
+    // second and block numbers, rules and mask
+    input logic                   sec_tag_i,
+    input logic      [       1:0] blk_tag_i,
+    input ber_rule_t [       1:0] ber_rule_i,
+    input logic      [  PM_W-1:0] degthr_i,
+    input logic      [ RUN_W-1:0] degm_i,
+    input logic      [STAT_W-1:0] mask_i,
+
+    // record of this lane, one cycle after the input
+    input logic                        rec_valid_i,
+    input logic      [ SLOT_IDX_W-1:0] rec_slot_i,
+    input logic      [   MEMBER_W-1:0] rec_member_i,
+    input fzo_trib_t                   rec_trib_i,
+    input logic      [     KEEP_W-1:0] rec_defect_i,
+    input fzo_prov_t                   rec_prov_i,
+    input logic      [       PM_W-1:0] rec_ne_i,
+    input logic      [BER_COUNT_W-1:0] rec_bip_i,
+
+    // channel clears of this lane's slots
+    input logic [SLOT_NUM-1:0]                 slot_clear_i,
+    input logic [SLOT_NUM-1:0][VT_GRP_NUM-1:0] group_clear_i,
+
+    // host status and change access, held until issued
+    input  logic                    host_req_i,
+    input  logic                    host_write_i,
+    input  logic                    host_change_i,
+    input  logic      [ENTRY_W-1:0] host_entry_i,
+    input  fzo_trib_t               host_trib_i,
+    input  logic      [ STAT_W-1:0] host_wmask_i,
+    output logic                    host_issue_o,
+    output logic                    host_done_o,
+    output logic      [       31:0] host_rdata_o,
+
+    // sweep slot and protection grant, one lane per cycle
+    input  logic      sweep_slot_i,
+    input  logic      grant_i,
+    output fzo_prot_t event_o,
+
+    output logic [ENTRY_NUM-1:0] leaf_o,
+    output logic [ENTRY_NUM-1:0] rfi_o,
+    output logic                 init_busy_o
+);
+
+  localparam logic [RUN_W-1:0] RFI_SET_SECONDS = 4'd3;
+  localparam logic [RUN_W-1:0] RFI_CLEAR_SECONDS = 4'd10;
+  localparam int unsigned SLOT_STRIDE = LANE_NUM * TRIB_PER_STS;
+
+  typedef struct packed {
+    logic [KEEP_W-1:0]           defect;
+    fzo_prov_t                   prov;
+    logic                        present;
+    logic                        seen;
+    logic                        rdi_seen;
+    logic                        sf;
+    logic                        sd;
+    logic                        exc;
+    logic                        deg;
+    logic [STAT_W-1:0]           change;
+    logic                        sent_sf;
+    logic                        sent_sd;
+    logic                        rfi;
+    logic [RUN_W-1:0]            rfi_run;
+    logic                        sdh_deg;
+    logic [RUN_W-1:0]            deg_run;
+    logic [PM_W-1:0]             ne_sec;
+    logic                        sec_tag;
+    logic [1:0]                  blk_tag;
+    logic [1:0][BER_COUNT_W-1:0] ber_count;
+    logic [1:0][BER_SUM_W-1:0]   ber_sum;
+    logic [1:0]                  ber_state;
+  } tstate_t;
+
+  localparam int unsigned STATE_W = $bits(tstate_t);
+
+  // ===========================================================================
+  // Defect rules
+  // ===========================================================================
+
+  function automatic logic server_defect(logic [KEEP_W-1:0] defect);
+    return defect[DEF_LP_AIS] | defect[DEF_LP_LOP] | defect[DEF_LP_SRV] | defect[DEF_LP_INIT];
+  endfunction
+
+  function automatic logic signal_fail(logic [KEEP_W-1:0] defect, logic nim, logic sdh);
+    logic by_mode;
+    case ({
+      sdh, nim
+    })
+      2'b10:   by_mode = defect[DEF_LP_UNEQ] | defect[DEF_LP_TIM] | defect[DEF_LP_PLM];
+      2'b11:   by_mode = defect[DEF_LP_UNEQ] | defect[DEF_LP_TIM] | defect[DEF_LP_VCAIS];
+      2'b00:   by_mode = defect[DEF_LP_PLM];
+      default: by_mode = defect[DEF_LP_UNEQ];
+    endcase
+    return server_defect(defect) | by_mode;
+  endfunction
+
+  // RDI-V level of a PT tributary, as sent back
+  function automatic logic rdi_level(logic [KEEP_W-1:0] defect, logic nim, logic sdh);
+    return !nim && (server_defect(defect) || (sdh && (defect[DEF_LP_UNEQ] || defect[DEF_LP_TIM])));
+  endfunction
+
+  function automatic logic [PM_W-1:0] add_sat(logic [PM_W-1:0] base, logic [PM_W-1:0] amount);
+    logic [PM_W:0] sum;
+    sum = {1'b0, base} + {1'b0, amount};
+    return sum[PM_W] ? '1 : sum[PM_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Reset sweep
+  // ===========================================================================
+
+  logic               init_busy_q;
+  logic [ENTRY_W-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + ENTRY_W'(1);
+      if (32'(init_addr_q) == ENTRY_NUM - 1) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy_o = init_busy_q;
+
+  // ===========================================================================
+  // Issue: record, host access or sweep
+  // ===========================================================================
+
+  logic                       rec_take;
+  logic                       host_take;
+  logic                       sweep_take;
+  logic                       op_take;
+  logic                       rec_drop;
+  logic      [   ENTRY_W-1:0] rec_entry;
+  logic      [   ENTRY_W-1:0] op_entry;
+  fzo_trib_t                  op_trib;
+  logic      [   ENTRY_W-1:0] sweep_entry_q;
+  logic      [SLOT_IDX_W-1:0] sweep_slot_q;
+  logic      [  MEMBER_W-1:0] sweep_member_q;
+  fzo_trib_t                  sweep_trib;
+
+  assign rec_entry = ENTRY_W'(rec_slot_i) * ENTRY_W'(TRIB_PER_STS) + ENTRY_W'(rec_member_i);
+  assign rec_take = rec_valid_i && !init_busy_q;
+  assign host_take = host_req_i && !rec_valid_i && !init_busy_q;
+  assign sweep_take = sweep_slot_i && !rec_valid_i && !host_req_i && !init_busy_q;
+  assign op_take = rec_take || host_take || sweep_take;
+  assign host_issue_o = host_take;
+
+  // A record that meets the clear of its slot or group is dropped, because it
+  // can still belong to the structure before the change.
+  assign rec_drop = slot_clear_i[rec_slot_i] || group_clear_i[rec_slot_i][rec_member_i[4:2]];
+
+  assign sweep_trib = TRIB_W'(sweep_slot_q) * TRIB_W'(SLOT_STRIDE) +
+      TRIB_W'(LANE * TRIB_PER_STS) + TRIB_W'(sweep_member_q);
+
+  always_comb begin
+    if (rec_valid_i) begin
+      op_entry = rec_entry;
+      op_trib  = rec_trib_i;
+    end else if (host_req_i) begin
+      op_entry = host_entry_i;
+      op_trib  = host_trib_i;
+    end else begin
+      op_entry = sweep_entry_q;
+      op_trib  = sweep_trib;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_entry_q  <= '0;
+      sweep_slot_q   <= '0;
+      sweep_member_q <= '0;
+    end else if (sweep_take) begin
+      if (32'(sweep_entry_q) == ENTRY_NUM - 1) begin
+        sweep_entry_q  <= '0;
+        sweep_slot_q   <= '0;
+        sweep_member_q <= '0;
+      end else if (32'(sweep_member_q) == TRIB_PER_STS - 1) begin
+        sweep_entry_q  <= sweep_entry_q + ENTRY_W'(1);
+        sweep_slot_q   <= sweep_slot_q + SLOT_IDX_W'(1);
+        sweep_member_q <= '0;
+      end else begin
+        sweep_entry_q  <= sweep_entry_q + ENTRY_W'(1);
+        sweep_member_q <= sweep_member_q + MEMBER_W'(1);
+      end
+    end
+  end
+
+  logic                        op_valid_q1;
+  logic                        op_rec_q1;
+  logic                        op_drop_q1;
+  logic                        op_host_q1;
+  logic                        op_write_q1;
+  logic                        op_change_q1;
+  logic      [     STAT_W-1:0] op_wmask_q1;
+  logic      [    ENTRY_W-1:0] op_entry_q1;
+  fzo_trib_t                   op_trib_q1;
+  logic                        op_sec_q1;
+  logic      [            1:0] op_blk_q1;
+  logic      [     KEEP_W-1:0] rec_defect_q1;
+  fzo_prov_t                   rec_prov_q1;
+  logic      [       PM_W-1:0] rec_ne_q1;
+  logic      [BER_COUNT_W-1:0] rec_bip_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q1 <= 1'b0;
+      op_rec_q1   <= 1'b0;
+      op_host_q1  <= 1'b0;
+    end else begin
+      op_valid_q1 <= op_take;
+      op_rec_q1   <= rec_take;
+      op_host_q1  <= host_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_drop_q1    <= 1'b0;
+      op_write_q1   <= 1'b0;
+      op_change_q1  <= 1'b0;
+      op_wmask_q1   <= '0;
+      op_entry_q1   <= '0;
+      op_trib_q1    <= '0;
+      op_sec_q1     <= 1'b0;
+      op_blk_q1     <= '0;
+      rec_defect_q1 <= '0;
+      rec_prov_q1   <= '0;
+      rec_ne_q1     <= '0;
+      rec_bip_q1    <= '0;
+    end else if (op_take) begin
+      op_drop_q1    <= rec_drop;
+      op_write_q1   <= host_write_i;
+      op_change_q1  <= host_change_i;
+      op_wmask_q1   <= host_wmask_i;
+      op_entry_q1   <= op_entry;
+      op_trib_q1    <= op_trib;
+      op_sec_q1     <= sec_tag_i;
+      op_blk_q1     <= blk_tag_i;
+      rec_defect_q1 <= rec_defect_i;
+      rec_prov_q1   <= rec_prov_i;
+      rec_ne_q1     <= rec_ne_i;
+      rec_bip_q1    <= rec_bip_i;
+    end
+  end
+
+  // ===========================================================================
+  // Pending clears
+  // ===========================================================================
+
+  // A clear marks every entry of its slot or group, and the next visit of
+  // each entry applies it.
+  logic [ENTRY_NUM-1:0] pending_q;
+
+  for (genvar e = 0; e < ENTRY_NUM; e++) begin : g_pending
+    localparam int unsigned SLOT = e / TRIB_PER_STS;
+    localparam int unsigned GROUP = (e % TRIB_PER_STS) / 4;
+
+    logic hit;
+    logic used;
+
+    assign hit  = slot_clear_i[SLOT] || group_clear_i[SLOT][GROUP];
+    assign used = op_valid_q1 && (32'(op_entry_q1) == e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[e] <= 1'b0;
+      end else if (hit || used) begin
+        pending_q[e] <= hit;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Update
+  // ===========================================================================
+
+  logic    [STATE_W-1:0] ram_rdata;
+  tstate_t               base;
+  tstate_t               word;
+  tstate_t               update;
+  logic    [ STAT_W-1:0] old_status;
+  logic    [ STAT_W-1:0] new_status;
+  logic    [ STAT_W-1:0] change_set;
+  logic                  cleared;
+  logic                  dropped;
+  logic                  event_valid;
+  logic                  last_valid_q;
+  logic    [ENTRY_W-1:0] last_entry_q;
+  tstate_t               last_word_q;
+
+  // The RAM misses a write made in the cycle of the read, so the last write
+  // replaces the RAM data for the same entry.
+  assign base = (last_valid_q && (last_entry_q == op_entry_q1)) ? last_word_q : tstate_t'(ram_rdata);
+  assign old_status = {base.deg, base.exc, base.sd, base.sf, base.defect};
+
+  logic [RUN_W:0] step;
+
+  always_comb begin
+    word        = base;
+    step        = '0;
+    new_status  = '0;
+    event_valid = 1'b0;
+    update      = '0;
+    change_set  = '0;
+    cleared     = pending_q[op_entry_q1];
+    dropped     = 1'b0;
+
+    // channel clear
+    if (cleared) begin
+      word.defect    = '0;
+      word.prov      = '0;
+      word.present   = 1'b0;
+      word.seen      = 1'b0;
+      word.rdi_seen  = 1'b0;
+      word.rfi       = 1'b0;
+      word.rfi_run   = '0;
+      word.sdh_deg   = 1'b0;
+      word.deg_run   = '0;
+      word.ber_count = '0;
+      word.ber_sum   = '0;
+      word.ber_state = '0;
+    end
+
+    // second close
+    if (word.sec_tag != op_sec_q1) begin
+      step = persist_step(word.deg_run, word.sdh_deg, word.ne_sec >= degthr_i, degm_i, degm_i);
+      {word.deg_run, word.sdh_deg} = step;
+      step = persist_step(
+        word.rfi_run,
+        word.rfi,
+        word.rdi_seen || rdi_level(
+          word.defect, word.prov.nim, sdh_i
+        ),
+        RFI_SET_SECONDS,
+        RFI_CLEAR_SECONDS
+      );
+      {word.rfi_run, word.rfi} = step;
+      if (word.present && !word.seen && line_live_i) begin
+        dropped      = 1'b1;
+        word.present = 1'b0;
+        word.defect  = '0;
+        word.rfi     = 1'b0;
+        word.rfi_run = '0;
+      end
+      word.seen     = 1'b0;
+      word.rdi_seen = 1'b0;
+      word.ne_sec   = '0;
+      word.sec_tag  = op_sec_q1;
+    end
+
+    // block close, dEXC in detector 0 and dDEG in detector 1
+    for (int d = 0; d < 2; d++) begin
+      if (word.blk_tag[d] != op_blk_q1[d]) begin
+        word.ber_sum[d] = ber_close(word.ber_sum[d], word.ber_count[d]);
+        word.ber_state[d] =
+            ber_judge(word.ber_sum[d], word.ber_state[d], ber_rule_i[d].set, ber_rule_i[d].clear);
+        word.ber_count[d] = '0;
+        word.blk_tag[d] = op_blk_q1[d];
+      end
+    end
+
+    // record
+    if (op_rec_q1 && !op_drop_q1) begin
+      word.defect   = rec_defect_q1;
+      word.prov     = rec_prov_q1;
+      word.present  = 1'b1;
+      word.seen     = 1'b1;
+      word.rdi_seen = word.rdi_seen || rdi_level(rec_defect_q1, rec_prov_q1.nim, sdh_i);
+      word.ne_sec   = add_sat(word.ne_sec, rec_ne_q1);
+      for (int d = 0; d < 2; d++) begin
+        word.ber_count[d] = ber_add(word.ber_count[d], rec_bip_q1);
+      end
+    end
+
+    // status
+    word.exc   = !sdh_i && word.ber_state[0];
+    word.deg   = sdh_i ? word.sdh_deg : word.ber_state[1];
+    word.sf    = word.present && (word.exc || signal_fail(word.defect, word.prov.nim, sdh_i));
+    word.sd    = word.present && word.deg;
+    new_status = {word.deg, word.exc, word.sd, word.sf, word.defect};
+
+    // A clear or an age expiry takes the defects, SF and SD to 0 before the
+    // record of the same visit, so a bit that falls and rises again in one
+    // visit is still marked.
+    if (cleared) begin
+      change_set = old_status | new_status;
+    end else if (dropped) begin
+      change_set[STAT_W-3:0] = old_status[STAT_W-3:0] | new_status[STAT_W-3:0];
+      change_set[STAT_W-1:STAT_W-2] = old_status[STAT_W-1:STAT_W-2] ^ new_status[STAT_W-1:STAT_W-2];
+    end else begin
+      change_set = old_status ^ new_status;
+    end
+
+    // change bits, a change in the cycle of its clear stays set
+    word.change = word.change & ~((op_host_q1 && op_write_q1 && op_change_q1) ? op_wmask_q1 : '0);
+    word.change = word.change | change_set;
+
+    // protection event
+    event_valid = (word.sf != word.sent_sf) || (word.sd != word.sent_sd);
+    if (event_valid && grant_i) begin
+      word.sent_sf = word.sf;
+      word.sent_sd = word.sd;
+    end
+
+    update = word;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= op_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_entry_q <= '0;
+      last_word_q  <= '0;
+    end else if (op_valid_q1) begin
+      last_entry_q <= op_entry_q1;
+      last_word_q  <= update;
+    end
+  end
+
+  fzo_ram_1r1w #(
+      .DEPTH(ENTRY_NUM),
+      .WIDTH(STATE_W)
+  ) u_ram (
+      .clk      (clk),
+      .rd_en_i  (op_take),
+      .rd_addr_i(op_entry),
+      .rd_data_o(ram_rdata),
+      .wr_en_i  (init_busy_q || op_valid_q1),
+      .wr_addr_i(init_busy_q ? init_addr_q : op_entry_q1),
+      .wr_data_i(init_busy_q ? '0 : update)
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    event_o       = '0;
+    event_o.valid = op_valid_q1 && event_valid && grant_i;
+    event_o.layer = LAYER_LP;
+    event_o.chan  = op_trib_q1;
+    event_o.sf    = update.sf;
+    event_o.sd    = update.sd;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_done_o  <= 1'b0;
+      host_rdata_o <= '0;
+    end else begin
+      host_done_o <= op_valid_q1 && op_host_q1;
+      if (op_valid_q1 && op_host_q1) begin
+        if (op_change_q1) begin
+          host_rdata_o <= 32'(update.change);
+        end else begin
+          host_rdata_o <= {
+            (32 - STAT_W - 2 - $bits(fzo_prov_t))'(0),
+            update.prov,
+            update.present,
+            update.rfi,
+            new_status
+          };
+        end
+      end
+    end
+  end
+
+  // Interrupt leaves and RFI levels, one entry rewritten per visit
+  for (genvar e = 0; e < ENTRY_NUM; e++) begin : g_entry
+    logic hit;
+
+    assign hit = op_valid_q1 && (32'(op_entry_q1) == e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        leaf_o[e] <= 1'b0;
+        rfi_o[e]  <= 1'b0;
+      end else if (hit) begin
+        leaf_o[e] <= |(update.change & mask_i);
+        rfi_o[e]  <= update.rfi;
+      end
+    end
+  end
+
+endmodule
