@@ -933,8 +933,9 @@ trib_state (192)  Every tributary at four records a cycle with a status read
                   standards with and without NIM, then every status and change
                   word (every seventh in the default build), the last SF and
                   SD event of every tributary, and the interrupt walk
-trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI over sixteen
-                  seconds of AIS, UNEQ and clean seconds with lookups, age expiry
+trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI in each standard
+                  over sixteen seconds of AIS, UNEQ and clean seconds with lookups,
+                  age expiry
 trib_ber          SONET dEXC and dDEG of four tributaries at 10^-3 then 10^-5,
                   status after every block
 ================  ====================================================================

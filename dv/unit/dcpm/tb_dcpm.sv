@@ -2463,22 +2463,28 @@ module tb_dcpm;
       check_trib_events("dDEG");
     end
 
-    // RFI after three seconds with RDI and gone ten seconds after
+    // RFI after three seconds with RDI and gone ten seconds after, where UNEQ
+    // gives RDI in SDH only
     for (int unsigned l = 0; l < LANE_NUM; l++) errored[l] = 0;
-    for (int unsigned sec = 0; sec < 16; sec++) begin
-      logic [KEEP_W-1:0] d;
-      d = '0;
-      if (sec < 4) d[DEF_LP_AIS] = 1'b1;
-      else if (sec < 6) d[DEF_LP_UNEQ] = 1'b1;
-      trib_second(errored, d, '0);
-      for (int unsigned l = 0; l < LANE_NUM; l++) begin
-        trib_req[l]       = '0;
-        trib_req[l].valid = 1'b1;
-        trib_req[l].chan  = CHAN_W'(probe_trib(l));
+    for (int unsigned standard = 0; standard < 2; standard++) begin
+      model_trib_mode(!standard[0]);
+      cfg_glob.sdh = m_sdh;
+      back_idle(2 * TRIB_NUM + 64);
+      for (int unsigned sec = 0; sec < 16; sec++) begin
+        logic [KEEP_W-1:0] d;
+        d = '0;
+        if (sec < 4) d[DEF_LP_AIS] = 1'b1;
+        else if (sec < 6) d[DEF_LP_UNEQ] = 1'b1;
+        trib_second(errored, d, '0);
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          trib_req[l]       = '0;
+          trib_req[l].valid = 1'b1;
+          trib_req[l].chan  = CHAN_W'(probe_trib(l));
+        end
+        back_step();
+        back_idle(3);
+        check_trib_state(probe_trib(sec % LANE_NUM), "RFI");
       end
-      back_step();
-      back_idle(3);
-      check_trib_state(probe_trib(sec % LANE_NUM), "RFI");
     end
 
     // a tributary without records is dropped at the end of a second
@@ -2492,8 +2498,9 @@ module tb_dcpm;
   task automatic test_trib_ber();
     localparam int unsigned FRAME_CYCLES = 40;
     localparam int unsigned BLOCK = 56;
-    int unsigned frames;
-    int unsigned blocks;
+    int unsigned              frames;
+    int unsigned              blocks;
+    logic        [STAT_W-1:0] old_status;
     model_back_reset();
     m_sdh        = 1'b0;
     cfg_glob.sdh = 1'b0;
@@ -2519,7 +2526,9 @@ module tb_dcpm;
         frames = 0;
         blocks++;
         for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          old_status = m_s_status(probe_trib(l));
           for (int d = 0; d < 2; d++) ber_close(m_s_ber[probe_trib(l)][d], 32, 16);
+          m_s_change[probe_trib(l)] |= old_status ^ m_s_status(probe_trib(l));
           // the status read closes the block of its tributary
           check_trib_state(probe_trib(l), $sformatf("block %0d", blocks));
         end

@@ -68,8 +68,9 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   telecom bus, generated justification counts, re-centring on channel clears.
 - Defect correlator: consequent actions, SF/SD events and pins, one-second
   near-end and far-end counts in RAM-based count tables with a one-cycle bank
-  swap, SDH dDEG and SONET dEXC/dDEG, interrupt tree, a tributary AIS action
-  table and tributary one-second counts, and back-reporting of REI as pending
+  swap, SDH dDEG and SONET dEXC/dDEG, interrupt tree, a tributary defect table
+  in RAM with status, change bits, SF/SD, dDEG, dEXC and RFI-V, tributary AIS
+  actions and one-second counts, and back-reporting of REI as pending
   counts saturating at the field maximum and of RDI and ERDI levels for the
   line, every path and every tributary.
 - Transmit overhead generator: add bus on the system timing, the source's
@@ -84,9 +85,7 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
 - Host: APB4 with wait states and PSLVERR, a request handshake that neither
   reset can tear, global registers, one-second snapshots.
 
-The correlator's tributary defect table (status, interrupts, SF/SD, dDEG and
-dEXC per tributary) and the transmit J2, K4, Z7 and TU-3 path overhead are
-not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
+The transmit J2, K4, Z7 and TU-3 path overhead are not built yet. `doc/known_issues.rst` lists what is missing, the weaknesses
 left and every failing test.
 
 ## Build and test
