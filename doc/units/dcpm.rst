@@ -33,22 +33,22 @@ Unit" and both "Path" sections of the SDH/SONET comparison table.
 
 The unit is built from the files listed in the following table.
 
-=========================  ==================================================
-File                       Contents
-=========================  ==================================================
-``fzo_dcpm.sv``            Top of the unit, host window, interrupt summary
-``fzo_dcpm_line.sv``       RS and MS defects, line actions, SF and SD
-``fzo_dcpm_path.sv``       Path defect table, actions, SF and SD, changes
-``fzo_dcpm_prot.sv``       Protection change events
-``fzo_dcpm_pm.sv``         One-second count tables and dDEG sweep
-``fzo_dcpm_ber.sv``        SONET dEXC and dDEG window detectors
-``fzo_dcpm_degm.sv``       SDH dDEG from one-second counts
-``fzo_dcpm_back.sv``       Line and path REI counts, back-reporting lookups
-``fzo_dcpm_trib.sv``       Tributary actions, lookups, timers, host access
-``fzo_dcpm_tlane.sv``      Tributary defect table of one lane
-``fzo_dcpm_tfind.sv``      Lowest tributary with a masked change
-``fzo_dcpm_pkg.sv``        Window rules and persistence steps, shared
-=========================  ==================================================
+==========================  ==================================================
+File                        Contents
+==========================  ==================================================
+``fzo_dcpm.sv``             Top of the unit, host window, interrupt summary
+``fzo_dcpm_line.sv``        RS and MS defects, line actions, SF and SD
+``fzo_dcpm_path.sv``        Path defect table, actions, SF and SD, changes
+``fzo_dcpm_prot.sv``        Protection change events
+``fzo_dcpm_pm.sv``          One-second count tables and dDEG sweep
+``fzo_dcpm_ber.sv``         SONET dEXC and dDEG window detectors
+``fzo_dcpm_degm.sv``        SDH dDEG from one-second counts
+``fzo_dcpm_back.sv``        Line and path REI counts, back-reporting lookups
+``fzo_dcpm_trib.sv``        Tributary actions, lookups, timers, host access
+``fzo_dcpm_trib_lane.sv``   Tributary defect table of one lane
+``fzo_dcpm_trib_find.sv``   Lowest tributary with a masked change
+``fzo_dcpm_pkg.sv``         Window rules and persistence steps, shared
+==========================  ==================================================
 
 2 Ports
 =======

@@ -50,7 +50,7 @@ module fzo_dcpm_trib
     input  logic                   host_op_write_i,
     input  logic                   host_op_change_i,
     input  fzo_trib_t              host_op_trib_i,
-    input  logic      [STAT_W-1:0] host_op_wmask_i,
+    input  logic      [STAT_W-1:0] host_op_clear_mask_i,
     output logic                   host_op_done_o,
     output logic      [      31:0] host_op_rdata_o,
 
@@ -208,7 +208,7 @@ module fzo_dcpm_trib
   ber_rule_t [      1:0]                  ber_rule_q;
   logic      [      1:0][BER_BLOCK_W-1:0] frames_q;
   logic      [      1:0]                  block_end;
-  logic      [      1:0]                  blk_tag_q;
+  logic      [      1:0]                  block_tag_q;
   logic                                   sec_tag_q;
   logic      [RUN_W-1:0]                  degm;
 
@@ -228,11 +228,11 @@ module fzo_dcpm_trib
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        frames_q[d]  <= '0;
-        blk_tag_q[d] <= 1'b0;
+        frames_q[d]    <= '0;
+        block_tag_q[d] <= 1'b0;
       end else if (sys_frame_i) begin
-        frames_q[d]  <= block_end[d] ? '0 : frames_q[d] + 1'b1;
-        blk_tag_q[d] <= blk_tag_q[d] ^ block_end[d];
+        frames_q[d]    <= block_end[d] ? '0 : frames_q[d] + 1'b1;
+        block_tag_q[d] <= block_tag_q[d] ^ block_end[d];
       end
     end
   end
@@ -265,39 +265,39 @@ module fzo_dcpm_trib
   // Host status and change access
   // ===========================================================================
 
-  logic                           host_pend_q;
+  logic                           host_pending_q;
   logic                           host_write_q;
   logic                           host_change_q;
   logic      [  LANE_W-1:0]       host_op_lane_q;
   logic      [ ENTRY_W-1:0]       host_op_entry_q;
   fzo_trib_t                      host_op_trib_q;
-  logic      [  STAT_W-1:0]       host_wmask_q;
+  logic      [  STAT_W-1:0]       host_clear_mask_q;
   logic      [LANE_NUM-1:0]       lane_issue;
   logic      [LANE_NUM-1:0]       lane_done;
   logic      [LANE_NUM-1:0][31:0] lane_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_pend_q <= 1'b0;
+      host_pending_q <= 1'b0;
     end else if (host_op_i || (|lane_issue)) begin
-      host_pend_q <= host_op_i;
+      host_pending_q <= host_op_i;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_write_q    <= 1'b0;
-      host_change_q   <= 1'b0;
-      host_op_lane_q  <= '0;
-      host_op_entry_q <= '0;
-      host_op_trib_q  <= '0;
-      host_wmask_q    <= '0;
+      host_write_q      <= 1'b0;
+      host_change_q     <= 1'b0;
+      host_op_lane_q    <= '0;
+      host_op_entry_q   <= '0;
+      host_op_trib_q    <= '0;
+      host_clear_mask_q <= '0;
     end else if (host_op_i) begin
       host_write_q                      <= host_op_write_i;
       host_change_q                     <= host_op_change_i;
       {host_op_lane_q, host_op_entry_q} <= locate_host(host_op_trib_i);
       host_op_trib_q                    <= host_op_trib_i;
-      host_wmask_q                      <= host_op_wmask_i;
+      host_clear_mask_q                 <= host_op_clear_mask_i;
     end
   end
 
@@ -507,45 +507,45 @@ module fzo_dcpm_trib
     assign dcpm_tx_trib_rsp_o[l] = rsp_q2;
 
     // defect table
-    fzo_dcpm_tlane #(
+    fzo_dcpm_trib_lane #(
         .STS_NUM(STS_NUM),
         .LANE   (l)
     ) u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .sdh_i        (sdh_i),
-        .line_live_i  (line_live_i),
-        .sec_tag_i    (sec_tag_q),
-        .blk_tag_i    (blk_tag_q),
-        .ber_rule_i   (ber_rule_q),
-        .degthr_i     (deg_lp_i[PM_W-1:0]),
-        .degm_i       (degm),
-        .mask_i       (mask_lp_i),
-        .rec_valid_i  (rec_valid_q1),
-        .rec_slot_i   (rec_where_q1.slot_idx),
-        .rec_member_i (rec_where_q1.member),
-        .rec_trib_i   (rec_trib_q1),
-        .rec_defect_i (rec_defect_q1),
-        .rec_prov_i   (rec_prov_q1),
-        .rec_ne_i     (count_q1[0]),
-        .rec_bip_i    (rec_bip_q1),
-        .slot_clear_i (slot_clear),
-        .group_clear_i(group_clear),
-        .host_req_i   (host_pend_q && (host_op_lane_q == LANE_W'(l))),
-        .host_write_i (host_write_q),
-        .host_change_i(host_change_q),
-        .host_entry_i (host_op_entry_q),
-        .host_trib_i  (host_op_trib_q),
-        .host_wmask_i (host_wmask_q),
-        .host_issue_o (lane_issue[l]),
-        .host_done_o  (lane_done[l]),
-        .host_rdata_o (lane_rdata[l]),
-        .sweep_slot_i (token_q + LANE_W'(1) == LANE_W'(l)),
-        .grant_i      ((token_q == LANE_W'(l)) && !path_busy_i),
-        .event_o      (lane_event[l]),
-        .leaf_o       (lane_leaf[l]),
-        .rfi_o        (rfi_q),
-        .init_busy_o  (lane_init[l])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .sdh_i            (sdh_i),
+        .line_live_i      (line_live_i),
+        .sec_tag_i        (sec_tag_q),
+        .block_tag_i      (block_tag_q),
+        .ber_rule_i       (ber_rule_q),
+        .degthr_i         (deg_lp_i[PM_W-1:0]),
+        .degm_i           (degm),
+        .mask_i           (mask_lp_i),
+        .rec_valid_i      (rec_valid_q1),
+        .rec_slot_i       (rec_where_q1.slot_idx),
+        .rec_member_i     (rec_where_q1.member),
+        .rec_trib_i       (rec_trib_q1),
+        .rec_defect_i     (rec_defect_q1),
+        .rec_prov_i       (rec_prov_q1),
+        .rec_ne_i         (count_q1[0]),
+        .rec_bip_i        (rec_bip_q1),
+        .slot_clear_i     (slot_clear),
+        .group_clear_i    (group_clear),
+        .host_req_i       (host_pending_q && (host_op_lane_q == LANE_W'(l))),
+        .host_write_i     (host_write_q),
+        .host_change_i    (host_change_q),
+        .host_entry_i     (host_op_entry_q),
+        .host_trib_i      (host_op_trib_q),
+        .host_clear_mask_i(host_clear_mask_q),
+        .host_issue_o     (lane_issue[l]),
+        .host_done_o      (lane_done[l]),
+        .host_rdata_o     (lane_rdata[l]),
+        .sweep_slot_i     (token_q + LANE_W'(1) == LANE_W'(l)),
+        .grant_i          ((token_q == LANE_W'(l)) && !path_busy_i),
+        .event_o          (lane_event[l]),
+        .leaf_o           (lane_leaf[l]),
+        .rfi_o            (rfi_q),
+        .init_busy_o      (lane_init[l])
     );
   end
 
@@ -616,7 +616,7 @@ module fzo_dcpm_trib
     assign leaf[t] = lane_leaf[SLOT%LANE_NUM][(SLOT/LANE_NUM)*TRIB_PER_STS+t%TRIB_PER_STS];
   end
 
-  fzo_dcpm_tfind #(
+  fzo_dcpm_trib_find #(
       .TRIB_NUM(TRIB_NUM)
   ) u_find (
       .clk         (clk),

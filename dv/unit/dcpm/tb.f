@@ -10,8 +10,8 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm_back.sv
-rtl/dcpm/fzo_dcpm_tlane.sv
-rtl/dcpm/fzo_dcpm_tfind.sv
+rtl/dcpm/fzo_dcpm_trib_lane.sv
+rtl/dcpm/fzo_dcpm_trib_find.sv
 rtl/dcpm/fzo_dcpm_trib.sv
 rtl/dcpm/fzo_dcpm.sv
 dv/chk/fzo_cnt_table_chk.sv

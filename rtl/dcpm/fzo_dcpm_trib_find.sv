@@ -1,8 +1,8 @@
 // =============================================================================
-// fzo_dcpm_tfind.sv : lowest tributary with a masked change
+// fzo_dcpm_trib_find.sv : lowest tributary with a masked change
 // =============================================================================
 
-module fzo_dcpm_tfind
+module fzo_dcpm_trib_find
   import fzo_pkg::*;
 #(
     parameter int unsigned TRIB_NUM = 5376

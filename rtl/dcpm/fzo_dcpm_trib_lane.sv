@@ -1,8 +1,8 @@
 // =============================================================================
-// fzo_dcpm_tlane.sv : tributary defect table of one lane
+// fzo_dcpm_trib_lane.sv : tributary defect table of one lane
 // =============================================================================
 
-module fzo_dcpm_tlane
+module fzo_dcpm_trib_lane
   import fzo_pkg::*;
   import fzo_dcpm_pkg::*;
 #(
@@ -24,7 +24,7 @@ module fzo_dcpm_tlane
 
     // second and block numbers, rules and mask
     input logic                   sec_tag_i,
-    input logic      [       1:0] blk_tag_i,
+    input logic      [       1:0] block_tag_i,
     input ber_rule_t [       1:0] ber_rule_i,
     input logic      [  PM_W-1:0] degthr_i,
     input logic      [ RUN_W-1:0] degm_i,
@@ -50,7 +50,7 @@ module fzo_dcpm_tlane
     input  logic                    host_change_i,
     input  logic      [ENTRY_W-1:0] host_entry_i,
     input  fzo_trib_t               host_trib_i,
-    input  logic      [ STAT_W-1:0] host_wmask_i,
+    input  logic      [ STAT_W-1:0] host_clear_mask_i,
     output logic                    host_issue_o,
     output logic                    host_done_o,
     output logic      [       31:0] host_rdata_o,
@@ -88,7 +88,7 @@ module fzo_dcpm_tlane
     logic [RUN_W-1:0]            deg_run;
     logic [PM_W-1:0]             ne_sec;
     logic                        sec_tag;
-    logic [1:0]                  blk_tag;
+    logic [1:0]                  block_tag;
     logic [1:0][BER_COUNT_W-1:0] ber_count;
     logic [1:0][BER_SUM_W-1:0]   ber_sum;
     logic [1:0]                  ber_state;
@@ -220,11 +220,11 @@ module fzo_dcpm_tlane
   logic                        op_host_q1;
   logic                        op_write_q1;
   logic                        op_change_q1;
-  logic      [     STAT_W-1:0] op_wmask_q1;
+  logic      [     STAT_W-1:0] op_clear_mask_q1;
   logic      [    ENTRY_W-1:0] op_entry_q1;
   fzo_trib_t                   op_trib_q1;
   logic                        op_sec_q1;
-  logic      [            1:0] op_blk_q1;
+  logic      [            1:0] op_block_q1;
   logic      [     KEEP_W-1:0] rec_defect_q1;
   fzo_prov_t                   rec_prov_q1;
   logic      [       PM_W-1:0] rec_ne_q1;
@@ -244,31 +244,31 @@ module fzo_dcpm_tlane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_drop_q1    <= 1'b0;
-      op_write_q1   <= 1'b0;
-      op_change_q1  <= 1'b0;
-      op_wmask_q1   <= '0;
-      op_entry_q1   <= '0;
-      op_trib_q1    <= '0;
-      op_sec_q1     <= 1'b0;
-      op_blk_q1     <= '0;
-      rec_defect_q1 <= '0;
-      rec_prov_q1   <= '0;
-      rec_ne_q1     <= '0;
-      rec_bip_q1    <= '0;
+      op_drop_q1       <= 1'b0;
+      op_write_q1      <= 1'b0;
+      op_change_q1     <= 1'b0;
+      op_clear_mask_q1 <= '0;
+      op_entry_q1      <= '0;
+      op_trib_q1       <= '0;
+      op_sec_q1        <= 1'b0;
+      op_block_q1      <= '0;
+      rec_defect_q1    <= '0;
+      rec_prov_q1      <= '0;
+      rec_ne_q1        <= '0;
+      rec_bip_q1       <= '0;
     end else if (op_take) begin
-      op_drop_q1    <= rec_drop;
-      op_write_q1   <= host_write_i;
-      op_change_q1  <= host_change_i;
-      op_wmask_q1   <= host_wmask_i;
-      op_entry_q1   <= op_entry;
-      op_trib_q1    <= op_trib;
-      op_sec_q1     <= sec_tag_i;
-      op_blk_q1     <= blk_tag_i;
-      rec_defect_q1 <= rec_defect_i;
-      rec_prov_q1   <= rec_prov_i;
-      rec_ne_q1     <= rec_ne_i;
-      rec_bip_q1    <= rec_bip_i;
+      op_drop_q1       <= rec_drop;
+      op_write_q1      <= host_write_i;
+      op_change_q1     <= host_change_i;
+      op_clear_mask_q1 <= host_clear_mask_i;
+      op_entry_q1      <= op_entry;
+      op_trib_q1       <= op_trib;
+      op_sec_q1        <= sec_tag_i;
+      op_block_q1      <= block_tag_i;
+      rec_defect_q1    <= rec_defect_i;
+      rec_prov_q1      <= rec_prov_i;
+      rec_ne_q1        <= rec_ne_i;
+      rec_bip_q1       <= rec_bip_i;
     end
   end
 
@@ -379,12 +379,12 @@ module fzo_dcpm_tlane
 
     // block close, dEXC in detector 0 and dDEG in detector 1
     for (int d = 0; d < 2; d++) begin
-      if (word.blk_tag[d] != op_blk_q1[d]) begin
+      if (word.block_tag[d] != op_block_q1[d]) begin
         word.ber_sum[d] = ber_close(word.ber_sum[d], word.ber_count[d]);
         word.ber_state[d] =
             ber_judge(word.ber_sum[d], word.ber_state[d], ber_rule_i[d].set, ber_rule_i[d].clear);
         word.ber_count[d] = '0;
-        word.blk_tag[d] = op_blk_q1[d];
+        word.block_tag[d] = op_block_q1[d];
       end
     end
 
@@ -421,7 +421,7 @@ module fzo_dcpm_tlane
     end
 
     // change bits, a change in the cycle of its clear stays set
-    word.change = word.change & ~((op_host_q1 && op_write_q1 && op_change_q1) ? op_wmask_q1 : '0);
+    word.change = word.change & ~((op_host_q1 && op_write_q1 && op_change_q1) ? op_clear_mask_q1 : '0);
     word.change = word.change | change_set;
 
     // protection event
