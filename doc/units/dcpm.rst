@@ -930,9 +930,10 @@ trib_full (192)   Four records a cycle for 1,344 cycles in both standards, a loo
                   tributary read back and taken and every one-second count read
 trib_state (192)  Every tributary at four records a cycle with a status read
                   waiting behind the run, random records and clears, in both
-                  standards with and without NIM, then every status and change
-                  word (every seventh in the default build), the last SF and
-                  SD event of every tributary, and the interrupt walk
+                  standards with and without NIM (in the default build SDH with
+                  PT and SONET with random provisioning), then every status and
+                  change word (every seventh in the default build), the last SF
+                  and SD event of every tributary, and the interrupt walk
 trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI in each standard
                   over sixteen seconds of AIS, UNEQ and clean seconds with lookups,
                   age expiry

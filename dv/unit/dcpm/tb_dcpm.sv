@@ -2337,7 +2337,11 @@ module tb_dcpm;
     trib_ack_max = 0;
     stride       = (STS_NUM == 48) ? 1 : 7;
     host_write(A_MASK_LP, 32'h3ffff);
-    for (int unsigned round = 0; round < 4; round++) begin
+    // The default build runs the SDH round with PT and the SONET round with
+    // random provisioning only, to keep its run time short.
+    for (int unsigned pass = 0; pass < ((STS_NUM == 48) ? 4 : 2); pass++) begin
+      int unsigned round;
+      round = (STS_NUM == 48) ? pass : pass + 1;
       // a change of standard reaches every status at the entry's next visit
       model_trib_mode(round[0]);
       cfg_glob.sdh = m_sdh;
