@@ -60,6 +60,7 @@ rtl/es/fzo_es_rd.sv
 rtl/es/fzo_es_drop.sv
 rtl/es/fzo_es_pm.sv
 rtl/es/fzo_es.sv
+rtl/dcpm/fzo_dcpm_pkg.sv
 rtl/dcpm/fzo_dcpm_ber.sv
 rtl/dcpm/fzo_dcpm_degm.sv
 rtl/dcpm/fzo_dcpm_line.sv
@@ -67,6 +68,8 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm_back.sv
+rtl/dcpm/fzo_dcpm_trib_lane.sv
+rtl/dcpm/fzo_dcpm_trib_find.sv
 rtl/dcpm/fzo_dcpm_trib.sv
 rtl/dcpm/fzo_dcpm.sv
 rtl/tx/fzo_tx_hpoh_pkg.sv
