@@ -95,10 +95,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the transmit overhead stage's unit testbench. The section monitor's
        own testbench ties ``tx_soh_aps_i`` to zero, and its model has no
        channel mismatch condition.
-   * - TX overhead
-     - The stage is not yet placed in the transmit chain, so it is tested
-       only in its unit testbench. Its checker ``fzo_tx_toh_chk`` is bound
-       there and not yet in the top-level file list.
+   * - Top level
+     - The checkers of ``dv/chk`` are bound in the unit testbenches only. The
+       top-level testbench binds none of them, so their assertions do not run
+       in the ``top_*`` tests.
    * - TX overhead
      - A J0 trace written while a message is being sent can give one message
        that mixes the old and new bytes. The far end accepts only three
@@ -218,10 +218,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles
        with every tributary's V5 in one column and is not proven.
-   * - Correlator
-     - Low-order records and the AIS-V lookup are not used by the correlator
-       yet, so ``dcpm_lpm_ais`` and ``dcpm_lpm_tu3_ais`` read zero and no
-       AIS-V is applied at the top level.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, the add bus answers with idle words only, coverage is not
