@@ -10,6 +10,9 @@ rtl/common/fzo_trace_mem.sv
 rtl/common/fzo_irq_reg.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_win_mux.sv
+rtl/common/fzo_ptr_pkg.sv
+rtl/common/fzo_ptr_class.sv
+rtl/common/fzo_ptr_fsm.sv
 rtl/frm/fzo_rx_frm_hunt.sv
 rtl/frm/fzo_rx_frm_fsm.sv
 rtl/frm/fzo_rx_frm_descr.sv
@@ -23,16 +26,12 @@ rtl/soh/fzo_rx_soh_regs.sv
 rtl/soh/fzo_rx_soh.sv
 rtl/hpi/fzo_rx_hpi_pkg.sv
 rtl/hpi/fzo_rx_hpi_role.sv
-rtl/hpi/fzo_rx_hpi_ptr_class.sv
-rtl/hpi/fzo_rx_hpi_ptr_fsm.sv
 rtl/hpi/fzo_rx_hpi_span.sv
 rtl/hpi/fzo_rx_hpi_struct.sv
 rtl/hpi/fzo_rx_hpi_lane.sv
 rtl/hpi/fzo_rx_hpi_regs.sv
 rtl/hpi/fzo_rx_hpi.sv
 rtl/lpi/fzo_rx_lpi_pkg.sv
-rtl/lpi/fzo_rx_lpi_ptr_class.sv
-rtl/lpi/fzo_rx_lpi_ptr_fsm.sv
 rtl/lpi/fzo_rx_lpi_pos.sv
 rtl/lpi/fzo_rx_lpi_lane.sv
 rtl/lpi/fzo_rx_lpi_regs.sv

@@ -554,3 +554,7 @@ decrement that the selected vote accepts, to the received offset of an
 ``NDF_enable``, or to the offset of three equal consecutive NDF-disabled
 in-range pointers. The same property runs as a concurrent assertion on every
 slot in simulation (``dv/chk/fzo_rx_hpi_chk.sv``).
+The harness instances the same classifier and machine as the lanes
+(``rtl/common/fzo_ptr_class.sv`` and ``rtl/common/fzo_ptr_fsm.sv``, with
+``CONC_EN`` set), which the low-order pointer interpreter shares without the
+member states.

@@ -261,7 +261,9 @@ decrement moves it down and wraps from 0 to the top. An ``NDF_enable`` with an
 offset out of range is an ``inv_point``. In SONET mode the Telcordia window
 and the immediate server fail on ``AIS_ind`` apply as in its section 4.5, with
 frames counted as interpretations (one per multiframe for a VT, one per frame
-for a TU-3). The machine has no member states.
+for a TU-3). The machine has no member states. The classifier and machine
+are shared with the high-order unit (``rtl/common/fzo_ptr_class.sv`` and
+``rtl/common/fzo_ptr_fsm.sv``) and built here with ``CONC_EN`` cleared.
 
 A record also counts the increments and decrements it accepts in two 8-bit
 counters that wrap.

@@ -4,6 +4,7 @@
 
 module fzo_rx_hpi_lane
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
   import fzo_rx_hpi_pkg::*;
 #(
     parameter int unsigned STS_NUM   = 192,
@@ -183,18 +184,25 @@ module fzo_rx_hpi_lane
   // ===========================================================================
 
   fzo_hpi_rec_t rec_clear_q2;
-  fzo_hpi_ind_e ind_q2;
+  fzo_ptr_ind_e ind_q2;
   fzo_hpi_off_t rx_off_q2;
   logic         head_valid_q2;
   logic         conc_q2;
   fzo_hpi_off_t off_inc_q2;
   fzo_hpi_off_t off_dec_q2;
 
-  fzo_rx_hpi_ptr_class u_class (
+  fzo_ptr_class #(
+      .OFF_W  (OFF_W),
+      .CONC_EN(1'b1),
+      .rec_t  (fzo_hpi_rec_t)
+  ) u_class (
       .rec_i       (rec_q2),
       .member_i    (role_q2.member),
-      .h1_i        (h1_byte_q2),
-      .h2_i        (byte_q2),
+      .ptr1_i      (h1_byte_q2),
+      .ptr2_i      (byte_q2),
+      .off_max_i   (OFF_W'(OFF_MAX)),
+      .ss_i        (2'b00),
+      .ss_check_i  (1'b0),
       .vote_i      (vote_i),
       .rec_o       (rec_clear_q2),
       .ind_o       (ind_q2),
@@ -225,7 +233,7 @@ module fzo_rx_hpi_lane
   // verilator lint_on UNUSEDSIGNAL
   fzo_ptr_state_e state_q3;
   fzo_hpi_rec_t   rec_q3;
-  fzo_hpi_ind_e   ind_q3;
+  fzo_ptr_ind_e   ind_q3;
   fzo_hpi_off_t   rx_off_q3;
   logic           head_valid_q3;
   logic           conc_q3;
@@ -278,7 +286,11 @@ module fzo_rx_hpi_lane
   logic         ndf_q3;
   logic         dec_fail_q3;
 
-  fzo_rx_hpi_ptr_fsm u_fsm (
+  fzo_ptr_fsm #(
+      .OFF_W  (OFF_W),
+      .CONC_EN(1'b1),
+      .rec_t  (fzo_hpi_rec_t)
+  ) u_fsm (
       .rec_i       (rec_q3),
       .ind_i       (ind_q3),
       .rx_off_i    (rx_off_q3),

@@ -1,10 +1,11 @@
 // =============================================================================
-// fzo_rx_hpi_pkg.sv : pointer interpreter record and indication types
+// fzo_rx_hpi_pkg.sv : pointer interpreter records and SPE geometry
 // =============================================================================
 
 package fzo_rx_hpi_pkg;
 
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
 
   // ===========================================================================
   // Pointer and SPE geometry
@@ -12,41 +13,12 @@ package fzo_rx_hpi_pkg;
 
   localparam int unsigned OFF_W = 10;
   localparam int unsigned OFF_MAX = 782;
-  localparam int unsigned OFF_CONC = 1023;
-  localparam int unsigned SPE_COL_NUM = 87;
-  localparam int unsigned SPE_ROW_NUM = 9;
-  localparam int unsigned SPE_COL_W = 7;
-  localparam int unsigned SPE_ROW_W = 4;
   localparam int unsigned STUFF_COL_A = 29;
   localparam int unsigned STUFF_COL_B = 58;
-
-  // Persistence counts
-  localparam int unsigned RUN_W = 2;
-  localparam int unsigned LIMIT_W = 4;
-  localparam int unsigned RUN_LIMIT = 3;
-  localparam int unsigned LOP_LIMIT = 8;
-  localparam int unsigned WIN_LIMIT = 8;
 
   typedef logic [OFF_W-1:0] fzo_hpi_off_t;
   typedef logic [SPE_COL_W-1:0] fzo_hpi_col_t;
   typedef logic [SPE_ROW_W-1:0] fzo_hpi_row_t;
-  typedef logic [RUN_W-1:0] fzo_hpi_run_t;
-  typedef logic [LIMIT_W-1:0] fzo_hpi_limit_t;
-
-  // ===========================================================================
-  // Indications
-  // ===========================================================================
-
-  typedef enum logic [2:0] {
-    IND_AIS  = 3'd0,
-    IND_NDF  = 3'd1,
-    IND_NORM = 3'd2,
-    IND_INC  = 3'd3,
-    IND_DEC  = 3'd4,
-    IND_NEW  = 3'd5,
-    IND_CONC = 3'd6,
-    IND_INV  = 3'd7
-  } fzo_hpi_ind_e;
 
   // ===========================================================================
   // Records
@@ -57,14 +29,14 @@ package fzo_rx_hpi_pkg;
     fzo_ptr_state_e state;
     fzo_hpi_off_t   off;
     fzo_hpi_off_t   cand;
-    fzo_hpi_run_t   ais_cnt;
-    fzo_hpi_limit_t inv_cnt;
-    fzo_hpi_limit_t ndf_cnt;
-    fzo_hpi_run_t   new_cnt;
-    fzo_hpi_run_t   val_run;
-    fzo_hpi_limit_t win_cnt;
-    fzo_hpi_run_t   ci_run;
-    fzo_hpi_run_t   nci_run;
+    fzo_ptr_run_t   ais_cnt;
+    fzo_ptr_limit_t inv_cnt;
+    fzo_ptr_limit_t ndf_cnt;
+    fzo_ptr_run_t   new_cnt;
+    fzo_ptr_run_t   val_run;
+    fzo_ptr_limit_t win_cnt;
+    fzo_ptr_run_t   ci_run;
+    fzo_ptr_run_t   nci_run;
     logic           ci;
     logic           member;
   } fzo_hpi_rec_t;

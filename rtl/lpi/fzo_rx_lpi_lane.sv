@@ -4,6 +4,7 @@
 
 module fzo_rx_lpi_lane
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
   import fzo_rx_lpi_pkg::*;
 #(
     parameter  int unsigned STS_NUM  = 192,
@@ -385,32 +386,46 @@ module fzo_rx_lpi_lane
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  col_t     c4;
+  col_t         c4;
   /* verilator lint_on UNUSEDSIGNAL */
-  lpi_off_t off_max;
-  logic     interpret;
-  lpi_ind_e ind;
-  lpi_off_t rx_off;
-  lpi_off_t off_inc;
-  lpi_off_t off_dec;
+  lpi_off_t     off_max;
+  logic         interpret;
+  fzo_ptr_ind_e ind;
+  lpi_off_t     rx_off;
+  lpi_off_t     off_inc;
+  lpi_off_t     off_dec;
 
   assign c4 = s4_q.col;
   assign off_max = (c4.mode == MODE_TU3) ? OFF_W'(TU3_OFF_MAX) : grp_off_max(c4.grp);
   assign interpret = s4_q.fired && !s4_q.pend
                    && ((c4.mode == MODE_TU3) || (v1_q4[BYTE_W] && c4.im));
 
-  fzo_rx_lpi_ptr_class u_class (
-      .rec_i     (rec_q4),
-      .ptr1_i    ((c4.mode == MODE_TU3) ? s4_q.h1 : v1_q4[BYTE_W-1:0]),
-      .ptr2_i    (c4.data),
-      .off_max_i (off_max),
-      .ss_i      ((c4.mode == MODE_TU3) ? TU3_SS : grp_ss(c4.grp)),
-      .ss_check_i(ss_check_i),
-      .vote_i    (vote_i),
-      .ind_o     (ind),
-      .rx_off_o  (rx_off),
-      .off_inc_o (off_inc),
-      .off_dec_o (off_dec)
+  // A tributary has no role restart and no concatenation
+  // verilator lint_off UNUSEDSIGNAL
+  lpi_rec_t class_rec;
+  logic     class_head_valid;
+  logic     class_conc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  fzo_ptr_class #(
+      .OFF_W(OFF_W),
+      .rec_t(lpi_rec_t)
+  ) u_class (
+      .rec_i       (rec_q4),
+      .member_i    (1'b0),
+      .ptr1_i      ((c4.mode == MODE_TU3) ? s4_q.h1 : v1_q4[BYTE_W-1:0]),
+      .ptr2_i      (c4.data),
+      .off_max_i   (off_max),
+      .ss_i        ((c4.mode == MODE_TU3) ? TU3_SS : grp_ss(c4.grp)),
+      .ss_check_i  (ss_check_i),
+      .vote_i      (vote_i),
+      .rec_o       (class_rec),
+      .ind_o       (ind),
+      .rx_off_o    (rx_off),
+      .head_valid_o(class_head_valid),
+      .conc_o      (class_conc),
+      .off_inc_o   (off_inc),
+      .off_dec_o   (off_dec)
   );
 
   // Pointer frame that holds this byte
@@ -503,7 +518,7 @@ module fzo_rx_lpi_lane
     logic          pend;
     logic          interpret;
     lpi_rec_t      rec;
-    lpi_ind_e      ind;
+    fzo_ptr_ind_e  ind;
     lpi_off_t      rx_off;
     lpi_off_t      off_inc;
     lpi_off_t      off_dec;
@@ -552,18 +567,23 @@ module fzo_rx_lpi_lane
   lpi_rec_t   rec_new;
   lpi_frame_t frame_new;
 
-  fzo_rx_lpi_ptr_fsm u_fsm (
-      .rec_i    (s5_q.rec),
-      .ind_i    (s5_q.ind),
-      .rx_off_i (s5_q.rx_off),
-      .off_inc_i(s5_q.off_inc),
-      .off_dec_i(s5_q.off_dec),
-      .sdh_i    (sdh_i),
-      .rec_o    (fsm_rec),
-      .inc_o    (fsm_inc),
-      .dec_o    (fsm_dec),
-      .ndf_o    (fsm_ndf),
-      .fail_o   (fsm_fail)
+  fzo_ptr_fsm #(
+      .OFF_W(OFF_W),
+      .rec_t(lpi_rec_t)
+  ) u_fsm (
+      .rec_i       (s5_q.rec),
+      .ind_i       (s5_q.ind),
+      .rx_off_i    (s5_q.rx_off),
+      .head_valid_i(1'b0),
+      .conc_i      (1'b0),
+      .off_inc_i   (s5_q.off_inc),
+      .off_dec_i   (s5_q.off_dec),
+      .sdh_i       (sdh_i),
+      .rec_o       (fsm_rec),
+      .inc_o       (fsm_inc),
+      .dec_o       (fsm_dec),
+      .ndf_o       (fsm_ndf),
+      .fail_o      (fsm_fail)
   );
 
   always_comb begin
@@ -572,6 +592,8 @@ module fzo_rx_lpi_lane
       frame_new = FRAME_RESET;
     end else if (s5_q.interpret) begin
       rec_new = fsm_rec;
+      if (fsm_inc) rec_new.inc_num = s5_q.rec.inc_num + 1'b1;
+      if (fsm_dec) rec_new.dec_num = s5_q.rec.dec_num + 1'b1;
       frame_new = '{
           state: fsm_rec.state,
           fail: fsm_fail,

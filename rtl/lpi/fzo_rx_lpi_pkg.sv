@@ -5,6 +5,7 @@
 package fzo_rx_lpi_pkg;
 
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
 
   // ===========================================================================
   // Geometry
@@ -14,10 +15,6 @@ package fzo_rx_lpi_pkg;
   localparam int unsigned VT_OFF_W = 9;
   localparam int unsigned TU3_OFF_MAX = 764;
   localparam int unsigned TU3_COL_NUM = 85;
-  localparam int unsigned SPE_COL_NUM = 87;
-  localparam int unsigned SPE_ROW_NUM = 9;
-  localparam int unsigned SPE_COL_W = 7;
-  localparam int unsigned SPE_ROW_W = 4;
   localparam int unsigned TRIB_SLOT_W = 5;
   localparam int unsigned VT_COL_W = 4;
   localparam int unsigned FRAME_BYTE_W = 7;
@@ -25,12 +22,7 @@ package fzo_rx_lpi_pkg;
   localparam int unsigned H4_POH_ROW = 5;
   localparam int unsigned CLR_MASK_W = 8;
 
-  // Persistence counts
-  localparam int unsigned RUN_W = 2;
-  localparam int unsigned LIMIT_W = 4;
-  localparam int unsigned RUN_LIMIT = 3;
-  localparam int unsigned LOP_LIMIT = 8;
-  localparam int unsigned WIN_LIMIT = 8;
+  // Counter widths and limits
   localparam int unsigned JUST_CNT_W = 8;
   localparam int unsigned MF_SEQ_W = 3;
   localparam int unsigned MF_OOM_W = 4;
@@ -42,8 +34,6 @@ package fzo_rx_lpi_pkg;
   typedef logic [SPE_COL_W-1:0] lpi_col_t;
   typedef logic [SPE_ROW_W-1:0] lpi_row_t;
   typedef logic [TRIB_SLOT_W-1:0] lpi_tslot_t;
-  typedef logic [RUN_W-1:0] lpi_run_t;
-  typedef logic [LIMIT_W-1:0] lpi_limit_t;
 
   // ===========================================================================
   // Provisioning
@@ -106,27 +96,17 @@ package fzo_rx_lpi_pkg;
   // Pointer machine
   // ===========================================================================
 
-  typedef enum logic [2:0] {
-    IND_AIS  = 3'd0,
-    IND_NDF  = 3'd1,
-    IND_NORM = 3'd2,
-    IND_INC  = 3'd3,
-    IND_DEC  = 3'd4,
-    IND_NEW  = 3'd5,
-    IND_INV  = 3'd7
-  } lpi_ind_e;
-
   // Tributary record, one per lane memory entry
   typedef struct packed {
     fzo_ptr_state_e        state;
     lpi_off_t              off;
     lpi_off_t              cand;
-    lpi_run_t              ais_cnt;
-    lpi_limit_t            inv_cnt;
-    lpi_limit_t            ndf_cnt;
-    lpi_run_t              new_cnt;
-    lpi_run_t              val_run;
-    lpi_limit_t            win_cnt;
+    fzo_ptr_run_t          ais_cnt;
+    fzo_ptr_limit_t        inv_cnt;
+    fzo_ptr_limit_t        ndf_cnt;
+    fzo_ptr_run_t          new_cnt;
+    fzo_ptr_run_t          val_run;
+    fzo_ptr_limit_t        win_cnt;
     logic [JUST_CNT_W-1:0] inc_num;
     logic [JUST_CNT_W-1:0] dec_num;
   } lpi_rec_t;

@@ -4,6 +4,7 @@
 
 module fzo_rx_lpi_pos
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
   import fzo_rx_lpi_pkg::*;
 #(
     parameter  int unsigned STS_NUM  = 192,

@@ -16,6 +16,7 @@ module fzo_rx_hpi_slot_formal (
 );
 
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
   import fzo_rx_hpi_pkg::*;
 
   // The proof starts in reset. Later resets are free.
@@ -38,7 +39,7 @@ module fzo_rx_hpi_slot_formal (
   fzo_hpi_rec_t rec_q;
   fzo_hpi_rec_t rec_clear;
   fzo_hpi_rec_t rec_next;
-  fzo_hpi_ind_e ind;
+  fzo_ptr_ind_e ind;
   fzo_hpi_off_t rx_off;
   fzo_hpi_off_t off_inc;
   fzo_hpi_off_t off_dec;
@@ -49,11 +50,18 @@ module fzo_rx_hpi_slot_formal (
   logic         ndf;
   logic         fail;
 
-  fzo_rx_hpi_ptr_class u_class (
+  fzo_ptr_class #(
+      .OFF_W  (OFF_W),
+      .CONC_EN(1'b1),
+      .rec_t  (fzo_hpi_rec_t)
+  ) u_class (
       .rec_i       (rec_q),
       .member_i    (member_i),
-      .h1_i        (h1_i),
-      .h2_i        (h2_i),
+      .ptr1_i      (h1_i),
+      .ptr2_i      (h2_i),
+      .off_max_i   (OFF_W'(OFF_MAX)),
+      .ss_i        (2'b00),
+      .ss_check_i  (1'b0),
       .vote_i      (vote_i),
       .rec_o       (rec_clear),
       .ind_o       (ind),
@@ -64,7 +72,11 @@ module fzo_rx_hpi_slot_formal (
       .off_dec_o   (off_dec)
   );
 
-  fzo_rx_hpi_ptr_fsm u_fsm (
+  fzo_ptr_fsm #(
+      .OFF_W  (OFF_W),
+      .CONC_EN(1'b1),
+      .rec_t  (fzo_hpi_rec_t)
+  ) u_fsm (
       .rec_i       (rec_clear),
       .ind_i       (ind),
       .rx_off_i    (rx_off),

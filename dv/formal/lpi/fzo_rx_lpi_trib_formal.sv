@@ -17,6 +17,7 @@ module fzo_rx_lpi_trib_formal (
 );
 
   import fzo_pkg::*;
+  import fzo_ptr_pkg::*;
   import fzo_rx_lpi_pkg::*;
 
   // The proof starts in reset. Later resets are free.
@@ -73,43 +74,59 @@ module fzo_rx_lpi_trib_formal (
     endcase
   end
 
-  lpi_rec_t rec_q;
-  lpi_rec_t rec_next;
-  lpi_ind_e ind;
-  lpi_off_t rx_off;
-  lpi_off_t off_inc;
-  lpi_off_t off_dec;
-  logic     inc;
-  logic     dec;
-  logic     ndf;
-  logic     fail;
+  lpi_rec_t     rec_q;
+  lpi_rec_t     rec_next;
+  fzo_ptr_ind_e ind;
+  lpi_off_t     rx_off;
+  lpi_off_t     off_inc;
+  lpi_off_t     off_dec;
+  logic         inc;
+  logic         dec;
+  logic         ndf;
+  logic         fail;
 
-  fzo_rx_lpi_ptr_class u_class (
-      .rec_i     (rec_q),
-      .ptr1_i    (ptr1_i),
-      .ptr2_i    (ptr2_i),
-      .off_max_i (off_max),
-      .ss_i      (ss),
-      .ss_check_i(ss_check_i),
-      .vote_i    (vote_i),
-      .ind_o     (ind),
-      .rx_off_o  (rx_off),
-      .off_inc_o (off_inc),
-      .off_dec_o (off_dec)
+  lpi_rec_t     rec_class;
+  logic         head_valid;
+  logic         conc;
+
+  fzo_ptr_class #(
+      .OFF_W(OFF_W),
+      .rec_t(lpi_rec_t)
+  ) u_class (
+      .rec_i       (rec_q),
+      .member_i    (1'b0),
+      .ptr1_i      (ptr1_i),
+      .ptr2_i      (ptr2_i),
+      .off_max_i   (off_max),
+      .ss_i        (ss),
+      .ss_check_i  (ss_check_i),
+      .vote_i      (vote_i),
+      .rec_o       (rec_class),
+      .ind_o       (ind),
+      .rx_off_o    (rx_off),
+      .head_valid_o(head_valid),
+      .conc_o      (conc),
+      .off_inc_o   (off_inc),
+      .off_dec_o   (off_dec)
   );
 
-  fzo_rx_lpi_ptr_fsm u_fsm (
-      .rec_i    (rec_q),
-      .ind_i    (ind),
-      .rx_off_i (rx_off),
-      .off_inc_i(off_inc),
-      .off_dec_i(off_dec),
-      .sdh_i    (sdh_i),
-      .rec_o    (rec_next),
-      .inc_o    (inc),
-      .dec_o    (dec),
-      .ndf_o    (ndf),
-      .fail_o   (fail)
+  fzo_ptr_fsm #(
+      .OFF_W(OFF_W),
+      .rec_t(lpi_rec_t)
+  ) u_fsm (
+      .rec_i       (rec_class),
+      .ind_i       (ind),
+      .rx_off_i    (rx_off),
+      .head_valid_i(1'b0),
+      .conc_i      (1'b0),
+      .off_inc_i   (off_inc),
+      .off_dec_i   (off_dec),
+      .sdh_i       (sdh_i),
+      .rec_o       (rec_next),
+      .inc_o       (inc),
+      .dec_o       (dec),
+      .ndf_o       (ndf),
+      .fail_o      (fail)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,9 +1,10 @@
 rtl/pkg/fzo_pkg.sv
+rtl/common/fzo_ptr_pkg.sv
 rtl/hpi/fzo_rx_hpi_pkg.sv
 rtl/common/fzo_irq_reg.sv
 rtl/hpi/fzo_rx_hpi_role.sv
-rtl/hpi/fzo_rx_hpi_ptr_class.sv
-rtl/hpi/fzo_rx_hpi_ptr_fsm.sv
+rtl/common/fzo_ptr_class.sv
+rtl/common/fzo_ptr_fsm.sv
 rtl/hpi/fzo_rx_hpi_span.sv
 rtl/hpi/fzo_rx_hpi_struct.sv
 rtl/hpi/fzo_rx_hpi_lane.sv

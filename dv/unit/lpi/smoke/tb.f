@@ -4,9 +4,10 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_irq_reg.sv
+rtl/common/fzo_ptr_pkg.sv
 rtl/lpi/fzo_rx_lpi_pkg.sv
-rtl/lpi/fzo_rx_lpi_ptr_class.sv
-rtl/lpi/fzo_rx_lpi_ptr_fsm.sv
+rtl/common/fzo_ptr_class.sv
+rtl/common/fzo_ptr_fsm.sv
 rtl/lpi/fzo_rx_lpi_pos.sv
 rtl/lpi/fzo_rx_lpi_lane.sv
 rtl/lpi/fzo_rx_lpi_regs.sv

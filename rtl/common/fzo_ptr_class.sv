@@ -1,23 +1,35 @@
 // =============================================================================
-// fzo_rx_hpi_ptr_class.sv : H1/H2 pointer indication of one slot
+// fzo_ptr_class.sv : pointer word indication of one record
 // =============================================================================
 
-module fzo_rx_hpi_ptr_class
+// rec_t is the unit's own record. The state and offset are read, and with
+// CONC_EN the role restart also writes the counts and member.
+module fzo_ptr_class
   import fzo_pkg::*;
-  import fzo_rx_hpi_pkg::*;
-(
-    input  fzo_hpi_rec_t rec_i,
-    input  logic         member_i,
-    input  fzo_byte_t    h1_i,
-    input  fzo_byte_t    h2_i,
-    input  logic         vote_i,
-    output fzo_hpi_rec_t rec_o,
-    output fzo_hpi_ind_e ind_o,
-    output fzo_hpi_off_t rx_off_o,
-    output logic         head_valid_o,
-    output logic         conc_o,
-    output fzo_hpi_off_t off_inc_o,
-    output fzo_hpi_off_t off_dec_o
+  import fzo_ptr_pkg::*;
+#(
+    parameter int unsigned OFF_W   = 10,
+    parameter bit          CONC_EN = 1'b0,
+    parameter type         rec_t   = logic
+) (
+    input  rec_t                     rec_i,
+    // Read only with concatenation
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                     member_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  fzo_byte_t                ptr1_i,
+    input  fzo_byte_t                ptr2_i,
+    input  logic         [OFF_W-1:0] off_max_i,
+    input  logic         [      1:0] ss_i,
+    input  logic                     ss_check_i,
+    input  logic                     vote_i,
+    output rec_t                     rec_o,
+    output fzo_ptr_ind_e             ind_o,
+    output logic         [OFF_W-1:0] rx_off_o,
+    output logic                     head_valid_o,
+    output logic                     conc_o,
+    output logic         [OFF_W-1:0] off_inc_o,
+    output logic         [OFF_W-1:0] off_dec_o
 );
 
   localparam logic [3:0] NDF_ON = 4'b1001;
@@ -27,23 +39,27 @@ module fzo_rx_hpi_ptr_class
   localparam int unsigned VOTE_8OF10 = 8;
 
   // ===========================================================================
-  // Role change clear
+  // Role change restart
   // ===========================================================================
 
   // A slot that changes between head and member restarts in its loss state,
   // keeping its offset and its concatenation indicator.
-  always_comb begin
-    rec_o = rec_i;
-    if (member_i != rec_i.member) begin
-      rec_o.state   = member_i ? PTR_LOPC : PTR_LOP;
-      rec_o.ais_cnt = '0;
-      rec_o.inv_cnt = '0;
-      rec_o.ndf_cnt = '0;
-      rec_o.new_cnt = '0;
-      rec_o.val_run = '0;
-      rec_o.win_cnt = '0;
-      rec_o.member  = member_i;
+  if (CONC_EN) begin : g_role
+    always_comb begin
+      rec_o = rec_i;
+      if (member_i != rec_i.member) begin
+        rec_o.state   = member_i ? PTR_LOPC : PTR_LOP;
+        rec_o.ais_cnt = '0;
+        rec_o.inv_cnt = '0;
+        rec_o.ndf_cnt = '0;
+        rec_o.new_cnt = '0;
+        rec_o.val_run = '0;
+        rec_o.win_cnt = '0;
+        rec_o.member  = member_i;
+      end
     end
+  end else begin : g_no_role
+    assign rec_o = rec_i;
   end
 
   // ===========================================================================
@@ -58,19 +74,21 @@ module fzo_rx_hpi_ptr_class
     return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]) + 3'(bits[4]);
   endfunction
 
-  fzo_hpi_off_t rx_off;
-  logic         ndf_on;
-  logic         ndf_off;
-  logic         in_range;
-  logic         ais_seen;
-  logic         conc_seen;
+  logic [OFF_W-1:0] rx_off;
+  logic             ndf_on;
+  logic             ndf_off;
+  logic             in_range;
+  logic             ais_seen;
+  logic             conc_seen;
+  logic             ss_bad;
 
-  assign rx_off    = {h1_i[1:0], h2_i};
-  assign ndf_on    = ones4(h1_i[7:4] ^ NDF_ON) <= 3'd1;
-  assign ndf_off   = ones4(h1_i[7:4] ^ NDF_OFF) <= 3'd1;
-  assign in_range  = rx_off <= OFF_W'(OFF_MAX);
-  assign ais_seen  = (h1_i == 8'hFF) && (h2_i == 8'hFF);
+  assign rx_off    = {ptr1_i[1:0], ptr2_i};
+  assign ndf_on    = ones4(ptr1_i[7:4] ^ NDF_ON) <= 3'd1;
+  assign ndf_off   = ones4(ptr1_i[7:4] ^ NDF_OFF) <= 3'd1;
+  assign in_range  = rx_off <= off_max_i;
+  assign ais_seen  = (ptr1_i == 8'hFF) && (ptr2_i == 8'hFF);
   assign conc_seen = ndf_on && (rx_off == OFF_W'(OFF_CONC));
+  assign ss_bad    = ss_check_i && (ptr1_i[3:2] != ss_i);
 
   // ===========================================================================
   // Increment and decrement votes
@@ -112,29 +130,32 @@ module fzo_rx_hpi_ptr_class
   // ===========================================================================
 
   logic in_norm;
+  logic ndf_off_ok;
 
-  assign in_norm = rec_o.state == PTR_NORM;
+  assign in_norm    = rec_o.state == PTR_NORM;
+  assign ndf_off_ok = ndf_off && !ss_bad;
 
   always_comb begin
-    if (member_i) begin
+    if (CONC_EN && member_i) begin
       if (ais_seen) ind_o = IND_AIS;
       else if (conc_seen) ind_o = IND_CONC;
       else ind_o = IND_INV;
     end else begin
       if (ais_seen) ind_o = IND_AIS;
-      else if (ndf_on && in_range) ind_o = IND_NDF;
-      else if (in_norm && ndf_off && (rx_off == rec_o.off)) ind_o = IND_NORM;
-      else if (in_norm && ndf_off && inc_vote) ind_o = IND_INC;
-      else if (in_norm && ndf_off && dec_vote) ind_o = IND_DEC;
-      else if (ndf_off && in_range) ind_o = IND_NEW;
+      else if (ndf_on && !ss_bad && in_range) ind_o = IND_NDF;
+      else if (in_norm && ndf_off_ok && (rx_off == rec_o.off)) ind_o = IND_NORM;
+      else if (in_norm && ndf_off_ok && inc_vote) ind_o = IND_INC;
+      else if (in_norm && ndf_off_ok && dec_vote) ind_o = IND_DEC;
+      else if (ndf_off_ok && in_range) ind_o = IND_NEW;
       else ind_o = IND_INV;
     end
   end
 
+  // An offset past the limit wraps into range on either step
   assign rx_off_o     = rx_off;
   assign head_valid_o = (ndf_on || ndf_off) && in_range;
   assign conc_o       = conc_seen;
-  assign off_inc_o    = (rec_o.off == OFF_W'(OFF_MAX)) ? '0 : rec_o.off + 1'b1;
-  assign off_dec_o    = (rec_o.off == '0) ? OFF_W'(OFF_MAX) : rec_o.off - 1'b1;
+  assign off_inc_o    = (rec_o.off >= off_max_i) ? '0 : rec_o.off + 1'b1;
+  assign off_dec_o    = (rec_o.off == '0 || rec_o.off > off_max_i) ? off_max_i : rec_o.off - 1'b1;
 
 endmodule
