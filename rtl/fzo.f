@@ -10,6 +10,7 @@ rtl/common/fzo_trace_mem.sv
 rtl/common/fzo_irq_reg.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_win_mux.sv
+rtl/common/fzo_win_port.sv
 rtl/common/fzo_ptr_pkg.sv
 rtl/common/fzo_ptr_class.sv
 rtl/common/fzo_ptr_fsm.sv

@@ -42,41 +42,33 @@ module fzo_rx_hpi_regs
   // Request capture
   // ===========================================================================
 
-  logic              busy_q;
-  logic              ack_q;
-  logic              write_q;
-  logic [WIN_AW-1:0] addr_q;
-  logic [CONC_W-1:0] wdata_q;
-  logic              wstrb_q;
-  logic              start;
-  logic              act_q;
+  logic                   act_q;
+  logic                   write_q;
+  logic      [WIN_AW-1:0] addr_q;
+  logic      [CONC_W-1:0] wdata_q;
+  logic                   wstrb_q;
+  logic                   mapped;
+  fzo_data_t              rdata_d;
 
-  assign start = win_req_i.req && !busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-      act_q  <= 1'b0;
-    end else begin
-      act_q <= start;
-      if (start) busy_q <= 1'b1;
-      else if (ack_q) busy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q <= 1'b0;
-      addr_q  <= '0;
-      wdata_q <= '0;
-      wstrb_q <= '0;
-    end else if (start) begin
-      write_q <= win_req_i.write;
-      addr_q  <= win_req_i.addr;
-      wdata_q <= win_req_i.wdata[CONC_W-1:0];
-      wstrb_q <= win_req_i.wstrb[0];
-    end
-  end
+  fzo_win_port #(
+      .WDATA_W(CONC_W),
+      .WSTRB_W(1)
+  ) u_port (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .win_req_i   (win_req_i),
+      .win_rsp_o   (win_rsp_o),
+      .act_o       (act_q),
+      .write_o     (write_q),
+      .addr_o      (addr_q),
+      .wdata_o     (wdata_q),
+      .wstrb_o     (wstrb_q),
+      .mapped_i    (mapped),
+      .rdata_i     (rdata_d),
+      .wait_i      (1'b0),
+      .late_i      (1'b0),
+      .late_rdata_i('0)
+  );
 
   // ===========================================================================
   // Decode
@@ -88,7 +80,6 @@ module fzo_rx_hpi_regs
   logic is_status;
   logic is_conc;
   logic is_slot;
-  logic mapped;
 
   assign is_ctrl   = addr_q == ADDR_CTRL;
   assign is_chg    = addr_q == ADDR_IRQ_CHG;
@@ -177,12 +168,8 @@ module fzo_rx_hpi_regs
   );
 
   // ===========================================================================
-  // Read data and response
+  // Read data
   // ===========================================================================
-
-  fzo_data_t rdata_d;
-  fzo_data_t rdata_q;
-  logic      err_q;
 
   always_comb begin
     rdata_d = '0;
@@ -195,21 +182,5 @@ module fzo_rx_hpi_regs
     end
     if (is_slot) rdata_d = host_slot_data_i;
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_q   <= 1'b0;
-      err_q   <= 1'b0;
-      rdata_q <= '0;
-    end else begin
-      ack_q <= act_q;
-      if (act_q) begin
-        err_q   <= !mapped;
-        rdata_q <= write_q ? '0 : rdata_d;
-      end
-    end
-  end
-
-  assign win_rsp_o = '{ack: ack_q, err: err_q, rdata: rdata_q};
 
 endmodule

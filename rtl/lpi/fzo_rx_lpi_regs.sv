@@ -57,42 +57,38 @@ module fzo_rx_lpi_regs
   // Request capture
   // ===========================================================================
 
-  logic              busy_q;
-  logic              ack_q;
-  logic              act_q;
-  logic              trib_wait_q;
-  logic              write_q;
-  logic [WIN_AW-1:0] addr_q;
-  logic [      15:0] wdata_q;
-  logic [       1:0] wstrb_q;
-  logic              start;
-  logic              trib_done;
+  logic                   act_q;
+  logic                   trib_wait_q;
+  logic                   write_q;
+  logic      [WIN_AW-1:0] addr_q;
+  logic      [      15:0] wdata_q;
+  logic      [       1:0] wstrb_q;
+  logic                   trib_read;
+  logic                   trib_done;
+  logic                   mapped;
+  fzo_data_t              rdata_d;
+  fzo_data_t              trib_word;
 
-  assign start = win_req_i.req && !busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else if (start) begin
-      busy_q <= 1'b1;
-    end else if (ack_q) begin
-      busy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q <= 1'b0;
-      addr_q  <= '0;
-      wdata_q <= '0;
-      wstrb_q <= '0;
-    end else if (start) begin
-      write_q <= win_req_i.write;
-      addr_q  <= win_req_i.addr;
-      wdata_q <= win_req_i.wdata[15:0];
-      wstrb_q <= win_req_i.wstrb[1:0];
-    end
-  end
+  // A TRIB read waits for its lane memory, every other access is answered at once.
+  fzo_win_port #(
+      .WDATA_W(16),
+      .WSTRB_W(2)
+  ) u_port (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .win_req_i   (win_req_i),
+      .win_rsp_o   (win_rsp_o),
+      .act_o       (act_q),
+      .write_o     (write_q),
+      .addr_o      (addr_q),
+      .wdata_o     (wdata_q),
+      .wstrb_o     (wstrb_q),
+      .mapped_i    (mapped),
+      .rdata_i     (rdata_d),
+      .wait_i      (trib_read),
+      .late_i      (trib_done),
+      .late_rdata_i(trib_word)
+  );
 
   // ===========================================================================
   // Decode
@@ -106,7 +102,6 @@ module fzo_rx_lpi_regs
   logic      is_active;
   logic      is_path;
   logic      is_trib;
-  logic      mapped;
   fzo_slot_t slot_sel;
   fzo_slot_t trib_slot;
 
@@ -124,15 +119,15 @@ module fzo_rx_lpi_regs
   assign slot_sel = SLOT_W'(addr_q[7:0]);
   assign trib_slot = SLOT_W'(addr_q[12:5]);
 
-  // A TRIB read waits for its lane memory, every other access is answered at once.
+  assign trib_read = is_trib && !write_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_q       <= 1'b0;
       trib_wait_q <= 1'b0;
-    end else begin
-      act_q <= start;
-      if (act_q && is_trib && !write_q) trib_wait_q <= 1'b1;
-      else if (trib_done) trib_wait_q <= 1'b0;
+    end else if (act_q && trib_read) begin
+      trib_wait_q <= 1'b1;
+    end else if (trib_done) begin
+      trib_wait_q <= 1'b0;
     end
   end
 
@@ -214,18 +209,14 @@ module fzo_rx_lpi_regs
   );
 
   // ===========================================================================
-  // Read data and response
+  // Read data
   // ===========================================================================
 
   // The host sees the offset, state and counts of a record
   /* verilator lint_off UNUSEDSIGNAL */
   lpi_rec_t  trib_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  fzo_data_t trib_word;
   fzo_data_t path_word;
-  fzo_data_t rdata_d;
-  fzo_data_t rdata_q;
-  logic      err_q;
 
   assign trib_rec = lane_host_rec_i[trib_slot[LANE_W-1:0]];
 
@@ -264,24 +255,5 @@ module fzo_rx_lpi_regs
     if (is_active) rdata_d[STRUCT_W-1:0] = host_act_i;
     if (is_path) rdata_d = path_word;
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_q   <= 1'b0;
-      err_q   <= 1'b0;
-      rdata_q <= '0;
-    end else begin
-      ack_q <= (act_q && !(is_trib && !write_q)) || trib_done;
-      if (act_q) begin
-        err_q   <= !mapped;
-        rdata_q <= write_q ? '0 : rdata_d;
-      end else if (trib_done) begin
-        err_q   <= 1'b0;
-        rdata_q <= trib_word;
-      end
-    end
-  end
-
-  assign win_rsp_o = '{ack: ack_q, err: err_q, rdata: rdata_q};
 
 endmodule

@@ -2,6 +2,7 @@ rtl/pkg/fzo_pkg.sv
 rtl/common/fzo_ptr_pkg.sv
 rtl/hpi/fzo_rx_hpi_pkg.sv
 rtl/common/fzo_irq_reg.sv
+rtl/common/fzo_win_port.sv
 rtl/hpi/fzo_rx_hpi_role.sv
 rtl/common/fzo_ptr_class.sv
 rtl/common/fzo_ptr_fsm.sv

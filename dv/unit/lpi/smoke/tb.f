@@ -4,6 +4,7 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
 rtl/common/fzo_irq_reg.sv
+rtl/common/fzo_win_port.sv
 rtl/common/fzo_ptr_pkg.sv
 rtl/lpi/fzo_rx_lpi_pkg.sv
 rtl/common/fzo_ptr_class.sv
