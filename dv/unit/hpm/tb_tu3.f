@@ -19,9 +19,11 @@ rtl/common/fzo_trace_pkg.sv
 rtl/common/fzo_trace_frame.sv
 rtl/common/fzo_trace_check.sv
 rtl/common/fzo_irq_reg.sv
+rtl/common/fzo_win_port.sv
+rtl/common/fzo_ptr_pkg.sv
 rtl/lpi/fzo_rx_lpi_pkg.sv
-rtl/lpi/fzo_rx_lpi_ptr_class.sv
-rtl/lpi/fzo_rx_lpi_ptr_fsm.sv
+rtl/common/fzo_ptr_class.sv
+rtl/common/fzo_ptr_fsm.sv
 rtl/lpi/fzo_rx_lpi_pos.sv
 rtl/lpi/fzo_rx_lpi_lane.sv
 rtl/lpi/fzo_rx_lpi_regs.sv
