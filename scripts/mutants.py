@@ -3,6 +3,8 @@
 # mutants.py : draw and run one-line RTL mutants
 # =============================================================================
 """draw UNIT  adds three rows for UNIT to dv/mutants/mutants.tsv.
+redraw ID  removes row ID when its line is gone and adds one row of the same
+           unit and kind in its place.
 run        applies each row to a copy of the tree and runs its test.
 
 Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
@@ -133,6 +135,32 @@ def draw(unit):
     print(f"drew {len(picks)} rows for {unit}")
 
 
+def redraw(row_id):
+    rows = read_table()
+    gone = [r for r in rows if r["id"] == row_id]
+    if not gone:
+        sys.exit(f"no row {row_id}")
+    row = gone[0]
+    path = os.path.join(ROOT, row["file"])
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
+    idx = int(row["line"]) - 1
+    if idx < len(lines) and lines[idx].strip() == row["old"]:
+        sys.exit(f"row {row_id} still matches its line")
+    folder, prefix, _ = UNITS[row["unit"]]
+    taken = {f"{r['file']}:{r['line']}" for r in rows}
+    pool = [p for p in candidates(folder, row["kind"] == "control") if p not in taken]
+    pos = shuf(pool, 1, f"{row['unit']}-{row_id}")[0]
+    rel, num = pos.rsplit(":", 1)
+    old = open(os.path.join(ROOT, rel)).read().splitlines()[int(num) - 1].strip()
+    rows = [r for r in rows if r["id"] != row_id]
+    next_id = max(int(r["id"]) for r in gone + rows) + 1
+    rows.append({"id": str(next_id), "unit": row["unit"], "file": rel, "line": num,
+                 "kind": row["kind"], "old": old, "new": mutate(old), "test": prefix,
+                 "waiver": ""})
+    write_table(rows)
+    print(f"row {row_id} left the table, row {next_id} drawn at {pos}")
+
+
 def run_one(row):
     work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -213,5 +241,7 @@ if __name__ == "__main__":
         run()
     elif len(sys.argv) == 3 and sys.argv[1] == "draw":
         draw(sys.argv[2])
+    elif len(sys.argv) == 3 and sys.argv[1] == "redraw":
+        redraw(sys.argv[2])
     else:
         sys.exit(__doc__)
