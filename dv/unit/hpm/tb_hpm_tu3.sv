@@ -330,7 +330,12 @@ module tb_hpm_tu3;
           end
           want = g1_q.pop_front();
           g1_reports++;
-          if (want.frame >= WARM) begin
+          // VC-3s begun at a J1 while the TU-3 was in AIS (frames AIS_FROM + 2
+          // to AIS_TO) give no B3 result in the frame after
+          if (want.frame >= AIS_FROM + 3 && want.frame <= AIS_TO + 1) begin
+            if (ev.bip_valid)
+              fail($sformatf("frame %0d VC-3 B3 valid after a VC begun in AIS", want.frame));
+          end else if (want.frame >= WARM) begin
             if (!ev.bip_valid || int'(ev.bip_err) != want.bip)
               fail($sformatf(
                    "frame %0d VC-3 B3 %0d valid %0d, want %0d",
