@@ -248,9 +248,11 @@ requirements in the same way. The findings are given in the following table.
        host reads running, no pointer update lost), ``lpm_full_lane*`` (the
        same for the path monitor, with status reads running).
        ``top_lo_fullline_noloss`` carries 28 VT1.5 in every STS-1 with every
-       STS and VT pointer moving and loses no tributary byte. It polls no
-       tributary record, so TRIB reads under a full line run only in
-       ``top_lo_ptr_*`` (48 slots).
+       STS and VT pointer moving and loses no tributary byte. ``top_lo_ber_*``
+       (48 slots) runs the full line with every STS and VT pointer equal, so
+       that every lane carries a V byte in every valid word of the run, reads
+       monitor status words in every frame and tributary counts in every
+       second, and compares them with the models.
    * - T2
      - The correlator cannot take four records a cycle. With equal VT
        pointers the fixed-position records of 5,376 tributaries arrive at four
@@ -263,8 +265,11 @@ requirements in the same way. The findings are given in the following table.
        records a cycle for 1,344 cycles and check every tributary's actions,
        REI and one-second counts against the model. ``lpm_full_lane*`` show
        the path monitor sending a record in every valid cycle of a full lane.
-       The top-level full line of VT1.5 with equal pointers at a BER of 1e-3
-       is not covered yet (planned as ``top_lo_ber``).
+       At the top level ``top_lo_ber_*`` (48 slots) runs the full line of
+       VT1.5 with equal pointers at a BER of 1e-3 and compares the one-second
+       counts of every tributary of three STS-1s with the model, second by
+       second. The default build with equal pointers is not run at the top
+       level.
    * - T3
      - REI pending counts report errors that never happened. A VT1.5 block
        with both BIP-2 bits wrong adds two and sends REI-V twice. With M1-only
@@ -294,7 +299,10 @@ requirements in the same way. The findings are given in the following table.
        which holds the message just received.
      - ``top_hpm_trace_xyx_sdh`` (16-byte J1 and J0) and
        ``top_hpm_trace_xyx_sonet`` (64-byte J1), acceptance and TIM in the
-       model's frame.
+       model's frame. The bench of the low-order path monitor tests J2
+       acceptance and TIM (``lpm_j2_*``), but no test returns J2 to an
+       earlier trace. At the top level three 16-byte J2 messages take 192
+       frames, beyond the run time allowed for one test.
    * - T5
      - Transmit NDF on recovery needs V1 before V2 is known. A forced
        unequipped tributary released while the source increments in the same

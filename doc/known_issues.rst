@@ -275,18 +275,6 @@ and result seen.
      - 0x0000_0000, the initial state, until such a byte (monitor
        specification, sections 10.2 and 10.3)
      - 0x0004_0000: the clear was applied but ``live`` stays set
-   * - ``top_lo_fullline_48``, ``top_lo_fullline_noloss``
-     - Every STS-1 with 28 VT1.5, STS pointers justifying every four frames,
-       VT pointers moving
-     - No tributary byte lost or duplicated
-     - The drop sink stops at the first drop SPE: its content matches no SPE
-       sent. Since the correlator's tributary AIS actions reach the monitor,
-       every tributary is AIS-V while its pointer is being acquired, so the
-       first SPEs on the drop bus are all ones. The sink syncs by content on
-       the first SPE and does not yet wait for the end of AIS-V. Both tests
-       passed against the design without the correlator's tributary actions
-       (0 of 1,471,072 tributary bytes lost or duplicated in the default
-       build), which is the last measurement of the full-line VT1.5 target.
    * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
        ``top_tx_loop_sdh_48``
      - ``line_tx`` looped to ``line_rx``, every path justifying once in four
@@ -347,29 +335,29 @@ STS_NUM=192``). The whole design has not been synthesized since.
 
 The requirement figures and their state are given in the following table.
 
-=================================================  ==========================  =================================
-Target                                             State                       Measured by
-=================================================  ==========================  =================================
-Receive latency at most 96 cycles                  Met, 31 cycles              ``make test`` (``top_latency_48``,
-                                                                               ``top_latency_192``)
-Full line, no byte lost or duplicated              Met for STS-level payload.  ``make test``
-                                                   28 VT1.5 in every STS-1     (``top_fullline_noloss``,
-                                                   met before the tributary    ``top_lo_fullline_noloss``)
-                                                   AIS actions were connected,
-                                                   failing since (section 3)
-Every defect declared and cleared in the same      Met for the RS, MS and HO   ``make test`` (``top_*``)
+=================================================  ============================  =================================
+Target                                             State                         Measured by
+=================================================  ============================  =================================
+Receive latency at most 96 cycles                  Met, 31 cycles                ``make test`` (``top_latency_48``,
+                                                                                 ``top_latency_192``)
+Full line, no byte lost or duplicated              Met for STS-level payload     ``make test``
+                                                   and for 28 VT1.5 in every     (``top_fullline_noloss``,
+                                                   STS-1 (0 of 2,394,174         ``top_lo_fullline_noloss``)
+                                                   tributary bytes)
+Every defect declared and cleared in the same      Met for the RS, MS and HO     ``make test`` (``top_*``)
 frame as the reference model                       path layers, and for LOP-V,
-                                                   AIS-V, LOM and the monitor's
-                                                   label, RDI, RFI and ERDI
-384 MHz on ASAP7                                   Met by every unit           ``make synth UNIT=<unit>``
+                                                   AIS-V, LOM and the
+                                                   monitor's label, RDI, RFI
+                                                   and ERDI
+384 MHz on ASAP7                                   Met by every unit             ``make synth UNIT=<unit>``
                                                    synthesized alone, at the
                                                    slow corner before
                                                    placement. Whole design
                                                    and layout not run
-CI suite near ten minutes                          Not met. 43 minutes before  ``.ci/run``
+CI suite near ten minutes                          Not met. 43 minutes before    ``.ci/run``
                                                    the transmit and low-order
                                                    units, and the test target
-                                                   alone took 67 minutes on the
-                                                   merged tree beside a
+                                                   alone took 67 minutes on
+                                                   the merged tree beside a
                                                    mutant run
-=================================================  ==========================  =================================
+=================================================  ============================  =================================

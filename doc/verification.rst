@@ -169,6 +169,28 @@ only), follows the justification opportunities at V3 and compares every VT
 SPE byte with the bytes the source sent for that tributary. A V5 away from
 the start of a VT SPE sent counts lost or duplicated bytes, as for a J1.
 
+A tributary under the correlator's AIS action is all ones on the drop bus,
+its V bytes included, from the byte after the V3 of the record that set the
+action. The sink therefore accepts all ones in place of any tributary byte
+at the STS level. At the tributary level an all-ones pointer word, or an
+all-ones byte where the source sent another value, starts AIS-V. Until the
+next pointer word that is not all ones every byte of the tributary must be
+all ones, except that the first byte that is not ends the check for the rest
+of that multiframe. The tributary is then followed again from its next
+pointer word and its next V5, so its bytes count from the first VC after
+AIS-V. A pointer word with a wrong NDF or size field ends the following of
+the tributary in the same way, because such words pass from the line until
+the pointer is lost. The sink records every pointer word with its cycle for
+the tests that compare AIS-V with the model.
+
+A test can change the type of one VT group in service at an SPE of phase 0.
+The source then builds the new tributaries with new pointers, and the
+low-order pointer model starts them with a pending clear and drops the
+members that left. For tests with line errors, every logged byte also
+carries its place in the line frame, and the models take the byte as
+received from the descrambled frame instead of the byte built. The place is
+exact because those tests keep the STS pointers still.
+
 The source also logs, with the frame in which each is sent, the SPE start,
 the V bytes and the H4 of the STS-1s a test names, and on request every
 tributary byte with the marks the low-order pointer interpreter gives it. The low-order pointer
@@ -178,7 +200,21 @@ the high-order head over the tributary's own offset range. A record starts
 with a pending clear that the first V2 applies without interpretation. The
 low-order path monitor's model of the unit bench (section 8) takes the
 logged tributary bytes, with the server fail that the pointer model gives,
-and predicts the monitor's status word of every tributary.
+and predicts the monitor's status word of every tributary and the record it
+sends at each V3.
+
+The records give the rest of the low-order layer. The correlator's AIS
+action of a tributary is set by a record with AIS, LOP, SRV or INIT (the
+labels, traces and RDI of the tests that check it stay clean). The
+one-second counts of a tributary add, for every record of the second, the
+BIP-2 errors (SONET) or one errored block (SDH) and likewise REI-V, and the
+justification marks. NDS is set by AIS, LOP and SRV, and in SDH also by UNEQ
+and TIM, and FDS by RDI-V and ERDI-V. A record leaves at the V3 of its
+tributary, which the tests place in row 3, before the mid-frame system tick,
+so it counts in the second that the tick of its own frame ends. Scrub
+records repeat a tributary's state at times the model does not know, so a
+defect second is only compared when its condition held, or was absent, in
+every record of the second and of the one before.
 
 2 Reference model
 =================
@@ -383,10 +419,11 @@ top_prov_sdh                 48     82      A path in TIM with no AIS-P on TIM g
                                             with no AIS-P and no NDF, and three paths in UNEQ, PLM and TIM step
                                             through the AIS choices of the path configuration
 top_prov_sonet               48     82      The same in SONET mode
-top_lo_fullline_48           48     32      Every STS-1 with 28 VT1.5 justifying once every four frames, every
-                                            VT pointer moving once in four multiframes: V1 marks and every
-                                            tributary byte on the drop bus
-top_lo_fullline_noloss       192    28      The same on the full line (5,376 VT1.5): no tributary byte lost
+top_lo_fullline_48           48     44      Every STS-1 with 28 VT1.5 justifying once every four frames, every
+                                            VT pointer moving once in four multiframes from frame 24: V1 marks
+                                            and every tributary byte on the drop bus after the AIS-V of
+                                            acquisition, which may happen once per tributary
+top_lo_fullline_noloss       192    40      The same on the full line (5,376 VT1.5): no tributary byte lost
                                             or duplicated
 top_lo_ptr_sonet             48     100     Three STS-1s of VT1.5, mixed groups and VT2: increments,
                                             decrements, NDF, a new pointer without NDF, AIS-V for 5
@@ -399,6 +436,33 @@ top_lo_defects_sonet         48     140     Two STS-1s (28 VT1.5, mixed groups) 
                                             set at frame 44 and cleared at frame 90, the monitor's status of 11
                                             tributaries against its model in every frame from frame 40
 top_lo_defects_sdh           48     140     The same in SDH mode
+top_lo_ais_sonet             48     84      Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
+                                            strict: AIS-V at the source for 4 multiframes, invalid pointers
+                                            for 8 multiframes (LOP-V), H4 held for 12 frames (LOM) while VT
+                                            pointers move and one takes NDF. Every VT pointer word on the drop
+                                            bus is all ones while the model's action holds, at most 3 frames
+                                            after the record that sets or ends it, and every other byte
+                                            matches the source
+top_lo_ais_sdh               48     84      The same in SDH mode
+top_lo_pm_sonet              48     60      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
+                                            BIP-2 error and 15% with REI-V, VT justifications, RDI-V and AIS-V
+                                            for 3 multiframes, then AIS-P of STS-1 1: TRIB_PM0 to TRIB_PM2 of
+                                            every tributary, RS, MS and path counts in every second of 4
+                                            frames, monitor status from frame 40 (seed 11)
+top_lo_pm_sdh                48     60      The same in SDH mode (seed 12)
+top_lo_pm_sonet_2            48     60      The same as top_lo_pm_sonet with seed 13
+top_lo_reprov_sonet          48     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
+                                            member 3 is in LOP-V: member 3 reads as cleared in the pointer
+                                            interpreter and the monitor and counts nothing, the VT2s come up
+                                            with the model, other tributaries undisturbed
+top_lo_reprov_sdh            48     64      The same in SDH mode
+top_lo_ber_sonet             48     48      Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
+                                            at 1e-3 from frame 24 (framing and STS pointers spared): the
+                                            counts of every tributary of three STS-1s, RS, MS and path counts
+                                            in every second, and the monitor status, against the models fed
+                                            with the bytes received (seed 21)
+top_lo_ber_sdh               48     48      The same in SDH mode (seed 22)
+top_lo_ber_sonet_2           48     48      The same as top_lo_ber_sonet with seed 23
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -455,6 +519,12 @@ C41   LOM while VT pointers move, and the pointers after IM        top_lo_ptr_*
 C42   New VT pointer accepted without NDF                          top_lo_ptr_*
 C43   UNEQ-V, PLM-V and VC-AIS on a PT and a NIM, per standard     top_lo_defects_*
 C44   RDI-V, RFI-V and ERDI-V codes set and cleared                top_lo_defects_*
+C45   Drop-bus AIS-V from AIS-V, LOP-V and LOM, and its end        top_lo_ais_*
+C46   LOM while VT pointers move, on the drop bus                  top_lo_ais_*
+C47   BIP-2, REI-V and justification counts per second             top_lo_pm_*, top_lo_ber_*
+C48   Tributary NDS and FDS, NDS of every tributary under AIS-P    top_lo_pm_*
+C49   VT group type changed in service, member in LOP-V cleared    top_lo_reprov_*
+C50   Every lane's records together at a BER of 1e-3               top_lo_ber_*
 ====  ===========================================================  =======================================
 
 5 Measured figures

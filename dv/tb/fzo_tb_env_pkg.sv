@@ -107,6 +107,7 @@ package fzo_tb_env_pkg;
   localparam int unsigned DCPM_MS_PM0 = 'h024;
   localparam int unsigned DCPM_PATH_STATUS = 'h1000;
   localparam int unsigned DCPM_PATH_PM0 = 'h2000;
+  localparam int unsigned DCPM_TRIB_PM0 = 'h20000;
 
   function automatic bit [23:0] reg_addr(bit [3:0] unit, int unsigned offset);
     return {unit, 18'(offset), 2'b00};
@@ -231,6 +232,7 @@ package fzo_tb_env_pkg;
     longint      pos;
     longint      spe_len;
     longint      sync_start;
+    longint      spe_base;
     int unsigned bytes_checked;
     int unsigned j1_checked;
     int unsigned inc_seen;
@@ -294,6 +296,15 @@ package fzo_tb_env_pkg;
 
     static function longint abs_diff(longint a, longint b);
       return (a > b) ? a - b : b - a;
+    endfunction
+
+    // A tributary byte of a VT-structured STS-1 may read all ones (AIS-V)
+    // instead of the byte sent. The tributary sink checks it against its own
+    // pointer and AIS state.
+    static function bit same_byte(fzo_tb_path p, longint offset, byte_t sent, byte_t value);
+      if (sent == value) return 1;
+      if (value != 8'hFF || !p.lo_vt || p.size != 1 || offset < 0) return 0;
+      return p.col_trib[offset%SPE_COLS] >= 0;
     endfunction
 
     // Pointer word of a head at H2, checked against the announced pointer
@@ -389,6 +400,7 @@ package fzo_tb_env_pkg;
           end else if (!at_start)
             flag($sformatf("head %0d J1 mark on byte %0d, which starts no SPE sent", d.head, d.pos
                  ));
+          d.spe_base = d.pos;
         end
         if (!d.sync) d.buf_q.delete();
       end
@@ -398,11 +410,13 @@ package fzo_tb_env_pkg;
           foreach (p.spe_start[i]) begin
             longint at = p.spe_start[i] - p.sent_base;
             bit     same = (at >= 0 && at + 12 <= p.sent.size());
-            for (int k = 0; k < 12 && same; k++) if (p.sent[at+k] != d.buf_q[k]) same = 0;
+            for (int k = 0; k < 12 && same; k++)
+            if (!same_byte(p, k, p.sent[at+k], d.buf_q[k])) same = 0;
             if (same) begin
               d.sync       = 1;
               d.pos        = p.spe_start[i] + 12;
               d.sync_start = p.spe_start[i];
+              d.spe_base   = p.spe_start[i];
               break;
             end
           end
@@ -418,12 +432,12 @@ package fzo_tb_env_pkg;
           d.sync = 0;
           return;
         end
-        if (p.sent[at] != value && tally) begin
+        if (!same_byte(p, d.pos - d.spe_base, p.sent[at], value) && tally) begin
           d.mismatched++;
           if (d.mismatched == 1)
             $display("DROP head %0d frame %0d word %0d: first wrong byte %0d is %02h, sent %02h",
                      d.head, frames, word, d.pos, value, p.sent[at]);
-        end else if (p.sent[at] != value)
+        end else if (!same_byte(p, d.pos - d.spe_base, p.sent[at], value))
           flag($sformatf(
                "head %0d drop frame %0d word %0d: payload byte %0d is %02h, sent %02h",
                d.head,
@@ -504,6 +518,8 @@ package fzo_tb_env_pkg;
           continue;
         end
         if (d.lo != null) begin
+          d.lo.frames   = frames;
+          d.lo.now      = now;
           d.lo.tally    = tally;
           d.lo.checking = (frames > settle_frames + 4);
           if (is_j1) d.lo.j1_seen();
@@ -540,12 +556,27 @@ package fzo_tb_env_pkg;
     int unsigned lost;
     int unsigned duplicated;
     int unsigned mismatched;
+    // AIS-V as the drop bus carries it
+    bit          ais;
+    bit          ais_lifted;
+    int unsigned ais_entries;
+    int unsigned ais_bytes;
+    int unsigned ais_entry_frame;
+    int unsigned ais_exit_frame;
+    longint      ais_entry_cycle;
+    int unsigned invalid_words;
 
     function new(fzo_tb_trib src);
       this.src       = src;
       ptr            = -1;
       src.keep_bytes = 1;
     endfunction
+  endclass
+
+  class fzo_tb_lo_word;
+    int unsigned trib;
+    longint      cycle;
+    bit          ais;
   endclass
 
   class fzo_tb_drop_lo;
@@ -558,6 +589,11 @@ package fzo_tb_env_pkg;
     string           error;
     bit              tally;
     bit              checking;
+    int unsigned     frames;
+    longint          now;
+    // every V1 and V2 pair seen, for checks against the model's AIS action
+    bit              keep_words;
+    fzo_tb_lo_word   words      [$];
 
     function new(fzo_tb_path path);
       this.path = path;
@@ -573,16 +609,41 @@ package fzo_tb_env_pkg;
       if (error == "") error = $sformatf("STS-1 %0d: %s", path.head, msg);
     endfunction
 
+    // The correlator's AIS action replaces a tributary from the byte after
+    // the V3 of its record, so AIS-V starts inside a multiframe and ends
+    // before the V1 of a later one.
+    function void enter_ais(fzo_tb_drop_trib t);
+      if (t.ais) return;
+      t.ais             = 1;
+      t.ais_lifted      = 0;
+      t.sync            = 0;
+      t.ais_entry_frame = frames;
+      t.ais_entry_cycle = now;
+      t.ais_entries++;
+      t.buf_q.delete();
+    endfunction
+
     // V1 and V2 as the drop bus carries them
     function void pointer(fzo_tb_drop_trib t, byte_t v2);
       bit [15:0] w = {t.v1, v2};
       bit [ 9:0] value = w[9:0];
       bit [ 9:0] diff;
       t.just = 0;
+      if (keep_words) begin
+        fzo_tb_lo_word seen = new();
+        seen.trib  = t.src.index;
+        seen.cycle = now;
+        seen.ais   = (w == AIS_WORD);
+        words.push_back(seen);
+      end
       if (w == AIS_WORD) begin
-        t.ptr  = -1;
-        t.sync = 0;
+        enter_ais(t);
+        t.ptr = -1;
         return;
+      end
+      if (t.ais) begin
+        t.ais            = 0;
+        t.ais_exit_frame = frames;
       end
       if (w[15:12] == NDF_ON && value < t.src.range) begin
         t.ptr     = value;
@@ -591,8 +652,12 @@ package fzo_tb_env_pkg;
         t.ndf_seen++;
         return;
       end
-      if (w[15:12] != NDF_OFF) begin
-        flag($sformatf("tributary %0d pointer word %04h", t.src.index, w));
+      // An invalid word passes from the line unchanged until the pointer
+      // is lost, so the tributary is followed again from its next pointer.
+      if (w[15:12] != NDF_OFF || w[11:10] != trib_ss(t.src.kind)) begin
+        t.invalid_words++;
+        t.ptr  = -1;
+        t.sync = 0;
         return;
       end
       if (t.ptr < 0) begin
@@ -655,15 +720,24 @@ package fzo_tb_env_pkg;
               break;
             end
           end
-          if (!t.sync) flag($sformatf("tributary %0d VT SPE start matches none sent", s.index));
+          if (!t.sync && t.buf_q[0] == 8'hFF) enter_ais(t);
+          else if (!t.sync) flag($sformatf("tributary %0d VT SPE start matches none sent", s.index));
           t.buf_q.delete();
         end
         return;
       end
       begin
         longint at = t.pos - s.sent_base;
+        // AIS-V sent by the source itself stops the tributary's byte stream
+        if (value == 8'hFF && (at < 0 || at >= s.sent.size() || s.sent[at] != value)) begin
+          enter_ais(t);
+          t.ais_bytes++;
+          return;
+        end
         if (at < 0 || at >= s.sent.size()) begin
-          flag($sformatf("tributary %0d byte %0d outside the source window", s.index, t.pos));
+          flag($sformatf(
+               "tributary %0d byte %0d outside the source window %0d to %0d, drop frame %0d, pointer %0d, AIS-V entries %0d",
+               s.index, t.pos, s.sent_base, s.sent_base + s.sent.size(), frames, t.ptr, t.ais_entries));
           t.sync = 0;
           return;
         end
@@ -721,6 +795,16 @@ package fzo_tb_env_pkg;
       if (v_byte && phase == 0) v1_checked++;
       if (key < 0 || phase < 0) return;
       t = trib[key];
+
+      // AIS-V lasts until the next pointer word that is not all ones. Once a
+      // byte is not all ones the action has ended and the rest of the
+      // multiframe is not compared.
+      if (t.ais && !(v_byte && phase <= 1)) begin
+        if (value != 8'hFF) t.ais_lifted = 1;
+        else if (!t.ais_lifted) t.ais_bytes++;
+        return;
+      end
+
       if (v_byte) begin
         case (phase)
           0: t.v1 = value;
@@ -807,6 +891,9 @@ package fzo_tb_env_pkg;
 
     // model scheduling
     fzo_tb_frame             frame_q                [ $];
+    // the last frames sent, by number, for models that need the line bytes
+    bit                      keep_frames;
+    fzo_tb_frame             frame_of[int unsigned];
     bit                      slipped_q              [ $];
     longint                  start_of[int unsigned];
     longint                  check_offset;
@@ -907,6 +994,10 @@ package fzo_tb_env_pkg;
           while (src.done_q.size() > 0) begin
             fzo_tb_frame f = src.done_q.pop_front();
             frame_q.push_back(f);
+            if (keep_frames) begin
+              frame_of[f.number] = f;
+              if (f.number >= 8) frame_of.delete(f.number - 8);
+            end
             start_of[f.number] = f.start_cycle;
             if (oh_check) expect_oh(f);
             slipped_q.push_back(f.number == slip_at_frame && slip_bits != 0);

@@ -1300,7 +1300,9 @@ package fzo_tb_model_pkg;
       fzo_tb_mf_model   m = mf[h];
       fzo_tb_trib_model t;
       ptr_state_e       prior_state;
-      if (e.key == LO_EV_SPE) begin
+      if (e.key == LO_EV_GROUP) begin
+        restructure(h, e.value);
+      end else if (e.key == LO_EV_SPE) begin
         if (!m.run) begin
           m.run        = 1;
           m.next_phase = 0;
@@ -1320,6 +1322,20 @@ package fzo_tb_model_pkg;
           else if (m.im && t.v1_im) step(t, t.v1, e.value);
         end
         if (t.state != prior_state) changed_at[TRIBS_PER_SLOT*h+e.key] = number;
+      end
+    endfunction
+
+    // Tributaries of a VT group that changed type start again with a
+    // pending clear, and a member that left the group is dropped.
+    function void restructure(int unsigned h, int unsigned g);
+      for (int unsigned m = 0; m < 4; m++) begin
+        int unsigned index = TRIBS_PER_SLOT * h + 4 * g + m;
+        trib.delete(index);
+        changed_at.delete(index);
+        if (path[h].trib.exists(4 * g + m)) begin
+          fzo_tb_trib_model t = new(path[h].trib[4*g+m].range);
+          trib[index] = t;
+        end
       end
     endfunction
 

@@ -119,11 +119,15 @@ package fzo_tb_pkg;
 
   // Bytes of a VT-structured STS-1 logged for the low-order model, with the
   // frame in which each is sent. The key is a tributary or one of these.
+  localparam int LO_EV_GROUP = -3;
   localparam int LO_EV_SPE = -2;
   localparam int LO_EV_H4 = -1;
 
   class fzo_tb_lo_event;
     int          frame;
+    // byte index in that frame, exact while no STS justification falls
+    // inside the SPE
+    int unsigned pos;
     int          key;
     byte_t       value;
     // marks of a tributary byte
@@ -368,8 +372,11 @@ package fzo_tb_pkg;
     int unsigned spe_frame;
     int unsigned spe_j1;
 
+    int unsigned sts_num;
+
     function new(int unsigned head, int unsigned size, int unsigned sts_num, int unsigned ptr);
       int unsigned stride;
+      this.sts_num  = sts_num;
       this.head     = head;
       this.size     = size;
       this.ptr      = ptr;
@@ -415,14 +422,38 @@ package fzo_tb_pkg;
       foreach (trace[i]) j1_trace.push_back(trace[i]);
       j1_index = 0;
 
-      for (int unsigned g = 0; g < VT_GROUPS; g++)
-      for (int unsigned m = 0; m < trib_members(types[g]); m++) begin
+      for (int unsigned g = 0; g < VT_GROUPS; g++) add_group(g, ptr_base);
+      map_columns();
+    endfunction
+
+    function void add_group(int unsigned g, int unsigned ptr_base);
+      for (int unsigned m = 0; m < trib_members(vt_type[g]); m++) begin
         int unsigned key = 4 * g + m;
-        fzo_tb_trib  t = new(TRIBS_PER_SLOT * head + key, types[g], 0);
+        fzo_tb_trib  t = new(TRIBS_PER_SLOT * head + key, vt_type[g], 0);
         t.ptr     = (ptr_base + 3 * key) % t.range;
         t.ptr_old = t.ptr;
         trib[key] = t;
       end
+    endfunction
+
+    // A new type for one VT group from the next SPE on. The SPE must be of
+    // multiframe phase 0, and the bytes logged after the change carry it.
+    function void set_group(int unsigned g, int unsigned kind, int unsigned ptr_base);
+      for (int unsigned m = 0; m < 4; m++) trib.delete(4 * g + m);
+      vt_type[g] = kind;
+      add_group(g, ptr_base);
+      map_columns();
+      if (lo_log_on) begin
+        fzo_tb_lo_event e = new();
+        e.frame = spe_frame + 1;
+        e.key   = LO_EV_GROUP;
+        e.value = byte_t'(g);
+        lo_log.push_back(e);
+      end
+    endfunction
+
+    // Tributary and V column of every SPE column under vt_type
+    function void map_columns();
       foreach (col_trib[c]) begin
         int k = (c >= 1 && c <= 28) ? c - 1 : (c >= 30 && c <= 57) ? c - 2 :
                 (c >= 59) ? c - 3 : -1;
@@ -432,7 +463,7 @@ package fzo_tb_pkg;
         if (k < 0) continue;
         g = k % 7;
         j = k / 7;
-        case (types[g])
+        case (vt_type[g])
           0: begin
             col_trib[c] = 4 * g + j % 4;
             col_v[c]    = j / 4;
@@ -461,8 +492,11 @@ package fzo_tb_pkg;
 
     function fzo_tb_lo_event log_lo(int key, byte_t value, int unsigned spe_byte);
       int unsigned    k = spe_j1 + spe_byte;
+      int unsigned    place = k % SPE_POS;
+      int unsigned    row = (place < ROW3_POS) ? 3 + place / SPE_COLS : (place - ROW3_POS) / SPE_COLS;
       fzo_tb_lo_event e = new();
       e.frame = spe_frame + (k >= ROW3_POS) + (k >= SPE_POS + ROW3_POS);
+      e.pos   = (row * COLS + TOH_COLS + place % SPE_COLS) * sts_num + head;
       e.key   = key;
       e.value = value;
       lo_log.push_back(e);

@@ -1065,10 +1065,12 @@ package fzo_tb_test_pkg;
     endtask
 
     // A tributary moves once in vt_every multiframes, odd members up and even
-    // members down, each STS-1 and group at its own phase.
+    // members down, each STS-1 and group at its own phase. The moves start
+    // once the VT pointers are acquired, because a move during acquisition
+    // restarts it and holds AIS-V for four more multiframes.
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       super.frame_plan(src, number);
-      if (number < 6 || number % 4 != 0) return;
+      if (number < 24 || number % 4 != 0) return;
       foreach (src.path[h]) begin
         fzo_tb_path p = src.path[h];
         foreach (p.trib[k]) begin
@@ -1099,6 +1101,11 @@ package fzo_tb_test_pkg;
       int unsigned v1_faults = 0;
       int unsigned tribs = 0;
       int unsigned silent = 0;
+      int unsigned ais_entries = 0;
+      int unsigned ais_again = 0;
+      int unsigned ais_left = 0;
+      int unsigned ais_exit_last = 0;
+      int unsigned invalid = 0;
       foreach (env.sink.head[h]) begin
         fzo_tb_drop_lo lo = env.sink.head[h].lo;
         if (lo == null) continue;
@@ -1114,6 +1121,11 @@ package fzo_tb_test_pkg;
           duplicated += t.duplicated;
           mismatched += t.mismatched;
           if (t.bytes_checked == 0) silent++;
+          ais_entries += t.ais_entries;
+          if (t.ais_entries > 1) ais_again++;
+          if (t.ais) ais_left++;
+          invalid += t.invalid_words;
+          if (t.ais_exit_frame > ais_exit_last) ais_exit_last = t.ais_exit_frame;
         end
       end
       $display("FIGURE top_%s_tributaries %0d", name, tribs);
@@ -1125,7 +1137,17 @@ package fzo_tb_test_pkg;
       $display("FIGURE top_%s_trib_bytes_lost %0d", name, lost);
       $display("FIGURE top_%s_trib_bytes_duplicated %0d", name, duplicated);
       $display("FIGURE top_%s_trib_bytes_mismatched %0d", name, mismatched);
+      $display("FIGURE top_%s_trib_ais_entries %0d", name, ais_entries);
+      $display("FIGURE top_%s_trib_ais_last_exit_frame %0d", name, ais_exit_last);
       if (silent != 0) env.fail($sformatf("%0d tributaries had no byte checked", silent));
+      // AIS-V is expected once per tributary, while its pointer is acquired
+      if (invalid != 0) env.fail($sformatf("%0d invalid VT pointer words on the drop bus", invalid));
+      if (ais_again + ais_left != 0)
+        env.fail($sformatf(
+                 "%0d tributaries entered AIS-V again after acquisition, %0d ended in AIS-V",
+                 ais_again,
+                 ais_left
+                 ));
       if (adj == 0) env.fail("no VT pointer adjustment reached the drop bus");
       if (lost + duplicated + mismatched + v1_faults != 0)
         env.fail($sformatf(
@@ -1270,6 +1292,147 @@ package fzo_tb_test_pkg;
     endtask
   endclass
 
+  // VT group 2 of STS-1 0 changes in service from four VT1.5 to three VT2
+  // while its member 3 is in LOP-V. Member 3 must read as cleared in the
+  // pointer interpreter and the path monitor and stop counting defect
+  // seconds, the new VT2s must come up as the model does, and the other
+  // tributaries of the STS-1 and of STS-1 1 must not be disturbed.
+  class test_lo_reprov extends test_lo_ptr;
+    localparam int unsigned GROUP = 2;
+    localparam int unsigned GONE = 4 * GROUP + 3;
+    int unsigned change_frame;
+    int unsigned sec_frame;
+    int unsigned closed;
+    int unsigned nds_before;
+    int unsigned clean_after;
+    int unsigned seconds_seen;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name        = "lo_reprov";
+      first_check = 28;
+      sec_frame   = 16;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 20);
+      p.set_vt(vt15, 10);
+      p = env.src.add_path(1, 1, 60);
+      p.set_vt(vt15, 30);
+      for (int unsigned s = 2; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      for (int unsigned s = 0; s < 2; s++) lpi.add(env.src.path[s]);
+      watch = '{4 * GROUP, 4 * GROUP + 1, 4 * GROUP + 2, GONE, 1, 13, 28 + 4 * GROUP + 3};
+    endfunction
+
+    task config_paths();
+      for (int unsigned s = 0; s < 2; s++)
+      env.apb.write(U_LPI, LPI_SLOT + s, env.src.path[s].slot_word());
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_path p = src.path[0];
+      if (change_frame == 0 && p.trib.exists(GONE)) p.trib[GONE].word_override = 16'h0000;
+      if (change_frame != 0 && number == change_frame) p.set_group(GROUP, 1, 10);
+      if (number >= 24 && number % 8 == 4) begin
+        trib(1).just_next  = JUST_INC;
+        trib(13).just_next = JUST_DEC;
+        trib(31).just_next = JUST_INC;
+      end
+    endfunction
+
+    // The pointer word of a tributary with a pending clear reads as the
+    // reset value. PEND itself is not compared.
+    function bit [31:0] expected_trib(int unsigned t);
+      if (!lpi.trib.exists(t) || lpi.trib[t].pend) return {19'b0, 3'(P_LOP), 10'd0};
+      return lpi.trib_word(t);
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      lpi.frame(number);
+      env.advance(env.vif.cycle);
+
+      // The SLOT write is acknowledged before the next SPE, which is of
+      // phase 0, so the design and the source change at the same boundary.
+      if (change_frame == 0 && number >= 36 && (env.src.path[0].h4_count + 3) % 4 == 0) begin
+        bit [31:0] word = env.src.path[0].slot_word();
+        word[2*GROUP+2+:2] = 2'd1;
+        env.apb.write(U_LPI, LPI_SLOT + 0, word);
+        change_frame = number + 1;
+        $display("FIGURE top_%s_change_frame %0d", name, change_frame);
+      end
+      if (number == sec_frame) begin
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+        env.sec_start = env.vif.cycle;
+        env.sec_len   = 4;
+      end
+
+      if (number >= first_check) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          bit [31:0] model_value;
+          env.apb.read(U_LPI, LPI_PATH + s, value);
+          model_value      = 32'(lpi.mf[s].path_word());
+          value[7:5]       = 0;
+          model_value[7:5] = 0;
+          compare($sformatf("frame %0d: PATH %0d", number, s), value, model_value);
+        end
+        foreach (watch[i]) begin
+          int unsigned t = watch[i];
+          bit   [31:0] model_value = expected_trib(t);
+          env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+          if (!lpi.trib.exists(t) || lpi.trib[t].pend) value[13] = 0;
+          compare($sformatf("frame %0d: TRIB %0d", number, t), value, model_value);
+        end
+        if (change_frame == 0 && lpi.trib[GONE].state == P_LOP) seen_lop++;
+      end
+
+      // the cleared member in the path monitor and in the counts
+      if (change_frame != 0 && number >= change_frame + 4) begin
+        env.apb.read(U_LPM, LPM_STATUS + GONE, value);
+        compare($sformatf("frame %0d: monitor status of removed tributary %0d", number, GONE),
+                value, 32'h0);
+      end
+      if (env.seconds != seconds_seen) begin
+        bit [31:0] pm2;
+        seconds_seen = env.seconds;
+        closed++;
+        env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * GONE + 2, pm2);
+        if (change_frame == 0 && closed > 1) begin
+          nds_before += pm2[0];
+          compare($sformatf("frame %0d: TRIB_PM2 of tributary %0d in LOP-V", number, GONE), pm2,
+                  32'h1);
+        end
+        if (change_frame != 0 && number >= change_frame + 8) begin
+          bit [31:0] pm0;
+          env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * GONE, pm0);
+          clean_after++;
+          compare($sformatf("frame %0d: TRIB_PM0 of removed tributary %0d", number, GONE), pm0,
+                  32'h0);
+          compare($sformatf("frame %0d: TRIB_PM2 of removed tributary %0d", number, GONE), pm2,
+                  32'h0);
+        end
+      end
+    endtask
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      $display("FIGURE top_%s_seconds_nds_before_clean_after %0d %0d", name, nds_before,
+               clean_after);
+      if (change_frame == 0 || seen_lop == 0 || nds_before == 0 || clean_after == 0)
+        defer("the plan did not bring member 3 through LOP-V and the change");
+      for (int unsigned m = 0; m < 3; m++)
+      if (lpi.trib[4*GROUP+m].state != P_NORM)
+        defer($sformatf("model: new VT2 %0d not in NORM at the end", 4 * GROUP + m));
+      end_deferred();
+    endtask
+  endclass
+
   // Low-order path defects of two STS-1s against the monitor model, compared
   // in every frame from frame 40, once both models and the design have
   // settled. STS pointers are 0 and every V5 lies in tributary byte 0 to 13 of
@@ -1323,7 +1486,7 @@ package fzo_tb_test_pkg;
     endfunction
 
     task config_paths();
-      for (int unsigned s = 0; s < 2; s++) begin
+      foreach (lpi.path[s]) begin
         fzo_tb_path p = env.src.path[s];
         env.apb.write(U_LPI, LPI_SLOT + s, p.slot_word());
         foreach (p.trib[k])
@@ -1375,19 +1538,36 @@ package fzo_tb_test_pkg;
       return m;
     endfunction
 
-    task per_frame(int unsigned number);
-      for (int unsigned h = 0; h < 2; h++) begin
+    // Logged bytes of the frame through both models, records to on_record
+    int unsigned record_frame;
+
+    function void feed(int unsigned number);
+      foreach (lpi.path[h]) begin
         fzo_tb_path p = env.src.path[h];
         while (p.lo_log.size() > 0 && p.lo_log[0].frame <= int'(number)) begin
           fzo_tb_lo_event e = p.lo_log.pop_front();
+          // with line errors the models take the byte as received
+          if (env.keep_frames && (e.key >= 0 || e.key == LO_EV_H4) && env.frame_of.exists(e.frame))
+            e.value = env.frame_of[e.frame].plain[e.pos];
           if (e.key >= 0) begin
             lpm_report_t report;
-            void'(lpm.byte_in(marks(h, e), e.value, 0, report));
+            record_frame = e.frame;
+            if (lpm.byte_in(marks(h, e), e.value, 0, report)) on_record(report);
           end
           lpi.event_in(h, e, number);
         end
       end
-      if (number < first_check) return;
+    endfunction
+
+    virtual function void on_record(lpm_report_t report);
+    endfunction
+
+    task per_frame(int unsigned number);
+      feed(number);
+      if (number >= first_check) check_status(number);
+    endtask
+
+    task check_status(int unsigned number);
       foreach (watch[i]) begin
         int unsigned t = watch[i];
         bit   [31:0] value;
@@ -1410,6 +1590,461 @@ package fzo_tb_test_pkg;
       $display("FIGURE top_%s_mismatches %0d", name, mismatches);
       if (!lpm.rec_of(0).label_ok || !lpm.rec_of(1).plm || !lpm.rec_of(2).label_ok)
         defer("the model did not reach the states the test is written for");
+      end_deferred();
+    endtask
+  endclass
+
+  // AIS-V on the drop bus against the model's AIS actions. A tributary in
+  // AIS-V at the source, one with invalid pointers (LOP-V) and an STS-1 whose
+  // H4 is held for twelve frames (LOM) while its VT pointers keep moving. The
+  // sink compares every tributary byte outside AIS-V strictly, and every V1
+  // and V2 pair with the action of the model's records.
+  class test_lo_ais extends test_lo_defects;
+    fzo_tb_ais_track act_track[int unsigned];
+    fzo_tb_ais_track src_track[int unsigned];
+    longint          lag;
+    int unsigned     words_checked;
+    int unsigned     ais_words;
+    int unsigned     faults;
+    int unsigned     actions;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name        = "lo_ais";
+      first_check = 28;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      int unsigned vt2[VT_GROUPS] = '{default: 1};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 20);
+      p.set_vt(vt15, 10);
+      p = env.src.add_path(1, 1, 60);
+      p.set_vt(mixed, 30);
+      p = env.src.add_path(2, 1, 100);
+      p.set_vt(vt2, 5);
+      for (int unsigned s = 3; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      for (int unsigned s = 0; s < 3; s++) begin
+        lpi.add(env.src.path[s]);
+        foreach (env.src.path[s].trib[k]) begin
+          int unsigned t = env.src.path[s].trib[k].index;
+          act_track[t] = new();
+          src_track[t] = new();
+        end
+      end
+      watch.delete();
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      longint now = env.vif.cycle;
+      case (number)
+        32: trib(5).ais = 1;
+        48: begin
+          trib(5).ais      = 0;
+          trib(5).ndf_next = trib(5).ptr;
+        end
+        default: ;
+      endcase
+      // the source's own AIS-V reaches the drop bus without any action
+      foreach (src_track[t])
+      src_track[t].note(trib(t).ais, now, now + 6 * longint'(env.frame_cycles));
+
+      if (number >= 28 && number < 60) trib(6).word_override = 16'h0000;
+      if (number >= 36 && number < 48) src.path[2].h4_force = 0;
+      else src.path[2].h4_force = -1;
+      if (number >= 36 && number < 64 && number % 8 == 0) begin
+        trib(56).just_next = JUST_INC;
+        trib(57).just_next = JUST_DEC;
+      end
+      if (number == 44) trib(58).ndf_next = 40;
+      if (number >= 24 && number % 16 == 8) begin
+        trib(1).just_next  = JUST_INC;
+        trib(30).just_next = JUST_DEC;
+      end
+    endfunction
+
+    // AIS action of the record, with the default choices of a PT tributary
+    // whose label, trace and RDI stay clean
+    function void on_record(lpm_report_t report);
+      bit     act = report.defect[fzo_pkg::DEF_LP_AIS] || report.defect[fzo_pkg::DEF_LP_LOP] ||
+                    report.defect[fzo_pkg::DEF_LP_SRV] || report.defect[fzo_pkg::DEF_LP_INIT];
+      longint start = env.start_of[record_frame];
+      if (act_track[report.chan].value != int'(act)) actions++;
+      act_track[report.chan].note(act, start, start + lag);
+    endfunction
+
+    task per_frame(int unsigned number);
+      fzo_tb_drop_lo lo[$];
+      feed(number);
+      foreach (env.sink.head[h]) if (env.sink.head[h].lo != null) lo.push_back(env.sink.head[h].lo);
+      foreach (lo[i]) begin
+        while (lo[i].words.size() > 0 && lo[i].words[0].cycle <= env.vif.cycle) begin
+          fzo_tb_lo_word w = lo[i].words.pop_front();
+          int            act = act_track[w.trib].expect_at(w.cycle, 0, 0);
+          int            src = src_track[w.trib].expect_at(w.cycle, 0, 0);
+          if (number < first_check) continue;
+          words_checked++;
+          if (w.ais) ais_words++;
+          if (act == 1 && !w.ais) begin
+            faults++;
+            defer($sformatf("frame %0d: tributary %0d V1 and V2 not AIS-V at cycle %0d, model action since cycle %0d",
+                            number, w.trib, w.cycle, act_track[w.trib].late[$]));
+          end
+          if (act == 0 && src == 0 && w.ais) begin
+            faults++;
+            defer($sformatf("frame %0d: tributary %0d AIS-V at cycle %0d, model action ended by cycle %0d",
+                            number, w.trib, w.cycle, act_track[w.trib].late[$]));
+          end
+        end
+      end
+    endtask
+
+    task run();
+      lag = 3 * longint'(env.frame_cycles);
+      start(1, 0);
+      foreach (env.sink.head[h]) if (env.sink.head[h].lo != null) env.sink.head[h].lo.keep_words = 1;
+      poll_frames(0, frames);
+      report_ais();
+      end_deferred();
+    endtask
+
+    function void report_ais();
+      int unsigned bytes = 0;
+      int unsigned ais_bytes = 0;
+      int unsigned entries = 0;
+      int unsigned silent = 0;
+      int unsigned stuck = 0;
+      foreach (env.sink.head[h]) begin
+        fzo_tb_drop_lo lo = env.sink.head[h].lo;
+        if (lo == null) continue;
+        foreach (lo.trib[k]) begin
+          fzo_tb_drop_trib t = lo.trib[k];
+          bytes += t.bytes_checked;
+          ais_bytes += t.ais_bytes;
+          entries += t.ais_entries;
+          if (t.bytes_checked == 0) silent++;
+          if (t.ais || !t.sync) stuck++;
+        end
+      end
+      $display("FIGURE top_%s_trib_bytes_checked %0d", name, bytes);
+      $display("FIGURE top_%s_trib_ais_bytes %0d", name, ais_bytes);
+      $display("FIGURE top_%s_trib_ais_entries %0d", name, entries);
+      $display("FIGURE top_%s_pointer_words_checked %0d", name, words_checked);
+      $display("FIGURE top_%s_pointer_words_ais %0d", name, ais_words);
+      $display("FIGURE top_%s_model_action_changes %0d", name, actions);
+      $display("FIGURE top_%s_faults %0d", name, faults);
+      if (silent != 0) defer($sformatf("%0d tributaries had no byte checked", silent));
+      if (stuck != 0) defer($sformatf("%0d tributaries not followed again at the end", stuck));
+      if (ais_words == 0 || entries == 0) defer("no AIS-V reached the drop bus after settling");
+    endfunction
+  endclass
+
+  // Counts of one tributary in one second, with the defect-second
+  // conditions of its first and every record
+  typedef struct {
+    int unsigned ne;
+    int unsigned fe;
+    int unsigned pji;
+    int unsigned pjd;
+    int unsigned records;
+    bit          nds_any;
+    bit          nds_all;
+    bit          fds_any;
+    bit          fds_all;
+  } lo_second_t;
+
+  // BIP-2, REI-V and justification counts and defect seconds of every
+  // tributary of two STS-1s, second by second through TRIB_PM0 to TRIB_PM2,
+  // with the RS, MS and path counts of the same seconds. V5 BIP-2 is
+  // corrupted at the source in a set share of VCs, so the monitor model sees
+  // exactly the bytes the design gets. STS-1 1 goes to AIS-P for the last
+  // seconds, in which every one of its tributaries must count a near-end
+  // defect second and nothing else.
+  class test_lo_pm extends test_lo_defects;
+    int unsigned ais_p_frame;
+    int unsigned bip_percent;
+    int unsigned rei_percent;
+    int unsigned sec_frame;
+    lo_second_t  open_sec   [int unsigned];
+    lo_second_t  done_sec   [int unsigned];
+    bit          last_nds   [int unsigned];
+    bit          last_fds   [int unsigned];
+    bit          prior_nds  [int unsigned];
+    bit          prior_fds  [int unsigned];
+    int unsigned tribs      [$];
+    int unsigned closed;
+    int unsigned seconds_checked;
+    int unsigned words_checked;
+    int unsigned total_ne;
+    int unsigned total_fe;
+    int unsigned total_pj;
+    int unsigned total_nds;
+    int unsigned total_fds;
+    int unsigned ais_p_words;
+    int unsigned seconds_seen;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name        = "lo_pm";
+      first_check = 40;
+      sec_frame   = 26;
+      ais_p_frame = 46;
+      bip_percent = 30;
+      rei_percent = 15;
+      void'($value$plusargs("bip_percent=%d", bip_percent));
+    endfunction
+
+    function void provision();
+      super.provision();
+      foreach (env.src.path[h])
+      if (env.src.path[h].lo_vt) foreach (env.src.path[h].trib[k]) tribs.push_back(env.src.path[h].trib[k].index);
+      watch = '{0, 1, 2, 3, 4, 5};
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      // RDI-V on tributary 2 for three multiframes, tributary 4 in LOP-V
+      // from the start
+      trib(2).rdi           = (number >= 30 && number < 42);
+      trib(4).word_override = 16'h0000;
+      if (number == ais_p_frame) src.path[1].ais = 1;
+
+      // Tributaries outside the status watch list move up and back down
+      if (number >= 28 && number % 16 == 12) begin
+        bit up = (number / 16) % 2;
+        trib(8).just_next  = up ? JUST_INC : JUST_DEC;
+        trib(9).just_next  = up ? JUST_DEC : JUST_INC;
+        trib(33).just_next = up ? JUST_INC : JUST_DEC;
+        trib(44).just_next = up ? JUST_DEC : JUST_INC;
+      end
+
+      foreach (src.path[h])
+      if (src.path[h].lo_vt)
+      foreach (src.path[h].trib[k]) begin
+        fzo_tb_trib t = src.path[h].trib[k];
+        if (number < 20) continue;
+        t.bip_flip = ($urandom_range(99, 0) < bip_percent);
+        t.rei      = ($urandom_range(99, 0) < rei_percent);
+      end
+    endfunction
+
+    // A record adds to the second that is open when it leaves. Every V3
+    // lies in row 3 of its frame, well before the mid-frame system tick.
+    function void on_record(lpm_report_t report);
+      int unsigned t = report.chan;
+      lo_second_t  s;
+      bit          nds;
+      bit          fds;
+      if (!open_sec.exists(t)) begin
+        s         = '{default: 0};
+        s.nds_all = 1;
+        s.fds_all = 1;
+      end else s = open_sec[t];
+      nds = report.defect[fzo_pkg::DEF_LP_AIS] || report.defect[fzo_pkg::DEF_LP_LOP] ||
+            report.defect[fzo_pkg::DEF_LP_SRV];
+      if (sdh)
+        nds |= report.defect[fzo_pkg::DEF_LP_UNEQ] || report.defect[fzo_pkg::DEF_LP_TIM] ||
+               (report.prov[0] && report.defect[fzo_pkg::DEF_LP_VCAIS]);
+      fds = report.defect[fzo_pkg::DEF_LP_RDI] || report.defect[fzo_pkg::DEF_LP_RDIS] ||
+            report.defect[fzo_pkg::DEF_LP_RDIC];
+      if (report.bip_valid) begin
+        s.ne += sdh ? int'(report.bip_err != 0) : report.bip_err;
+        s.fe += sdh ? int'(report.rei != 0) : report.rei;
+      end
+      s.pji += report.pj_inc;
+      s.pjd += report.pj_dec;
+      s.records++;
+      s.nds_any |= nds;
+      s.nds_all &= nds;
+      s.fds_any |= fds;
+      s.fds_all &= fds;
+      open_sec[t] = s;
+      last_nds[t] = nds;
+      last_fds[t] = fds;
+    endfunction
+
+    // The framer check of the poll has already brought the model up to the
+    // poll, so a second that ends here ended at this frame's tick.
+    task per_frame(int unsigned number);
+      feed(number);
+      env.advance(env.vif.cycle);
+      if (number >= first_check) check_status(number);
+      if (number == sec_frame) begin
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+        env.sec_start = env.vif.cycle;
+        env.sec_len   = 4;
+        open_sec.delete();
+      end
+      if (env.seconds == seconds_seen) return;
+      seconds_seen = env.seconds;
+      foreach (tribs[i]) begin
+        int unsigned t = tribs[i];
+        prior_nds[t] = done_sec.exists(t) ? done_sec[t].nds_all : 0;
+        prior_fds[t] = done_sec.exists(t) ? done_sec[t].fds_all : 0;
+      end
+      done_sec = open_sec;
+      open_sec.delete();
+      closed++;
+      // The first second runs from reset in the design and from the SEC_LEN
+      // write in this model, so it is not compared.
+      if (closed > 1) check_second(number);
+    endtask
+
+    task check_second(int unsigned number);
+      bit [31:0] pm0;
+      bit [31:0] pm1;
+      bit [31:0] pm2;
+      bit [31:0] value;
+      seconds_checked++;
+      foreach (tribs[i]) begin
+        int unsigned t = tribs[i];
+        lo_second_t  s = '{default: 0};
+        string       where = $sformatf("frame %0d, second %0d, tributary %0d", number, closed, t);
+        if (done_sec.exists(t)) s = done_sec[t];
+        env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t, pm0);
+        env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 1, pm1);
+        env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 2, pm2);
+        words_checked += 3;
+
+        // A second that starts three frames into AIS-P counts only NDS. The
+        // seconds around its start are not compared.
+        if (t >= TRIBS_PER_SLOT && number > ais_p_frame) begin
+          if (number < ais_p_frame + 6) continue;
+          ais_p_words++;
+          total_nds += pm2[0];
+          if (pm0 != 0 || pm1 != 0 || pm2 != 32'h1)
+            defer($sformatf("%s in AIS-P: PM0 %08h, PM1 %08h, PM2 %08h, expected 0, 0 and NDS",
+                            where, pm0, pm1, pm2));
+          continue;
+        end
+        total_ne += s.ne;
+        total_fe += s.fe;
+        total_pj += s.pji + s.pjd;
+        if (s.records == 0) defer($sformatf("%s: no record in the model", where));
+        if (pm0 != {16'(s.fe), 16'(s.ne)})
+          defer($sformatf("%s: TRIB_PM0 %08h, model NE %0d FE %0d", where, pm0, s.ne, s.fe));
+        if (pm1 != {16'(s.pjd), 16'(s.pji)})
+          defer($sformatf("%s: TRIB_PM1 %08h, model PJI %0d PJD %0d", where, pm1, s.pji, s.pjd));
+        // A defect second is compared only when the condition held or was
+        // absent in every record of the second and the one before, because
+        // scrub records repeat the state at times the model does not know.
+        if (s.nds_any == s.nds_all && prior_nds[t] == s.nds_all && pm2[0] != s.nds_all)
+          defer($sformatf("%s: TRIB_PM2 NDS %0d, model %0d", where, pm2[0], s.nds_all));
+        if (s.fds_any == s.fds_all && prior_fds[t] == s.fds_all && pm2[1] != s.fds_all)
+          defer($sformatf("%s: TRIB_PM2 FDS %0d, model %0d", where, pm2[1], s.fds_all));
+        total_nds += s.nds_any;
+        total_fds += s.fds_any;
+      end
+
+      // the other layers of the same second
+      env.apb.read(U_DCPM, DCPM_RS_PM0, value);
+      if (value[15:0] != 16'(env.sec_done.exists(-3) ? env.sec_done[-3] : 0))
+        defer($sformatf("second %0d: RS_PM0 %08h, model NE %0d", closed, value,
+                        env.sec_done.exists(-3) ? env.sec_done[-3] : 0));
+      env.apb.read(U_DCPM, DCPM_MS_PM0, value);
+      if (value != {16'(env.sec_done.exists(-1) ? env.sec_done[-1] : 0),
+                    16'(env.sec_done.exists(-2) ? env.sec_done[-2] : 0)})
+        defer($sformatf("second %0d: MS_PM0 %08h, model NE %0d FE %0d", closed, value,
+                        env.sec_done.exists(-2) ? env.sec_done[-2] : 0,
+                        env.sec_done.exists(-1) ? env.sec_done[-1] : 0));
+      for (int unsigned p = 0; p < 3; p += 2) begin
+        int unsigned done = env.sec_done.exists(p) ? env.sec_done[p] : 0;
+        env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * p, value);
+        if (value[15:0] != 16'(done))
+          defer($sformatf("second %0d: path %0d PATH_PM0 NE %0d, model %0d", closed, p,
+                          value[15:0], done));
+      end
+    endtask
+
+    task run();
+      start(0, 0);
+      env.src.protect_ptr     = 1;
+      env.src.protect_payload = 1;
+      env.src.ber             = sdh ? 3.0e-5 : 1.0e-5;
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_seconds_checked %0d", name, seconds_checked);
+      $display("FIGURE top_%s_pm_words_checked %0d", name, words_checked);
+      $display("FIGURE top_%s_trib_ne_fe_pj %0d %0d %0d", name, total_ne, total_fe, total_pj);
+      $display("FIGURE top_%s_trib_nds_fds_seconds %0d %0d", name, total_nds, total_fds);
+      $display("FIGURE top_%s_status_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_trib_seconds_in_ais_p %0d", name, ais_p_words);
+      if (seconds_checked < 4 || total_ne == 0 || total_fe == 0 || total_pj == 0 ||
+          total_nds == 0 || total_fds == 0 || ais_p_words == 0)
+        defer("the plan did not give counts and defect seconds in every counter");
+      end_deferred();
+    endtask
+  endclass
+
+  // The full line of 28 VT1.5 per STS-1, every STS and VT pointer equal so
+  // that the records of every lane arrive together, at a bit error rate of
+  // 1e-3 with framing and STS pointers spared. The models of three STS-1s
+  // take the bytes as received and predict their tributary counts, defect
+  // seconds and monitor status, and the RS, MS and path counts.
+  class test_lo_ber extends test_lo_pm;
+    int unsigned ber_frame;
+    int unsigned modelled[$];
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name        = "lo_ber";
+      ber_frame   = 24;
+      ais_p_frame = '1;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      modelled = '{0, 1, env.sts_num - 1};
+      lpi.sdh  = sdh;
+      lpm.sdh  = sdh;
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        fzo_tb_path p = env.src.add_path(s, 1, 0);
+        p.set_vt(vt15, 0);
+        foreach (p.trib[k]) begin
+          p.trib[k].ptr     = 0;
+          p.trib[k].ptr_old = 0;
+          p.trib[k].label   = 3'b010;
+        end
+      end
+      foreach (modelled[i]) begin
+        fzo_tb_path p = env.src.path[modelled[i]];
+        lpi.add(p);
+        p.lo_log_all = 1;
+        foreach (p.trib[k]) begin
+          tribs.push_back(p.trib[k].index);
+          lpm.cfg_of(p.trib[k].index).exp_label = 3'b010;
+        end
+      end
+      watch = '{0, 1, 2, 3, 28 + 5, 28 + 27};
+    endfunction
+
+    task config_paths();
+      foreach (env.src.path[s]) env.apb.write(U_LPI, LPI_SLOT + s, env.src.path[s].slot_word());
+      foreach (lpi.path[s])
+      foreach (env.src.path[s].trib[k])
+      env.apb.write(U_LPM, LPM_CFG + 32 * s + k, lpm.cfg_of(env.src.path[s].trib[k].index).word());
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      if (number == ber_frame) src.ber = 1.0e-3;
+    endfunction
+
+    task run();
+      env.keep_frames = 1;
+      start(0, 0);
+      env.src.protect_frame   = 1;
+      env.src.protect_ptr     = 1;
+      env.src.protect_payload = 0;
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_seconds_checked %0d", name, seconds_checked);
+      $display("FIGURE top_%s_pm_words_checked %0d", name, words_checked);
+      $display("FIGURE top_%s_trib_ne_fe_pj %0d %0d %0d", name, total_ne, total_fe, total_pj);
+      $display("FIGURE top_%s_trib_nds_fds_seconds %0d %0d", name, total_nds, total_fds);
+      $display("FIGURE top_%s_status_words_compared %0d", name, compared);
+      if (seconds_checked < 3 || total_ne == 0 || total_fe == 0)
+        defer("the errors gave no BIP-2 or REI-V count to compare");
       end_deferred();
     endtask
   endclass
@@ -2549,6 +3184,22 @@ package fzo_tb_test_pkg;
       end
       "lo_defects": begin
         test_lo_defects t = new(env);
+        return t;
+      end
+      "lo_pm": begin
+        test_lo_pm t = new(env);
+        return t;
+      end
+      "lo_ais": begin
+        test_lo_ais t = new(env);
+        return t;
+      end
+      "lo_reprov": begin
+        test_lo_reprov t = new(env);
+        return t;
+      end
+      "lo_ber": begin
+        test_lo_ber t = new(env);
         return t;
       end
       "reset_core": begin

@@ -179,6 +179,8 @@ module tb_top #(
     tb_if.dcc_add_data  = 8'hFF;
     tb_if.ow_add_data   = 8'hFF;
     void'($value$plusargs("seed=%d", seed));
+    // a fixed seed of the test list wins over the runner's seed
+    void'($value$plusargs("test_seed=%d", seed));
     process::self().srandom(seed);
     if (!$value$plusargs("test=%s", name)) $fatal(1, "TEST FAILED: no +test given");
     env = new(tb_if, STS_NUM);
