@@ -242,12 +242,26 @@ the design against its specification, or by reasoning, and are not fixed yet.
        pointer interpreter. No top-level test drives VT tributaries through
        the transmit chain yet.
    * - Top level
-     - The top-level model of the low-order layer covers the pointers, the H4
-       multiframe and the path monitor's status (label, RDI, RFI and ERDI, not
-       J2). BIP-2 and REI-V counts, AIS-V and TU-3 AIS on the drop bus, the
-       reprovisioning of a VT group, a TU-3 in an AU-4 and the full line at a
-       BER of 1e-3 have no top-level test yet (planned tests in the
-       verification plan, section 9).
+     - The line source builds VT1.5, VT2 and VT6 (TU-11, TU-12 and TU-2 of an
+       AU-3) only. A TU-3, and TUG-2s in a TUG-3 of an AU-4, have no top-level
+       test, so TU-3 AIS on the drop bus is not checked there.
+   * - Top level
+     - The model's AIS-V action of a tributary is taken from the pointer
+       defects, server fail and INIT of its records. The tests that check it
+       keep labels, traces and RDI clean, so AIS-V on TIM, UNEQ and PLM is
+       not checked at the top level.
+   * - Top level
+     - The source's own AIS-V is built as all-ones bytes with no VC marks, while
+       the interpreter keeps marking VCs at the old offset until it enters
+       AIS. The monitor model therefore does not follow a tributary through
+       the first multiframes of AIS-V at the source, and the count and status
+       tests use LOP-V from invalid pointers instead.
+   * - Top level
+     - J2 is not returned to an earlier trace, and the tributary defect
+       table, its interrupts, SF and SD, dDEG and dEXC are not tested at the
+       top level. Defect seconds are compared only in seconds in which every
+       record agreed, because scrub records carry the state at times the model
+       does not know.
    * - Top level
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.

@@ -463,6 +463,12 @@ top_lo_ber_sonet             48     48      Every STS-1 with 28 VT1.5, all STS a
                                             with the bytes received (seed 21)
 top_lo_ber_sdh               48     48      The same in SDH mode (seed 22)
 top_lo_ber_sonet_2           48     48      The same as top_lo_ber_sonet with seed 23
+top_lo_irq_sdh               48     64      Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
+                                            walked off at frame 28, then tributary 13 to AIS-V and back by
+                                            NDF. irq rises in the frame of the model's change or the next,
+                                            each change is found in four reads (global IRQ_SUMMARY, correlator
+                                            IRQ_SUMMARY, TRIB_NEXT, TRIB_CHANGE) and irq falls after the
+                                            write-back
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -525,6 +531,7 @@ C47   BIP-2, REI-V and justification counts per second             top_lo_pm_*, 
 C48   Tributary NDS and FDS, NDS of every tributary under AIS-P    top_lo_pm_*
 C49   VT group type changed in service, member in LOP-V cleared    top_lo_reprov_*
 C50   Every lane's records together at a BER of 1e-3               top_lo_ber_*
+C51   Tributary interrupt found from irq in four reads             top_lo_irq_sdh
 ====  ===========================================================  =======================================
 
 5 Measured figures

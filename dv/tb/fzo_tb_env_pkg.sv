@@ -107,6 +107,11 @@ package fzo_tb_env_pkg;
   localparam int unsigned DCPM_MS_PM0 = 'h024;
   localparam int unsigned DCPM_PATH_STATUS = 'h1000;
   localparam int unsigned DCPM_PATH_PM0 = 'h2000;
+  localparam int unsigned DCPM_IRQ_SUMMARY = 'h000;
+  localparam int unsigned DCPM_IRQ_MASK_LP = 'h018;
+  localparam int unsigned DCPM_TRIB_NEXT = 'h01B;
+  localparam int unsigned DCPM_TRIB_STATUS = 'h8000;
+  localparam int unsigned DCPM_TRIB_CHANGE = 'hC000;
   localparam int unsigned DCPM_TRIB_PM0 = 'h20000;
 
   function automatic bit [23:0] reg_addr(bit [3:0] unit, int unsigned offset);

@@ -1292,6 +1292,143 @@ package fzo_tb_test_pkg;
     endtask
   endclass
 
+  // The interrupt walk to one tributary. Once the changes of acquisition are
+  // cleared, tributary 13 goes to AIS-V at the source and back by NDF. Each
+  // change must raise irq in the frame of the model's change or the next,
+  // and be found from irq in four reads: the global summary, the
+  // correlator's summary, TRIB_NEXT and the tributary's change word.
+  class test_lo_irq extends test_lo_ptr;
+    localparam int unsigned TARGET = 13;
+    localparam int unsigned LEAF_BIT = 2;
+    int unsigned mask_frame;
+    int unsigned walks;
+    int unsigned drained;
+    int unsigned ais_changes;
+    int unsigned irq_frame[$];
+    ptr_state_e  last_state;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name       = "lo_irq";
+      mask_frame = 28;
+    endfunction
+
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 20);
+      p.set_vt(vt15, 10);
+      for (int unsigned s = 1; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpi.add(env.src.path[0]);
+      watch = '{TARGET};
+    endfunction
+
+    task config_paths();
+      env.apb.write(U_LPI, LPI_SLOT + 0, env.src.path[0].slot_word());
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_trib t = src.path[0].trib[TARGET];
+      if (number == 36) t.ais = 1;
+      if (number == 52) begin
+        t.ais      = 0;
+        t.ndf_next = t.ptr;
+      end
+    endfunction
+
+    // One walk from irq. Returns the tributary found, or -1 when none is.
+    task walk(int unsigned number, output int found, output bit [31:0] change);
+      bit [31:0] value;
+      found = -1;
+      env.apb.read(U_GLOB, G_IRQ_SUMMARY, value);
+      if (!value[U_DCPM]) begin
+        defer($sformatf("frame %0d: global IRQ_SUMMARY %08h without the correlator", number,
+                        value));
+        return;
+      end
+      env.apb.read(U_DCPM, DCPM_IRQ_SUMMARY, value);
+      if (!value[LEAF_BIT]) begin
+        defer($sformatf("frame %0d: correlator IRQ_SUMMARY %08h without tributaries", number,
+                        value));
+        return;
+      end
+      env.apb.read(U_DCPM, DCPM_TRIB_NEXT, value);
+      if (!value[31]) begin
+        defer($sformatf("frame %0d: TRIB_NEXT %08h names no tributary", number, value));
+        return;
+      end
+      found = value[12:0];
+      env.apb.read(U_DCPM, DCPM_TRIB_CHANGE + found, change);
+      if (change[17:0] == 0)
+        defer($sformatf("frame %0d: tributary %0d found with change word %08h", number, found,
+                        change));
+      env.apb.write(U_DCPM, DCPM_TRIB_CHANGE + found, change);
+      walks++;
+    endtask
+
+    task per_frame(int unsigned number);
+      int        found;
+      bit [31:0] change;
+      bit [31:0] value;
+      lpi.frame(number);
+
+      // Changes of acquisition are cleared first, then irq must stay low.
+      if (number == mask_frame) begin
+        env.apb.write(U_DCPM, DCPM_IRQ_MASK_LP, 32'h3FFFF);
+        env.apb.write(U_GLOB, G_IRQ_MASK, 32'(1) << U_DCPM);
+        env.wait_cycles(64);
+        for (int i = 0; i < 2 * TRIBS_PER_SLOT && env.vif.irq === 1'b1; i++) begin
+          walk(number, found, change);
+          if (found < 0) break;
+          drained++;
+          env.wait_cycles(16);
+        end
+        last_state = lpi.trib[TARGET].state;
+        if (env.vif.irq !== 1'b0) defer($sformatf("frame %0d: irq stays high after the walk", number));
+        return;
+      end
+      if (number < mask_frame) return;
+
+      if (lpi.trib[TARGET].state != last_state) begin
+        last_state = lpi.trib[TARGET].state;
+        ais_changes++;
+      end
+      while (env.vif.irq === 1'b1) begin
+        walk(number, found, change);
+        if (found < 0) break;
+        irq_frame.push_back(number);
+        if (found != TARGET)
+          defer($sformatf("frame %0d: walk found tributary %0d, only %0d changed", number, found,
+                          TARGET));
+        else if (lpi.changed_at[TARGET] + 1 < number)
+          defer($sformatf("frame %0d: change word %08h, model changed in frame %0d", number,
+                          change, lpi.changed_at[TARGET]));
+        if (walks > drained + 12) begin
+          defer($sformatf("frame %0d: irq does not fall", number));
+          break;
+        end
+        env.wait_cycles(16);
+      end
+      if (ais_changes > irq_frame.size() && lpi.changed_at[TARGET] + 1 < number)
+        defer($sformatf("frame %0d: tributary %0d changed in frame %0d and irq stayed low",
+                        number, TARGET, lpi.changed_at[TARGET]));
+      env.apb.read(U_DCPM, DCPM_TRIB_NEXT, value);
+      if (value[31]) defer($sformatf("frame %0d: TRIB_NEXT %08h after the walk", number, value));
+    endtask
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_drained_at_mask %0d", name, drained);
+      $display("FIGURE top_%s_walks %0d", name, walks);
+      $display("FIGURE top_%s_model_changes %0d", name, ais_changes);
+      if (ais_changes < 2 || irq_frame.size() < 2)
+        defer("the plan did not bring the tributary into AIS-V and out of it with interrupts");
+      end_deferred();
+    endtask
+  endclass
+
   // VT group 2 of STS-1 0 changes in service from four VT1.5 to three VT2
   // while its member 3 is in LOP-V. Member 3 must read as cleared in the
   // pointer interpreter and the path monitor and stop counting defect
@@ -3200,6 +3337,10 @@ package fzo_tb_test_pkg;
       end
       "lo_ber": begin
         test_lo_ber t = new(env);
+        return t;
+      end
+      "lo_irq": begin
+        test_lo_irq t = new(env);
         return t;
       end
       "reset_core": begin

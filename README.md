@@ -136,7 +136,7 @@ targets are given beside them.
 |---|---|---|---|
 | Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 31 cycles with the low-order path monitor in place | `make test` (`top_latency_48`, `top_latency_192`) |
 | Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes, counted by the drop-bus sink, 432 drop-side adjustments in 20 frames (STS-level payload) | `make test` (`top_fullline_noloss`) |
-| Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 1,471,072 tributary bytes lost or duplicated in 28 frames before the correlator's tributary AIS actions were connected. Failing since, because the drop sink syncs while AIS-V fills the tributaries (known issues, section 3) | `make test` (`top_lo_fullline_noloss`) |
+| Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 2,394,174 tributary bytes lost or duplicated in 40 frames, 5,376 VT justifications, counted from the end of each tributary's AIS-V of acquisition | `make test` (`top_lo_fullline_noloss`) |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
 | Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and the low-order pointer and monitor tests (`top_lo_ptr_*`, `top_lo_defects_*`) pass | `make test` (`top_*`) |
 | Test suite | all pass | 410 of 421 passed in one run on the merged tree. Of the others, `top_reset_core` and `top_tx_reset` passed after the drop-bus and add-request fixes that followed, `top_hpm_trace_xyx_sonet` ran past the 20-minute wall-clock limit then in force (now 40 minutes), and 8 are listed in `dv/known_failing.txt` | `make test` |
