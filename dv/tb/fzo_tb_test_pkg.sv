@@ -1533,9 +1533,11 @@ package fzo_tb_test_pkg;
                 value, 32'h0);
       end
       if (env.seconds != seconds_seen) begin
+        bit [31:0] pm0;
         bit [31:0] pm2;
         seconds_seen = env.seconds;
         closed++;
+        env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * GONE, pm0);
         env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * GONE + 2, pm2);
         if (change_frame == 0 && closed > 1) begin
           nds_before += pm2[0];
@@ -1543,8 +1545,6 @@ package fzo_tb_test_pkg;
                   32'h1);
         end
         if (change_frame != 0 && number >= change_frame + 8) begin
-          bit [31:0] pm0;
-          env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * GONE, pm0);
           clean_after++;
           compare($sformatf("frame %0d: TRIB_PM0 of removed tributary %0d", number, GONE), pm0,
                   32'h0);
@@ -2047,8 +2047,9 @@ package fzo_tb_test_pkg;
         words_checked += 3;
 
         // A second that starts three frames into AIS-P counts only NDS. The
-        // seconds around its start are not compared.
-        if (t >= TRIBS_PER_SLOT && number > ais_p_frame) begin
+        // seconds around its start are not compared, because a SONET
+        // all-ones pointer acts in its own frame.
+        if (t >= TRIBS_PER_SLOT && number >= ais_p_frame) begin
           if (number < ais_p_frame + 6) continue;
           ais_p_words++;
           total_nds += pm2[0];
