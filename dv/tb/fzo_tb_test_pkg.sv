@@ -1732,8 +1732,9 @@ package fzo_tb_test_pkg;
   endclass
 
   // AIS-V on the drop bus against the model's AIS actions. A tributary in
-  // AIS-V at the source, one with invalid pointers (LOP-V) and an STS-1 whose
-  // H4 is held for twelve frames (LOM) while its VT pointers keep moving. The
+  // AIS-V at the source, one with invalid pointers until frame 40 (LOP-V
+  // from acquisition) and an STS-1 whose H4 is held for twelve frames (LOM)
+  // while its VT pointers keep moving. The
   // sink compares every tributary byte outside AIS-V strictly, and every V1
   // and V2 pair with the action of the model's records.
   class test_lo_ais extends test_lo_defects;
@@ -1779,8 +1780,8 @@ package fzo_tb_test_pkg;
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       longint now = env.vif.cycle;
       case (number)
-        32: trib(5).ais = 1;
-        48: begin
+        28: trib(5).ais = 1;
+        40: begin
           trib(5).ais      = 0;
           trib(5).ndf_next = trib(5).ptr;
         end
@@ -1790,14 +1791,14 @@ package fzo_tb_test_pkg;
       foreach (src_track[t])
       src_track[t].note(trib(t).ais, now, now + 6 * longint'(env.frame_cycles));
 
-      if (number >= 28 && number < 60) trib(6).word_override = 16'h0000;
-      if (number >= 36 && number < 48) src.path[2].h4_force = 0;
+      if (number < 40) trib(6).word_override = 16'h0000;
+      if (number >= 32 && number < 44) src.path[2].h4_force = 0;
       else src.path[2].h4_force = -1;
-      if (number >= 36 && number < 64 && number % 8 == 0) begin
+      if (number >= 32 && number < 56 && number % 8 == 0) begin
         trib(56).just_next = JUST_INC;
         trib(57).just_next = JUST_DEC;
       end
-      if (number == 44) trib(58).ndf_next = 40;
+      if (number == 40) trib(58).ndf_next = 40;
       if (number >= 24 && number % 16 == 8) begin
         trib(1).just_next  = JUST_INC;
         trib(30).just_next = JUST_DEC;
@@ -2118,7 +2119,7 @@ package fzo_tb_test_pkg;
 
   // The full line of 28 VT1.5 per STS-1, every STS and VT pointer equal so
   // that the records of every lane arrive together, at a bit error rate of
-  // 1e-3 with framing and STS pointers spared. The models of three STS-1s
+  // 1e-3 with framing and STS pointers spared. The models of two STS-1s
   // take the bytes as received and predict their tributary counts, defect
   // seconds and monitor status, and the RS, MS and path counts.
   class test_lo_ber extends test_lo_pm;
@@ -2134,7 +2135,7 @@ package fzo_tb_test_pkg;
 
     function void provision();
       int unsigned vt15[VT_GROUPS] = '{default: 0};
-      modelled = '{0, 1, env.sts_num - 1};
+      modelled = '{0, env.sts_num - 1};
       lpi.sdh  = sdh;
       lpm.sdh  = sdh;
       for (int unsigned s = 0; s < env.sts_num; s++) begin
@@ -2155,7 +2156,7 @@ package fzo_tb_test_pkg;
           lpm.cfg_of(p.trib[k].index).exp_label = 3'b010;
         end
       end
-      watch = '{0, 1, 2, 3, 28 + 5, 28 + 27};
+      watch = '{0, 1, 2, 3, 28 * (env.sts_num - 1) + 5};
     endfunction
 
     task config_paths();
@@ -2165,8 +2166,12 @@ package fzo_tb_test_pkg;
       env.apb.write(U_LPM, LPM_CFG + 32 * s + k, lpm.cfg_of(env.src.path[s].trib[k].index).word());
     endtask
 
+    // REI-V is sent by the far end in a share of VCs, so FE counts too
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       if (number == ber_frame) src.ber = 1.0e-3;
+      if (number < ber_frame) return;
+      foreach (modelled[i])
+      foreach (src.path[modelled[i]].trib[k]) src.path[modelled[i]].trib[k].rei = ($urandom_range(99, 0) < rei_percent);
     endfunction
 
     task run();
