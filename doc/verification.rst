@@ -272,6 +272,10 @@ Low-order pointers        H4 machine per VT-structured STS-1, pointer       LO p
                           machine per VT1.5, VT2 and VT6, SONET window
 Low-order path overhead   V5 label, RDI, RFI, Z7 ERDI, extended label and   LO path status
                           J2 per tributary (unit bench model)
+Low-order actions         AIS-V action per tributary from the records of    Drop-bus V1 and V2, tributary
+                          the monitor model                                 bytes
+Low-order counts          NE, FE, PJI, PJD, NDS and FDS per tributary and   TRIB_PM0 to TRIB_PM2
+                          second
 ========================  ================================================  =============================
 
 B3 counts leave the path monitor only in event records to the defect
@@ -436,33 +440,34 @@ top_lo_defects_sonet         48     140     Two STS-1s (28 VT1.5, mixed groups) 
                                             set at frame 44 and cleared at frame 90, the monitor's status of 11
                                             tributaries against its model in every frame from frame 40
 top_lo_defects_sdh           48     140     The same in SDH mode
-top_lo_ais_sonet             48     84      Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
-                                            strict: AIS-V at the source for 4 multiframes, invalid pointers
-                                            for 8 multiframes (LOP-V), H4 held for 12 frames (LOM) while VT
-                                            pointers move and one takes NDF. Every VT pointer word on the drop
-                                            bus is all ones while the model's action holds, at most 3 frames
-                                            after the record that sets or ends it, and every other byte
-                                            matches the source
-top_lo_ais_sdh               48     84      The same in SDH mode
-top_lo_pm_sonet              48     60      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
-                                            BIP-2 error and 15% with REI-V, VT justifications, RDI-V and AIS-V
-                                            for 3 multiframes, then AIS-P of STS-1 1: TRIB_PM0 to TRIB_PM2 of
-                                            every tributary, RS, MS and path counts in every second of 4
-                                            frames, monitor status from frame 40 (seed 11)
-top_lo_pm_sdh                48     60      The same in SDH mode (seed 12)
-top_lo_pm_sonet_2            48     60      The same as top_lo_pm_sonet with seed 13
+top_lo_ais_sonet             48     64      Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
+                                            strict: AIS-V at the source for 3 multiframes, invalid pointers
+                                            up to frame 40 (LOP-V from acquisition), H4 held for 12 frames
+                                            (LOM) while VT pointers move and one takes NDF. Every VT pointer
+                                            word on the drop bus is all ones while the model's action holds,
+                                            at most 3 frames after the record that sets or ends it, and every
+                                            other byte matches the source
+top_lo_ais_sdh               48     64      The same in SDH mode
+top_lo_pm_sonet              48     56      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
+                                            BIP-2 error and 15% with REI-V, VT justifications, RDI-V and
+                                            LOP-V on one tributary each throughout, then AIS-P of
+                                            STS-1 1 from frame 46: TRIB_PM0 to TRIB_PM2 of every tributary,
+                                            RS, MS and path counts in every second of 4 frames, monitor status
+                                            from frame 40 (seed 11)
+top_lo_pm_sdh                48     56      The same in SDH mode (seed 12)
+top_lo_pm_sonet_2            48     56      The same as top_lo_pm_sonet with seed 13
 top_lo_reprov_sonet          48     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
                                             with the model, other tributaries undisturbed
 top_lo_reprov_sdh            48     64      The same in SDH mode
-top_lo_ber_sonet             48     48      Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
-                                            at 1e-3 from frame 24 (framing and STS pointers spared): the
-                                            counts of every tributary of three STS-1s, RS, MS and path counts
-                                            in every second, and the monitor status, against the models fed
-                                            with the bytes received (seed 21)
-top_lo_ber_sdh               48     48      The same in SDH mode (seed 22)
-top_lo_ber_sonet_2           48     48      The same as top_lo_ber_sonet with seed 23
+top_lo_ber_sonet             48     44      Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
+                                            at 1e-3 from frame 24 (framing and STS pointers spared) and REI-V
+                                            in 15% of VCs: the counts of every tributary of two STS-1s, RS, MS
+                                            and path counts in every second, and the monitor status, against
+                                            the models fed with the bytes received (seed 21)
+top_lo_ber_sdh               48     44      The same in SDH mode (seed 22)
+top_lo_ber_sonet_2           48     44      The same as top_lo_ber_sonet with seed 23
 top_lo_irq_sdh               48     64      Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
                                             walked off at frame 28, then tributary 13 to AIS-V and back by
                                             NDF. irq rises in the frame of the model's change or the next,
