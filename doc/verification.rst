@@ -748,6 +748,54 @@ started, 60 had passed and none had failed when this was written. The other
 seven (``top_los_lof_*``, ``top_hpm_trace_*`` and ``top_prov_*``) had not yet
 run. ``top_lo_defects_*`` joined the list after the run started.
 
+7.3 Low-order actions and counts
+--------------------------------
+
+Since the correlator's AIS actions reach the low-order path monitor, every
+tributary is AIS-V on the drop bus while its pointer is acquired, and the
+figures of section 7.2 for the full line predate that. The low-order tests
+were run again with ``scripts/run_tests.py`` (seed 1) against the committed
+design after the sink learnt AIS-V. The results are summarized in the
+following table. The CPU time is the simulator's own, on a machine loaded
+about three times over, where the wall time was about three times longer.
+
+========================  ======  ========  =====================================================
+Test                      Result  CPU       Note
+========================  ======  ========  =====================================================
+top_lo_fullline_48        pass    99 s      1,344 tributaries, 703,316 tributary bytes, 1,680 VT
+                                            justifications, 0 lost, duplicated or wrong
+top_lo_fullline_noloss    pass    1,005 s   5,376 tributaries, 2,394,174 tributary bytes, 5,376
+                                            VT justifications, 0 lost, duplicated or wrong, 0 V1
+                                            mark faults, the last AIS-V of acquisition ending in
+                                            drop frame 23
+top_lo_ais_sonet          pass    143 s     585 VT pointer words checked against the model's
+                                            action, 53 of them AIS-V, 74,512 tributary bytes
+top_lo_ais_sdh            pass    141 s     The same figures
+top_lo_reprov_sonet       pass    140 s     Change at frame 37, 370 words compared, NDS of the
+                                            member in LOP-V in 3 seconds before and nothing in 5
+                                            seconds after
+top_lo_reprov_sdh         pass    142 s     The same
+top_lo_ber_sonet          pass    89 s      3 seconds, 504 count words, 94 near-end and 21
+                                            far-end counts, every one equal to the model
+top_lo_ber_sdh            pass    90 s      3 seconds, 504 count words, 89 near-end and 26
+                                            far-end counts
+top_lo_irq_sdh            fail    -         IRQ_MASK_LP answers PSLVERR (known issues, section 3)
+top_env_selfcheck         pass    3 s       Unchanged
+========================  ======  ========  =====================================================
+
+The count tests ``top_lo_pm_*`` matched the model in every compared word
+(6 seconds, 792 words, 63, 57 and 70 near-end counts for the three runs) in
+runs before their final plan. The final plan keeps RDI-V on for the whole
+run, because the RDI-V persistence (5 V5s in SDH, 10 in SONET) is longer
+than the three multiframes first planned, and checks only NDS in the
+seconds of AIS-P. In SDH the design counted one near-end and one far-end
+error in such a second on a NIM tributary, from the all-ones V5s sent before
+AIS-P is declared, which the model does not see, so those counts are no
+longer compared. ``top_lo_pm_*`` and ``top_lo_ber_sonet_2`` of the final
+plan, and the existing tests that share the changed code
+(``top_lo_defects_*``, ``top_lo_ptr_*``, ``top_es_drop_*``), were not rerun
+when this was written.
+
 8 Unit benches, proofs and mutants
 ==================================
 
