@@ -263,6 +263,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        record agreed, because scrub records carry the state at times the model
        does not know.
    * - Top level
+     - In SDH, a NIM tributary of an STS-1 that goes to AIS-P counted one
+       near-end and one far-end error in a second that starts five frames
+       after the first all-ones pointer. It is taken to come from an all-ones
+       V5 sent before AIS-P is declared and reported late, and the count
+       tests no longer compare the counts of such seconds. Whether a record
+       should carry it that late is not settled.
+   * - Top level
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.
 
