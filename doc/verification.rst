@@ -779,8 +779,11 @@ top_lo_ber_sonet          pass    89 s      3 seconds, 504 count words, 94 near-
                                             far-end counts, every one equal to the model
 top_lo_ber_sdh            pass    90 s      3 seconds, 504 count words, 89 near-end and 26
                                             far-end counts
+top_lo_ber_sonet_2        pass    90 s      98 near-end and 23 far-end counts
 top_lo_irq_sdh            fail    -         IRQ_MASK_LP answers PSLVERR (known issues, section 3)
 top_env_selfcheck         pass    3 s       Unchanged
+top_es_drop_sonet         pass    84 s      Unchanged
+top_latency_48            pass    20 s      Unchanged
 ========================  ======  ========  =====================================================
 
 The count tests ``top_lo_pm_*`` matched the model in every compared word
@@ -791,10 +794,9 @@ than the three multiframes first planned, and checks only NDS in the
 seconds of AIS-P. In SDH the design counted one near-end and one far-end
 error in such a second on a NIM tributary, from the all-ones V5s sent before
 AIS-P is declared, which the model does not see, so those counts are no
-longer compared. ``top_lo_pm_*`` and ``top_lo_ber_sonet_2`` of the final
-plan, and the existing tests that share the changed code
-(``top_lo_defects_*``, ``top_lo_ptr_*``, ``top_es_drop_*``), were not rerun
-when this was written.
+longer compared. The existing tests that share the changed code
+``top_lo_defects_*`` and ``top_lo_ptr_*`` were not rerun when this was
+written.
 
 8 Unit benches, proofs and mutants
 ==================================
