@@ -775,6 +775,8 @@ top_lo_reprov_sonet       pass    140 s     Change at frame 37, 370 words compar
                                             member in LOP-V in 3 seconds before and nothing in 5
                                             seconds after
 top_lo_reprov_sdh         pass    142 s     The same
+top_lo_pm_sdh             pass    98 s      6 seconds, 792 count words, 57 near-end, 28 far-end
+                                            and 6 justification counts, 22 NDS and 5 FDS seconds
 top_lo_ber_sonet          pass    89 s      3 seconds, 504 count words, 94 near-end and 21
                                             far-end counts, every one equal to the model
 top_lo_ber_sdh            pass    90 s      3 seconds, 504 count words, 89 near-end and 26
@@ -786,9 +788,10 @@ top_es_drop_sonet         pass    84 s      Unchanged
 top_latency_48            pass    20 s      Unchanged
 ========================  ======  ========  =====================================================
 
-The count tests ``top_lo_pm_*`` matched the model in every compared word
-(6 seconds, 792 words, 63, 57 and 70 near-end counts for the three runs) in
-runs before their final plan. The final plan keeps RDI-V on for the whole
+``top_lo_pm_sonet`` and ``top_lo_pm_sonet_2`` matched the model in every
+compared word (6 seconds, 792 words, 63 and 70 near-end counts) in runs
+before their final plan, and were not rerun with it. The final plan keeps
+RDI-V on for the whole
 run, because the RDI-V persistence (5 V5s in SDH, 10 in SONET) is longer
 than the three multiframes first planned, and checks only NDS in the
 seconds of AIS-P. In SDH the design counted one near-end and one far-end
