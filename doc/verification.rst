@@ -791,10 +791,9 @@ top_latency_48            pass    20 s      Unchanged
 ``top_lo_pm_sonet`` and ``top_lo_pm_sonet_2`` matched the model in every
 compared word (6 seconds, 792 words, 63 and 70 near-end counts) in runs
 before their final plan, and were not rerun with it. The final plan keeps
-RDI-V on for the whole
-run, because the RDI-V persistence (5 V5s in SDH, 10 in SONET) is longer
-than the three multiframes first planned, and checks only NDS in the
-seconds of AIS-P. In SDH the design counted one near-end and one far-end
+RDI-V on for the whole run, because the RDI-V persistence (5 V5s in SDH, 10
+in SONET) is longer than the three multiframes first planned, and checks
+only NDS in the seconds of AIS-P. In SDH the design counted one near-end and one far-end
 error in such a second on a NIM tributary, from the all-ones V5s sent before
 AIS-P is declared, which the model does not see, so those counts are no
 longer compared. The existing tests that share the changed code
