@@ -764,6 +764,7 @@ package fzo_tb_model_pkg;
     // B3
     byte_t             sum;
     bit                sum_valid;
+    bit                locked;
     byte_t             saved;
     bit                saved_valid;
     int unsigned       b3_viol;
@@ -835,6 +836,7 @@ package fzo_tb_model_pkg;
     int unsigned       prev_offset[int unsigned];
     int                prev_just[int unsigned];
     bit                prev_ok[int unsigned];
+    bit                prev_locked[int unsigned];
 
     function new(int unsigned sts_num, fzo_tb_hpi_model hpi);
       this.sts_num = sts_num;
@@ -896,7 +898,7 @@ package fzo_tb_model_pkg;
             p.saved       = p.sum;
             p.saved_valid = p.sum_valid;
             p.sum         = '0;
-            p.sum_valid   = 1;
+            p.sum_valid   = p.locked;
             j1_byte(p, value);
           end
           p.sum = p.sum ^ value;
@@ -1060,8 +1062,10 @@ package fzo_tb_model_pkg;
     // H2 decision opens the next one.
     function void frame(fzo_tb_frame f);
       foreach (path[h]) begin
-        if (prev_ok.exists(h) && prev_ok[h])
+        if (prev_ok.exists(h) && prev_ok[h]) begin
+          path[h].locked = prev_locked[h];
           scan(path[h], f, 522, 782, prev_offset[h], prev_just[h], 1);
+        end
       end
       while (change_q.size() > 0 && change_q[0].number == f.number) begin
         fzo_tb_restructure change = change_q.pop_front();
@@ -1080,6 +1084,9 @@ package fzo_tb_model_pkg;
         prev_offset[h] = m.offset;
         prev_just[h]   = hpi.just[h];
         prev_ok[h]     = 1;
+        // a VC begun at a J1 held through LOP or AIS gives no B3 result
+        prev_locked[h] = m.state inside {P_NORM, P_CONC};
+        path[h].locked = prev_locked[h];
         scan(path[h], f, -1, 521, m.offset, hpi.just[h], 0);
       end
     endfunction
