@@ -28,6 +28,237 @@ package fzo_tb_far_pkg;
   endfunction
 
   // ===========================================================================
+  // Far-end tributary: VT pointer, VC stream and V5, J2, K4
+  // ===========================================================================
+
+  class fzo_tb_far_trib;
+    int unsigned key;
+    int unsigned kind;
+    int unsigned width;
+    int unsigned size;
+    int unsigned range;
+
+    // superframe as received, by multiframe phase
+    byte_t       vbyte        [4];
+    byte_t       body         [4] [];
+    int          next_phase;
+    bit          have_v1;
+    byte_t       v1;
+
+    // pointer interpretation
+    far_state_e  state;
+    int unsigned ptr;
+    int          cand;
+    int unsigned cand_cnt;
+    just_e       just;
+    bit   [15:0] word;
+    bit          word_ready;
+    bit          resync;
+
+    // VC stream
+    byte_t       stream       [$];
+    bit          collecting;
+    byte_t       prev_vc      [];
+    bit          prev_valid;
+
+    // expected content, -1 for any
+    int          exp_label;
+    bit          quick;
+
+    // results
+    int unsigned vc_count;
+    int unsigned bip_checked;
+    int unsigned bip_viol;
+    int unsigned rei_sum;
+    int unsigned rfi_count;
+    int unsigned rdi_count;
+    int unsigned rdi_run;
+    int unsigned rdi_runs     [$];
+    int unsigned ais_frames;
+    int unsigned accept_count;
+    int unsigned inc_count;
+    int unsigned dec_count;
+    int unsigned illegal;
+    int unsigned label_errors;
+    byte_t       v5_last;
+    byte_t       j2_seen      [$];
+    byte_t       k4_seen      [$];
+
+    function new(int unsigned key, int unsigned kind);
+      this.key   = key;
+      this.kind  = kind;
+      width      = trib_width(kind);
+      size       = 9 * width - 1;
+      range      = 4 * size;
+      state      = FAR_HUNT;
+      cand       = -1;
+      next_phase = -1;
+      exp_label  = -1;
+      foreach (body[i]) body[i] = new[size];
+    endfunction
+
+    function void lose_sync();
+      stream.delete();
+      collecting = 0;
+      prev_valid = 0;
+    endfunction
+
+    function void restart();
+      state      = FAR_HUNT;
+      cand       = -1;
+      cand_cnt   = 0;
+      next_phase = -1;
+      have_v1    = 0;
+      word_ready = 0;
+      lose_sync();
+    endfunction
+
+    // Pointer of the frame that starts at V2. Out of AIS or hunt it takes
+    // NDF or three equal pointers. A quick tributary takes the first normal
+    // pointer, so that the V5 bytes right after a release are read before the
+    // receiver under test has accepted. Its source must then not justify.
+    function void pointer(output string fault);
+      bit [9:0] value = word[9:0];
+      fault  = "";
+      just   = JUST_NONE;
+      resync = 0;
+      if (word == AIS_WORD) begin
+        state    = FAR_AIS;
+        cand     = -1;
+        cand_cnt = 0;
+        ais_frames++;
+        lose_sync();
+        return;
+      end
+      if (word[11:10] != trib_ss(kind)) begin
+        illegal++;
+        fault = $sformatf("V1/V2 %04h has size bits %b", word, word[11:10]);
+      end
+      if (state == FAR_NORM) begin
+        if (word[15:12] == NDF_ON && value < range) begin
+          ptr    = value;
+          resync = 1;
+          lose_sync();
+        end else if (word[15:12] == NDF_OFF && value == 10'(ptr)) begin
+        end else if (word[15:12] == NDF_OFF && (value ^ 10'(ptr)) == I_MASK) begin
+          just = JUST_INC;
+          inc_count++;
+        end else if (word[15:12] == NDF_OFF && (value ^ 10'(ptr)) == D_MASK) begin
+          just = JUST_DEC;
+          dec_count++;
+        end else begin
+          illegal++;
+          fault = $sformatf("V1/V2 %04h against accepted %0d", word, ptr);
+          state = FAR_HUNT;
+          lose_sync();
+        end
+        return;
+      end
+      if (word[15:12] == NDF_ON && value < range) begin
+        cand_cnt = 3;
+        cand     = value;
+      end else if (word[15:12] == NDF_OFF && value < range) begin
+        cand_cnt = (int'(value) == cand) ? cand_cnt + 1 : 1;
+        cand     = value;
+      end else begin
+        cand_cnt = 0;
+        cand     = -1;
+      end
+      if (cand_cnt < 3 && !(quick && cand_cnt > 0)) return;
+      state  = FAR_NORM;
+      ptr    = cand;
+      resync = 1;
+      accept_count++;
+      lose_sync();
+    endfunction
+
+    function void push(byte_t value, bit start, ref string fault);
+      if (start) begin
+        if (collecting && stream.size() != 0 && fault == "")
+          fault = $sformatf("V5 after %0d bytes of a VC of %0d", stream.size(), range);
+        stream.delete();
+        collecting = 1;
+      end
+      if (!collecting) return;
+      stream.push_back(value);
+      if (stream.size() == range) begin
+        byte_t vc[] = new[range];
+        foreach (vc[i]) vc[i] = stream[i];
+        stream.delete();
+        vc_done(vc, fault);
+      end
+    endfunction
+
+    // Pointer frame V2 to V1: bodies of phases 1, 2, 3 and 0, with V3 as
+    // data in a decrement and the byte after V3 as stuff in an increment
+    function void pointer_frame(ref string fault);
+      int unsigned old_ptr = ptr;
+      pointer(fault);
+      if (state != FAR_NORM) return;
+      if (resync) old_ptr = ptr;
+      if (just == JUST_INC) ptr = (ptr + 1) % range;
+      if (just == JUST_DEC) ptr = (ptr + range - 1) % range;
+      for (int unsigned i = 0; i < size; i++) push(body[1][i], i == old_ptr, fault);
+      if (just == JUST_DEC) push(vbyte[2], ptr == size - 1, fault);
+      for (int unsigned q = 1; q < 4; q++)
+      for (int unsigned i = 0; i < size; i++) begin
+        int unsigned pos = q * size + i;
+        if (q == 1 && i == 0 && just == JUST_INC) continue;
+        push(body[(q+1)%4][i], pos == ptr, fault);
+      end
+    endfunction
+
+    function void vc_done(const ref byte_t vc[], ref string fault);
+      byte_t v5 = vc[0];
+      vc_count++;
+      v5_last = v5;
+      if (prev_valid) begin
+        bip_checked++;
+        if (bip2_of(bip8(prev_vc, 0, prev_vc.size())) != v5[7:6]) begin
+          bip_viol++;
+          if (fault == "") fault = $sformatf("V5 %02h BIP-2 wrong", v5);
+        end
+      end
+      prev_vc    = vc;
+      prev_valid = 1;
+      rei_sum += v5[5];
+      rfi_count += v5[4];
+      if (exp_label >= 0 && v5[3:1] != 3'(exp_label)) label_errors++;
+      if (v5[0]) begin
+        rdi_count++;
+        rdi_run++;
+      end else if (rdi_run > 0) begin
+        rdi_runs.push_back(rdi_run);
+        rdi_run = 0;
+      end
+      j2_seen.push_back(vc[size]);
+      k4_seen.push_back(vc[3*size]);
+      if (j2_seen.size() > 64) void'(j2_seen.pop_front());
+      if (k4_seen.size() > 64) void'(k4_seen.pop_front());
+    endfunction
+
+    // One SPE's share of the tributary in the given phase
+    function void spe_in(int unsigned phase, ref string fault);
+      if (next_phase >= 0 && int'(phase) != next_phase) begin
+        have_v1    = 0;
+        word_ready = 0;
+        lose_sync();
+      end
+      next_phase = (phase + 1) % 4;
+      if (phase == 1) begin
+        word       = {v1, vbyte[1]};
+        word_ready = have_v1;
+      end
+      if (phase == 0) begin
+        if (word_ready) pointer_frame(fault);
+        word_ready = 0;
+        v1         = vbyte[0];
+        have_v1    = 1;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Far-end path: pointer interpreter, SPE stream, POH and payload checks
   // ===========================================================================
 
@@ -83,6 +314,12 @@ package fzo_tb_far_pkg;
     int unsigned ais_frames;
     int unsigned payload_errors;
 
+    // VT structure of an STS-1
+    bit             lo_vt;
+    int             col_trib[SPE_COLS];
+    int unsigned    col_v   [SPE_COLS];
+    fzo_tb_far_trib trib[int unsigned];
+
     function new(int unsigned head, const ref int unsigned slots[$]);
       this.head  = head;
       this.slot  = slots;
@@ -116,6 +353,37 @@ package fzo_tb_far_pkg;
       collecting = 0;
       prev_valid = 0;
       ref_synced = 0;
+    endfunction
+
+    // Column map and tributaries of the add side's VT structure
+    function void set_vt(fzo_tb_path src);
+      lo_vt    = 1;
+      col_trib = src.col_trib;
+      col_v    = src.col_v;
+      trib.delete();
+      foreach (src.trib[k]) trib[k] = new(k, src.trib[k].kind);
+    endfunction
+
+    // Tributary bytes of one SPE. The H4 of an SPE carries the phase of the
+    // next one.
+    function void vt_spe(const ref byte_t spe[], ref string fault);
+      int unsigned phase = (spe[5*SPE_COLS][1:0] + 3) % 4;
+      for (int unsigned r = 0; r < ROWS; r++)
+      for (int unsigned c = 0; c < SPE_COLS; c++) begin
+        fzo_tb_far_trib t;
+        int unsigned    v;
+        if (col_trib[c] < 0) continue;
+        t = trib[col_trib[c]];
+        v = col_v[c];
+        if (r == 0 && v == 0) t.vbyte[phase] = spe[r*SPE_COLS+c];
+        else t.body[phase][t.width*r+v-1] = spe[r*SPE_COLS+c];
+      end
+      foreach (trib[k]) begin
+        string where = "";
+        trib[k].spe_in(phase, where);
+        if (where != "" && fault == "")
+          fault = $sformatf("path %0d tributary %0d: %s", head, k, where);
+      end
     endfunction
   endclass
 
@@ -219,6 +487,7 @@ package fzo_tb_far_pkg;
         path[h].last_move = -100;
         path[h].lose_sync();
         path[h].offset_known = 0;
+        foreach (path[h].trib[k]) path[h].trib[k].restart();
       end
     endfunction
 
@@ -576,6 +845,12 @@ package fzo_tb_far_pkg;
       end
       p.prev_spe   = spe;
       p.prev_valid = 1;
+
+      if (p.lo_vt) begin
+        string fault = "";
+        p.vt_spe(spe, fault);
+        if (fault != "") flag(fault);
+      end
 
       // G1 REI above 8 counts as none
       if (g1[7:4] <= 8) p.rei_sum += g1[7:4];

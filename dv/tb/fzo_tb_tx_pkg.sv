@@ -16,8 +16,10 @@ package fzo_tb_tx_pkg;
   localparam bit [3:0] U_TX = 4'd9;
   localparam int unsigned TX_HPTR = 'h00000;
   localparam int unsigned TX_HPI = 'h08000;
+  localparam int unsigned TX_LPI = 'h10000;
   localparam int unsigned TX_HPOH = 'h18000;
   localparam int unsigned TX_TOH = 'h20000;
+  localparam int unsigned TX_LPG = 'h28000;
 
   // pointer generator and add front
   localparam int unsigned TX_ADD_MISS = 'h003;
@@ -26,6 +28,16 @@ package fzo_tb_tx_pkg;
   localparam int unsigned TX_FORCE_AIS = 'h040;
   localparam int unsigned TX_FORCE_UNEQ = 'h048;
   localparam int unsigned TX_PJC = 'h2000;
+
+  // low-order generator
+  localparam int unsigned LPG_MARK_COUNT = 'h003;
+  localparam int unsigned LPG_TRIB = 'h4000;
+  localparam bit [31:0] LPG_TERM = 32'h1;
+  localparam bit [31:0] LPG_FORCE_AIS = 32'h2;
+  localparam bit [31:0] LPG_FORCE_UNEQ = 32'h4;
+
+  // tributary counts in the correlator
+  localparam int unsigned DCPM_TRIB_PM0 = 'h20000;
 
   // path overhead
   localparam int unsigned HPOH_CFG = 'h0400;
@@ -139,11 +151,19 @@ package fzo_tb_tx_pkg;
     byte_t                      frame                                [];
     bit                         spe_mark                             [];
     bit                         j1_mark                              [];
+    bit                         v1_mark                              [];
     int unsigned                word;
     int unsigned                frames;
     bit                         framed;
     int                         prev_j1[int unsigned];
     bit                         prev_ais[int unsigned];
+
+    // V1 marks of VT-structured paths: SPE byte index of the next byte, the
+    // SPE's phase, and the marks that fall into rows 0 to 2 of the next frame
+    int                         v1_index[int unsigned];
+    bit                         v1_phase0[int unsigned];
+    int unsigned                h4_before[int unsigned];
+    int unsigned                v1_next                              [$];
 
     // pointer words as sent, by add frame and head
     bit                  [15:0] sent_ptr[int unsigned][int unsigned];
@@ -201,12 +221,48 @@ package fzo_tb_tx_pkg;
         prev_j1[h]  = j1;
         prev_ais[h] = rec.ais[h];
       end
+      make_v1_marks(rec);
+    endfunction
+
+    // V1 bytes are row 0 of a phase-0 SPE in the VT columns. The SPE's
+    // bytes are laid out in the period the same way fill_period does it.
+    function void make_v1_marks(fzo_tb_frame rec);
+      v1_mark = new[frame_bytes];
+      foreach (v1_next[i]) v1_mark[v1_next[i]] = 1;
+      v1_next.delete();
+      foreach (gen.path[h]) begin
+        fzo_tb_path p = gen.path[h];
+        int         first;
+        if (!p.lo_vt) continue;
+        if (!v1_index.exists(h)) v1_index[h] = -1;
+        if (rec.ais[h]) begin
+          v1_index[h] = -1;
+          continue;
+        end
+        first = (rec.just[h] == JUST_DEC) ? -1 : (rec.just[h] == JUST_INC) ? 1 : 0;
+        for (int o = first; o < int'(SPE_POS); o++) begin
+          int i;
+          if (o == rec.j1_pos[h]) begin
+            v1_index[h]  = 0;
+            v1_phase0[h] = ((h4_before[h] + 3) % 4 == 0);
+          end
+          i = v1_index[h];
+          if (i < 0) continue;
+          if (v1_phase0[h] && i > 0 && p.col_trib[i] >= 0 && p.col_v[i] == 0) begin
+            if (o < 0) v1_mark[gen.idx(3, 2, h)] = 1;
+            else if (o < int'(ROW3_POS)) v1_mark[gen.idx(3+o/SPE_COLS, 3+o%SPE_COLS, h)] = 1;
+            else v1_next.push_back(gen.idx((o - ROW3_POS) / SPE_COLS, 3 + (o - ROW3_POS) % SPE_COLS, h));
+          end
+          v1_index[h] = (i + 1 < int'(SPE_COLS)) ? i + 1 : -1;
+        end
+      end
     endfunction
 
     function void next_frame();
       fzo_tb_frame rec = new();
       rec.number = frames;
       if (gen.plan != null) gen.plan.frame_plan(gen, frames);
+      foreach (gen.path[h]) h4_before[h] = gen.path[h].h4_count;
       gen.build(rec);
       frame = rec.plain;
       make_marks(rec);
@@ -246,6 +302,7 @@ package fzo_tb_tx_pkg;
           data[31-8*b-:8] = frame[4*word+b];
           spe[3-b]        = spe_mark[4*word+b];
           j1[3-b]         = j1_mark[4*word+b];
+          v1[3-b]         = v1_mark[4*word+b];
         end
       for (int b = 0; b < 4; b++) begin
         int unsigned at = 4 * word + b;
@@ -567,10 +624,45 @@ package fzo_tb_tx_pkg;
       $display("FIGURE top_%s_spe_matched %0d", name, spes);
     endfunction
 
+    // Every failed check is shown, the first one fails the test at the end
+    function void check_fail(string msg);
+      $display("CHECK FAILED: %s", msg);
+      defer(msg);
+    endfunction
+
     task finish_tx();
       figures();
       if (deferred != "") report_paths();
+      if (deferred != "") report_lo();
       end_deferred();
+    endtask
+
+    // Multiframe and tributary states of the first VT-structured slots, and
+    // the far end's tributaries in NORM per slot
+    task report_lo();
+      int unsigned shown = 0;
+      string       counts = "";
+      foreach (far_end.path[h]) begin
+        int unsigned norm = 0;
+        foreach (far_end.path[h].trib[k]) norm += (far_end.path[h].trib[k].state == FAR_NORM);
+        if (far_end.path[h].lo_vt) counts = {counts, $sformatf(" %0d:%0d", h, norm)};
+      end
+      if (counts != "") $display("far-end tributaries in NORM per slot:%s", counts);
+      foreach (far_end.path[h]) begin
+        bit    [31:0] value;
+        string        states = "";
+        if (!far_end.path[h].lo_vt) continue;
+        if (shown++ == 4) break;
+        tx_read(TX_LPI + LPI_PATH + h, value);
+        $display("slot %0d: transmit interpreter PATH %08h", h, value);
+        env.apb.read(U_LPI, LPI_PATH + h, value);
+        $display("slot %0d: receive interpreter PATH %08h", h, value);
+        foreach (far_end.path[h].trib[k]) begin
+          tx_read(TX_LPI + LPI_TRIB + 32 * h + k, value);
+          states = {states, $sformatf(" %0d:%0d/%08h", k, far_end.path[h].trib[k].state, value)};
+        end
+        $display("  far-end state / transmit TRIB:%s", states);
+      end
     endtask
   endclass
 
@@ -667,14 +759,31 @@ package fzo_tb_tx_pkg;
   // ---------------------------------------------------------------------------
 
   class test_tx_loop extends fzo_tb_tx_test;
+    int unsigned clean_base;
+    int unsigned clean_end;
+    int unsigned phase_start;
+    string       loop_phase;
+
+    // The counts are read at clean_base and must not move until clean_end.
+    // The default build shortens both to keep its run time down.
     function new(fzo_tb_env env);
       super.new(env, "tx_loop");
+      loop_phase = "clean";
+      clean_base = 6;
+      clean_end  = 12;
+      void'($value$plusargs("loop_phase=%s", loop_phase));
+      void'($value$plusargs("clean_base=%d", clean_base));
+      void'($value$plusargs("clean_end=%d", clean_end));
+      phase_start = clean_end + 1;
     endfunction
 
+    // AIS-P on path 7 for four frames and unequipped on path 9 for twelve,
+    // from the add bus, in the path phase only
     function void add_plan(fzo_tb_line_src src, int unsigned number);
+      bit path_phase = (loop_phase == "path");
       justify_all(src, number, 4);
-      src.path[7].ais        = (number >= 20 && number < 24);
-      src.path[9].unequipped = (number >= 20 && number < 32);
+      src.path[7].ais        = path_phase && number >= phase_start + 1 && number < phase_start + 5;
+      src.path[9].unequipped = path_phase && number >= phase_start + 1 && number < phase_start + 13;
       src.path[9].c2         = src.path[9].unequipped ? 8'h00 : 8'h02;
     endfunction
 
@@ -693,14 +802,14 @@ package fzo_tb_tx_pkg;
       bit          [31:0] value;
       int unsigned        count [3];
       env.apb.read(U_FRM, FRM_STATUS, value);
-      if (value[2:0] != 0 || !value[3]) defer($sformatf("%s: framer STATUS %08h", where, value));
+      if (value[2:0] != 0 || !value[3]) check_fail($sformatf("%s: framer STATUS %08h", where, value));
       env.apb.read(U_SOH, SOH_STATUS, value);
       if (value[1:0] != 0)
-        defer($sformatf("%s: AIS-L or RDI-L received, STATUS %08h", where, value));
+        check_fail($sformatf("%s: AIS-L or RDI-L received, STATUS %08h", where, value));
       read_counts(count);
       for (int i = 0; i < 3; i++)
         if (count[i] != base[i] + added)
-          defer($sformatf(
+          check_fail($sformatf(
                 "%s: SOH counter %03h is %0d, expected %0d",
                 where,
                 SOH_B1_VIOL + 2 * i,
@@ -709,82 +818,97 @@ package fzo_tb_tx_pkg;
                 ));
       for (int unsigned s = 0; s < env.sts_num; s += 13) begin
         env.apb.read(U_HPM, HPM_STATUS + s, value);
-        if (value[31:16] != 0) defer($sformatf("%s: path %0d status %08h", where, s, value));
+        if (value[31:16] != 0) check_fail($sformatf("%s: path %0d status %08h", where, s, value));
         env.apb.read(U_HPI, HPI_SLOT + s, value);
         if (value[12:10] != 3'(P_NORM))
-          defer($sformatf("%s: slot %0d pointer record %08h", where, s, value));
+          check_fail($sformatf("%s: slot %0d pointer record %08h", where, s, value));
         env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * s, value);
         if (value[15:0] != 0)
-          defer($sformatf("%s: path %0d B3 count %0d in the last second", where, s, value[15:0]));
+          check_fail($sformatf("%s: path %0d B3 count %0d in the last second", where, s, value[15:0]));
       end
     endtask
 
     task run();
-      bit          [31:0] value;
-      int unsigned        base                                [3];
-      int unsigned        frame_words = env.sts_num * 810 / 4;
+      int unsigned base[3];
       if (!line_loop) env.fail("tx_loop needs +tx_loop=1");
       tx_bring_up(0);
       env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
       far_end.path[11].compare_on = 0;
       far_end.path[12].compare_on = 0;
       far_end.path[9].compare_on  = 0;
-      wait_add_frame(6);
+      wait_add_frame(clean_base);
       read_counts(base);
-      wait_add_frame(14);
+      wait_add_frame(clean_end);
       check_receiver("clean", base, 0);
       check_clean("clean");
+      case (loop_phase)
+        "clean":    ;
+        "error":    run_error();
+        "path":     run_path();
+        "line_ais": run_line_ais();
+        default:    env.fail($sformatf("unknown +loop_phase=%s", loop_phase));
+      endcase
+      finish_tx();
+    endtask
 
-      // one bit error in slot 5, row 7, column 41 of the next frame
+    // One bit error in slot 5, row 7, column 41 of the next frame
+    task run_error();
+      int unsigned base[3];
+      int unsigned frame_words = env.sts_num * 810 / 4;
       read_counts(base);
       loop_error_word = loop_words - far_end.words.size() + frame_words +
           (6 * 90 + 40) * env.sts_num / 4 + 1;
       loop_error_mask = 32'h0010_0000;
-      wait_add_frame(18);
+      wait_add_frame(phase_start + 4);
       check_receiver("one bit error", base, 1);
+    endtask
 
-      // AIS-P and unequipped, from the add bus on paths 7 and 9 and forced on
-      // paths 11 and 12, frames 20 to 31
-      wait_add_frame(19);
+    // AIS-P and unequipped from the add bus on paths 7 and 9, and forced on
+    // paths 11 and 12, then released
+    task run_path();
+      bit [31:0] value;
+      wait_add_frame(phase_start);
       tx_force(TX_FORCE_AIS, 11, 1);
       tx_force(TX_FORCE_UNEQ, 12, 1);
-      wait_add_frame(23);
+      wait_add_frame(phase_start + 4);
       env.apb.read(U_HPI, HPI_SLOT + 7, value);
-      if (value[12:10] != 3'(P_AIS)) defer($sformatf("add-side AIS: slot 7 record %08h", value));
-      wait_add_frame(30);
+      if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("add-side AIS: slot 7 record %08h", value));
+      wait_add_frame(phase_start + 11);
       env.apb.read(U_HPI, HPI_SLOT + 7, value);
       if (value[12:10] != 3'(P_NORM))
-        defer($sformatf("after add-side AIS: slot 7 record %08h", value));
+        check_fail($sformatf("after add-side AIS: slot 7 record %08h", value));
       env.apb.read(U_HPI, HPI_SLOT + 11, value);
-      if (value[12:10] != 3'(P_AIS)) defer($sformatf("forced AIS: slot 11 record %08h", value));
+      if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("forced AIS: slot 11 record %08h", value));
       env.apb.read(U_HPM, HPM_STATUS + 9, value);
-      if (!value[16]) defer($sformatf("add-side unequipped: path 9 status %08h", value));
+      if (!value[16]) check_fail($sformatf("add-side unequipped: path 9 status %08h", value));
       env.apb.read(U_HPM, HPM_STATUS + 12, value);
-      if (!value[16]) defer($sformatf("forced unequipped: path 12 status %08h", value));
+      if (!value[16]) check_fail($sformatf("forced unequipped: path 12 status %08h", value));
       tx_force(TX_FORCE_AIS, 11, 0);
       tx_force(TX_FORCE_UNEQ, 12, 0);
-      wait_add_frame(40);
+      wait_add_frame(phase_start + 21);
       env.apb.read(U_HPI, HPI_SLOT + 11, value);
       if (value[12:10] != 3'(P_NORM))
-        defer($sformatf("after forced AIS: slot 11 record %08h", value));
+        check_fail($sformatf("after forced AIS: slot 11 record %08h", value));
       env.apb.read(U_HPM, HPM_STATUS + 9, value);
-      if (value[16]) defer($sformatf("after unequipped: path 9 status %08h", value));
+      if (value[16]) check_fail($sformatf("after unequipped: path 9 status %08h", value));
       env.apb.read(U_HPM, HPM_STATUS + 12, value);
-      if (value[16]) defer($sformatf("after unequipped: path 12 status %08h", value));
+      if (value[16]) check_fail($sformatf("after unequipped: path 12 status %08h", value));
+    endtask
 
-      // line AIS for six frames
+    // Line AIS for six frames
+    task run_line_ais();
+      bit [31:0] value;
       far_end.expect_ais_l = 1;
       tx_write(TX_TOH + TOH_CFG, 32'(1 << TOH_CFG_AIS_L));
-      wait_add_frame(47);
+      wait_add_frame(phase_start + 6);
       env.apb.read(U_SOH, SOH_STATUS, value);
-      if (!value[0]) defer($sformatf("forced line AIS: SOH STATUS %08h", value));
+      if (!value[0]) check_fail($sformatf("forced line AIS: SOH STATUS %08h", value));
       tx_write(TX_TOH + TOH_CFG, 32'h0);
-      wait_add_frame(54);
+      wait_add_frame(phase_start + 13);
       env.apb.read(U_SOH, SOH_STATUS, value);
-      if (value[0]) defer($sformatf("after line AIS: SOH STATUS %08h", value));
+      if (value[0]) check_fail($sformatf("after line AIS: SOH STATUS %08h", value));
       if (far_end.ais_l_frames < 6)
-        defer($sformatf("line AIS sent in %0d frames", far_end.ais_l_frames));
-      finish_tx();
+        check_fail($sformatf("line AIS sent in %0d frames", far_end.ais_l_frames));
     endtask
   endclass
 
@@ -1246,6 +1370,446 @@ package fzo_tb_tx_pkg;
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // line_tx looped into line_rx with VT-structured paths
+  // ---------------------------------------------------------------------------
+
+  class test_tx_lo_loop extends fzo_tb_tx_test;
+    localparam int unsigned ERROR_SLOT = 2;
+    localparam int unsigned RUNNING = 16;
+
+    int unsigned clean;
+    int unsigned error_at;
+    int unsigned force_at;
+    int unsigned release_at;
+    int unsigned settled;
+
+    bit           mixed;
+    string        lo_phase;
+    int unsigned  trib_ais      [$];
+    int unsigned  trib_uneq     [$];
+
+    function new(fzo_tb_env env);
+      super.new(env, "tx_lo_loop");
+      lo_phase = "clean";
+      void'($value$plusargs("lo_mix=%d", mixed));
+      void'($value$plusargs("lo_phase=%s", lo_phase));
+      clean = 36;
+      void'($value$plusargs("lo_clean=%d", clean));
+      error_at   = clean + 1;
+      force_at   = clean + 4;
+      release_at = force_at + 16;
+      settled    = release_at + 24;
+      // AIS on a terminated (slot 0) and a passed (slot 1) tributary.
+      // Unequipped only where terminated, because a passed V5 after the
+      // release carries the source's parity over bytes that were not sent.
+      trib_ais  = '{1, TRIBS_PER_SLOT + 3};
+      trib_uneq = '{2, 4 * TRIBS_PER_SLOT + 5};
+    endfunction
+
+    // VT1.5 everywhere, or VT1.5, VT2 and VT6 groups mixed in every STS-1
+    function void vt_types(int unsigned slot, output int unsigned types[VT_GROUPS]);
+      types = '{default: 0};
+      if (!mixed) return;
+      types = '{0, 1, 2, slot % 3, 1, (slot + 1) % 3, 2};
+    endfunction
+
+    function bit terminated(int unsigned slot);
+      return slot % 2 == 0;
+    endfunction
+
+    function void add_provision();
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        int unsigned types[VT_GROUPS];
+        fzo_tb_path  p = add.add_path(s, 1, 20 + (37 * s) % 740);
+        vt_types(s, types);
+        p.set_vt(types, s % 8);
+        far_end.path[s].set_vt(p);
+        foreach (far_end.path[s].trib[k]) far_end.path[s].trib[k].exp_label = 3'b010;
+        // the RDI-V tributary is read from its first pointer after AIS-V
+        if (s == 0) far_end.path[s].trib[trib_ais[0]].quick = 1;
+        foreach (trib_uneq[i])
+        if (trib_uneq[i] / TRIBS_PER_SLOT == s)
+          far_end.path[s].trib[trib_uneq[i]%TRIBS_PER_SLOT].exp_label = -1;
+        // Payload is compared only once every tributary has left AIS-V, and
+        // never where the tributaries are terminated, because V5 is rebuilt.
+        far_end.path[s].compare_on = 0;
+      end
+    endfunction
+
+    function fzo_tb_trib add_trib(int unsigned index);
+      return add.gen.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
+    endfunction
+
+    function bit special(int unsigned index);
+      return index inside {trib_ais, trib_uneq};
+    endfunction
+
+    // Each tributary justifies once in four superframes. The forced ones
+    // justify in the release superframe instead.
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      justify_all(src, number, 4);
+      if (number >= 8 && number % 4 == 0)
+        foreach (src.path[h]) begin
+          fzo_tb_path p = src.path[h];
+          foreach (p.trib[k]) begin
+            if (special(TRIBS_PER_SLOT * h + k) || (number / 4 + h + k) % 4 != 0) continue;
+            p.trib[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
+          end
+        end
+      if (lo_phase == "force" && number == release_at) begin
+        add_trib(trib_ais[1]).just_next = JUST_DEC;
+        foreach (trib_uneq[i]) add_trib(trib_uneq[i]).just_next = i ? JUST_INC : JUST_DEC;
+      end
+    endfunction
+
+    // ---- registers -----------------------------------------------------------------
+
+    function int unsigned trib_addr(int unsigned index);
+      return 32 * (index / TRIBS_PER_SLOT) + index % TRIBS_PER_SLOT;
+    endfunction
+
+    // Every STS-1 is terminated, so that B3 covers the tributary bytes the
+    // generator changes.
+    task configure_lo();
+      foreach (add.gen.path[h]) begin
+        fzo_tb_path p = add.gen.path[h];
+        tx_write(TX_LPI + LPI_SLOT + h, p.slot_word());
+        env.apb.write(U_LPI, LPI_SLOT + h, p.slot_word());
+        tx_terminate(h, 8'h02, $sformatf("FZO VT %0d", h));
+      end
+      foreach (add.gen.path[h]) begin
+        fzo_tb_path p = add.gen.path[h];
+        foreach (p.trib[k]) begin
+          int unsigned t = TRIBS_PER_SLOT * h + k;
+          if (terminated(h)) tx_write(TX_LPG + LPG_TRIB + trib_addr(t), LPG_TERM | (3'b010 << 3));
+          env.apb.write(U_LPM, LPM_CFG + trib_addr(t), 3'b010 << 4);
+        end
+      end
+    endtask
+
+    task force_trib(int unsigned index, bit [31:0] bits);
+      bit [31:0] word = terminated(index / TRIBS_PER_SLOT) ? (LPG_TERM | (3'b010 << 3)) : '0;
+      tx_write(TX_LPG + LPG_TRIB + trib_addr(index), word | bits);
+    endtask
+
+    // ---- receiver checks -----------------------------------------------------------
+
+    // Pointer state, label and defects of one tributary at the receiver. RDI
+    // is left out in SONET, where start-up RDI-V lasts 20 V5 bytes.
+    task check_rx_trib(string where, int unsigned index, int unsigned state, bit uneq);
+      bit [31:0] value;
+      bit [31:0] defects;
+      env.apb.read(U_LPI, LPI_TRIB + trib_addr(index), value);
+      if (value[12:10] != 3'(state))
+        check_fail($sformatf("%s: tributary %0d pointer record %08h, expected state %0d", where, index,
+                        value, state));
+      if (state != P_NORM) return;
+      env.apb.read(U_LPM, LPM_STATUS + trib_addr(index), value);
+      defects = value & 32'h0FF8_0000;
+      if (!sdh) defects &= ~32'h0F00_0000;
+      if (uneq) begin
+        if (!value[19]) check_fail($sformatf("%s: tributary %0d status %08h without UNEQ", where, index,
+                                        value));
+      end else if (defects != 0 || !value[3] || value[2:0] != 3'b010)
+        check_fail($sformatf("%s: tributary %0d status %08h", where, index, value));
+    endtask
+
+    task check_rx_all(string where);
+      for (int unsigned t = 0; t < env.sts_num * TRIBS_PER_SLOT; t += 7) begin
+        if (!add.gen.path[t/TRIBS_PER_SLOT].trib.exists(t % TRIBS_PER_SLOT)) continue;
+        if (special(t)) continue;
+        check_rx_trib(where, t, P_NORM, 0);
+      end
+    endtask
+
+    // Near-end and far-end block counts of the last second
+    task read_trib_pm(int unsigned index, output int unsigned ne, output int unsigned fe);
+      bit [31:0] value;
+      env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * index, value);
+      ne = value[15:0];
+      fe = value[31:16];
+    endtask
+
+    // ---- far-end checks ------------------------------------------------------------
+
+    function void far_totals(output int unsigned vc, output int unsigned bip,
+                             output int unsigned illegal, output int unsigned label,
+                             output int unsigned silent);
+      vc      = 0;
+      bip     = 0;
+      illegal = 0;
+      label   = 0;
+      silent  = 0;
+      foreach (far_end.path[h])
+      foreach (far_end.path[h].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[h].trib[k];
+        vc += t.vc_count;
+        bip += t.bip_viol;
+        illegal += t.illegal;
+        label += t.label_errors;
+        if (t.vc_count == 0) silent++;
+      end
+    endfunction
+
+    function void far_clear();
+      foreach (far_end.path[h])
+      foreach (far_end.path[h].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[h].trib[k];
+        t.vc_count     = 0;
+        t.bip_viol     = 0;
+        t.illegal      = 0;
+        t.label_errors = 0;
+        t.rei_sum      = 0;
+        t.rdi_run      = 0;
+        t.rdi_runs.delete();
+      end
+    endfunction
+
+    function void compare_passed();
+      foreach (far_end.path[h]) begin
+        far_end.path[h].compare_on = !terminated(h);
+        far_end.path[h].ref_synced = 0;
+      end
+    endfunction
+
+    function void check_far(string where);
+      int unsigned vc, bip, illegal, label, silent;
+      int unsigned state_count[far_state_e];
+      far_totals(vc, bip, illegal, label, silent);
+      foreach (far_end.path[h])
+      foreach (far_end.path[h].trib[k]) state_count[far_end.path[h].trib[k].state]++;
+      $display("FIGURE top_%s_%s_vc_checked %0d", name, where, vc);
+      $display("far-end tributary states at %s: %p", where, state_count);
+      if (bip + illegal + label + silent != 0)
+        check_fail($sformatf(
+              "%s: far end saw %0d BIP-2 errors, %0d illegal VT pointers, %0d wrong labels, %0d silent tributaries",
+              where, bip, illegal, label, silent));
+    endfunction
+
+    // ---- phases --------------------------------------------------------------------
+
+    task run();
+      bit [31:0] value;
+      if (!line_loop) env.fail("tx_lo_loop needs +tx_loop=1");
+      tx_bring_up(0);
+      env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+      configure_lo();
+      if (lo_phase == "reset_core" || lo_phase == "reset_host") begin
+        wait_add_frame(RUNNING - 6);
+        far_clear();
+        compare_passed();
+        wait_add_frame(RUNNING);
+        check_far("running");
+        check_clean("running");
+        if (lo_phase == "reset_core") run_reset_core();
+        else run_reset_host();
+        finish_tx();
+        return;
+      end
+      wait_add_frame(clean - 8);
+      far_clear();
+      compare_passed();
+      wait_add_frame(clean);
+      check_rx_all("clean");
+      check_far("clean");
+      check_clean("clean");
+      case (lo_phase)
+        "clean": ;
+        "error": run_error();
+        "force": run_force();
+        default: env.fail($sformatf("unknown +lo_phase=%s", lo_phase));
+      endcase
+      tx_read(TX_LPG + LPG_MARK_COUNT, value);
+      if (value != 0) check_fail($sformatf("low-order MARK_COUNT %0d with V1 marks on every V1", value));
+      finish_tx();
+    endtask
+
+    // One bit error in a VC byte of slot 2, placed from the far end's pointer
+    // at SPE column 10 in the first SPE row that lies in rows 3 to 8. A
+    // justification can move it to a neighbouring tributary, so the counts
+    // are summed over the slot.
+    task run_error();
+      int unsigned    ne_sum = 0;
+      int unsigned    fe_sum = 0;
+      int unsigned    rei_sum = 0;
+      int unsigned    offset;
+      int unsigned    at;
+      fzo_tb_far_path p = far_end.path[ERROR_SLOT];
+      int unsigned    frame_words = env.sts_num * 810 / 4;
+      wait_add_frame(error_at);
+      for (int unsigned row = 1; row < ROWS; row++) begin
+        offset = (p.ptr + row * SPE_COLS + 10) % SPE_POS;
+        if (offset < ROW3_POS) break;
+      end
+      at = (3 + offset / SPE_COLS) * COLS * env.sts_num + (3 + offset % SPE_COLS) * env.sts_num +
+          ERROR_SLOT;
+      foreach (p.trib[k]) p.trib[k].rei_sum = 0;
+      loop_error_word = loop_words - far_end.words.size() + frame_words + at / 4;
+      loop_error_mask = 32'h0000_0010 << (8 * (3 - at % 4));
+      for (int unsigned f = error_at + 2; f <= error_at + 18; f += 4) begin
+        wait_add_frame(f);
+        foreach (p.trib[k]) begin
+          int unsigned ne, fe;
+          read_trib_pm(TRIBS_PER_SLOT * ERROR_SLOT + k, ne, fe);
+          ne_sum += ne;
+          fe_sum += fe;
+        end
+      end
+      foreach (p.trib[k]) rei_sum += p.trib[k].rei_sum;
+      $display("FIGURE top_%s_one_error_ne_fe_rei %0d %0d %0d", name, ne_sum, fe_sum, rei_sum);
+      if (ne_sum != 1 || fe_sum != 1 || rei_sum != 1)
+        check_fail($sformatf(
+              "one bit error in slot %0d: %0d errored blocks, %0d REI-V received, %0d REI-V sent, expected 1 each",
+              ERROR_SLOT, ne_sum, fe_sum, rei_sum));
+      check_far("error");
+    endtask
+
+    // ---- resets of one domain ------------------------------------------------------
+
+    // Core reset in mid-frame. Nothing is requested or sent and every APB
+    // transfer ends in PSLVERR until the sweep is over.
+    task run_reset_core();
+      bit          [31:0] rdata;
+      bit                 err;
+      int unsigned        busy = 0;
+      env.wait_cycles(env.frame_cycles / 3);
+      env.vif.rst_n = 0;
+      fork
+        repeat (300) begin
+          @(negedge env.vif.clk);
+          if (env.vif.add_req !== 1'b0 || env.vif.line_tx_valid !== 1'b0 ||
+              env.vif.dcc_add_req !== 1'b0 || env.vif.ow_add_req !== 1'b0 ||
+              env.vif.irq !== 1'b0)
+            check_fail("add request, line_tx_valid or irq during core reset");
+        end
+        begin
+          env.apb.access(0, reg_addr(U_TX, TX_LPG + LPG_TRIB), '0, rdata, err);
+          if (!err) check_fail("transmit register read accepted during core reset");
+          env.apb.access(1, reg_addr(U_TX, TX_LPG + LPG_TRIB), LPG_FORCE_AIS, rdata, err);
+          if (!err) check_fail("transmit register write accepted during core reset");
+        end
+      join
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1;
+      env.tick_q.push_back(env.vif.cycle + 2);
+      far_end.restart();
+
+      // first access in the first cycle after the release, then the sweep
+      while (1) begin
+        env.apb.access(0, reg_addr(U_TX, TX_LPG + LPG_TRIB), '0, rdata, err);
+        if (!err) break;
+        busy++;
+        if (env.vif.add_req === 1'b1 || env.vif.line_tx_valid === 1'b1)
+          check_fail("add request or line_tx_valid while the core still answers PSLVERR");
+        if (busy > 2000) env.fail("core never left its sweep");
+      end
+      if (rdata != 0)
+        check_fail($sformatf("TRIB 0 reads %08h after core reset, the write in reset took effect",
+                        rdata));
+      $display("FIGURE top_%s_busy_reads %0d", name, busy);
+
+      // configuration again, and the far end back in step
+      env.set_mode(sdh);
+      configure_lo();
+      wait_far_frames(3);
+      far_end.b1_viol = 0;
+      far_end.b2_viol = 0;
+      foreach (far_end.path[h]) far_end.path[h].b3_viol = 0;
+      far_clear();
+      wait_far_frames(12);
+      check_far("after core reset");
+      check_clean("after core reset");
+    endtask
+
+    // Host reset over a transmit read in flight, then a read of the same
+    // register in the first pclk cycle after the release
+    task run_reset_host();
+      bit [31:0] rdata;
+      bit        err;
+      force_trib(trib_uneq[0], 0);
+      fork
+        env.apb.access(0, reg_addr(U_TX, TX_LPG + LPG_TRIB + trib_addr(trib_uneq[0])), '0, rdata,
+                       err);
+        begin
+          repeat (2) @(negedge env.vif.pclk);
+          env.vif.presetn = 0;
+        end
+      join
+      if (env.apb.aborted != 1) check_fail("transmit read in flight not aborted by the host reset");
+      repeat (10) begin
+        @(negedge env.vif.pclk);
+        if (env.vif.pready !== 1'b0) check_fail("PREADY high during host reset");
+      end
+      env.vif.presetn = 1;
+      env.apb.access(0, reg_addr(U_TX, TX_LPG + LPG_TRIB + trib_addr(trib_uneq[0])), '0, rdata,
+                     err, 0);
+      if (err || rdata != (LPG_TERM | (3'b010 << 3)))
+        check_fail($sformatf("first access after host reset: PSLVERR %0d TRIB %08h", err, rdata));
+      far_clear();
+      wait_far_frames(12);
+      check_far("after host reset");
+      check_clean("after host reset");
+    endtask
+
+    // Forced AIS and unequipped, released while the source justifies. The
+    // quick tributary does not justify, so its first pointer is safe to take.
+    task run_force();
+      int unsigned accepted[int unsigned];
+      int unsigned moves   [int unsigned];
+      foreach (trib_ais[i]) begin
+        fzo_tb_far_trib t = far_end.path[trib_ais[i]/TRIBS_PER_SLOT].trib[trib_ais[i]%TRIBS_PER_SLOT];
+        accepted[trib_ais[i]] = t.accept_count;
+      end
+      wait_add_frame(force_at - 1);
+      foreach (trib_ais[i]) force_trib(trib_ais[i], LPG_FORCE_AIS);
+      foreach (trib_uneq[i]) force_trib(trib_uneq[i], LPG_FORCE_UNEQ);
+      wait_add_frame(release_at - 2);
+      foreach (trib_ais[i]) check_rx_trib("forced AIS", trib_ais[i], P_AIS, 0);
+      foreach (trib_uneq[i]) check_rx_trib("forced unequipped", trib_uneq[i], P_NORM, 1);
+      wait_add_frame(release_at - 1);
+      foreach (trib_ais[i]) force_trib(trib_ais[i], 0);
+      foreach (trib_uneq[i]) force_trib(trib_uneq[i], 0);
+      far_clear();
+      foreach (trib_uneq[i]) begin
+        fzo_tb_far_trib t = far_end.path[trib_uneq[i]/TRIBS_PER_SLOT].trib[trib_uneq[i]%TRIBS_PER_SLOT];
+        moves[trib_uneq[i]] = t.inc_count + t.dec_count;
+      end
+      wait_add_frame(settled);
+      foreach (trib_ais[i]) check_rx_trib("after forced AIS", trib_ais[i], P_NORM, 0);
+      foreach (trib_uneq[i]) check_rx_trib("after forced unequipped", trib_uneq[i], P_NORM, 0);
+      check_rx_all("after release");
+      check_far("release");
+      foreach (trib_uneq[i]) begin
+        fzo_tb_far_trib t = far_end.path[trib_uneq[i]/TRIBS_PER_SLOT].trib[trib_uneq[i]%TRIBS_PER_SLOT];
+        if (t.inc_count + t.dec_count == moves[trib_uneq[i]])
+          check_fail($sformatf("tributary %0d: the release justification was not sent",
+                               trib_uneq[i]));
+      end
+      foreach (trib_ais[i]) begin
+        fzo_tb_far_trib t = far_end.path[trib_ais[i]/TRIBS_PER_SLOT].trib[trib_ais[i]%TRIBS_PER_SLOT];
+        if (t.accept_count != accepted[trib_ais[i]] + 1 || t.ais_frames == 0)
+          check_fail($sformatf("tributary %0d: AIS-V in %0d superframes, pointer accepted %0d times",
+                          trib_ais[i], t.ais_frames, t.accept_count));
+      end
+
+      // The terminated tributary comes back with RDI-V for the receiver's
+      // AIS-V. In SONET the run outlasts the test, so it must still be open.
+      begin
+        fzo_tb_far_trib t = far_end.path[0].trib[trib_ais[0]];
+        $display("FIGURE top_%s_rdi_v_runs %p open %0d", name, t.rdi_runs, t.rdi_run);
+        if (!sdh && (t.rdi_runs.size() != 0 || t.rdi_run == 0))
+          check_fail($sformatf(
+                     "tributary %0d: RDI-V runs %p and %0d open after AIS-V, expected one open run",
+                     trib_ais[0], t.rdi_runs, t.rdi_run));
+        if (sdh && t.rdi_run == 0 && (t.rdi_runs.size() != 1 || t.rdi_runs[0] > 6))
+          check_fail($sformatf(
+                     "tributary %0d: RDI-V runs %p after AIS-V, expected one of 1 to 6 V5 bytes",
+                     trib_ais[0], t.rdi_runs));
+      end
+    endtask
+  endclass
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -1286,6 +1850,10 @@ package fzo_tb_tx_pkg;
       end
       "tx_add_silent": begin
         test_tx_add_silent t = new(env);
+        return t;
+      end
+      "tx_lo_loop": begin
+        test_tx_lo_loop t = new(env);
         return t;
       end
       default: return null;
