@@ -47,8 +47,12 @@ finding whose covering test does not exist yet says so.
        pointers, no byte lost or repeated, generated counts equal to the add
        counts), ``top_tx_model_*`` (every head pointer equal to the add
        side's in the same frame), and at unit level ``tx_pass``,
-       ``tx_pass_192`` and ``tx_ais``. The tributary part is covered only by
-       the unit test ``tx_lpg_pass``.
+       ``tx_pass_192`` and ``tx_ais``. The tributary part is covered by the
+       unit test ``tx_lpg_pass`` and at the top level by
+       ``top_tx_lo_loop_sonet`` and ``top_tx_lo_loop_mixed_sdh`` (every
+       tributary justifying once in four superframes through the transmitter,
+       each justification legal at the far end, no BIP-2 error, the looped
+       receiver in NORM).
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -56,8 +60,10 @@ finding whose covering test does not exist yet says so.
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - ``top_tx_loop_sonet`` and ``top_tx_loop_sdh`` (``line_tx`` looped to
-       ``line_rx``, no B1, B2 or B3 count, and one bit error counted once),
+     - ``top_tx_loop_sonet``, ``top_tx_loop_sdh`` and their 48-slot forms
+       (``line_tx`` looped to ``line_rx``, no B1, B2 or B3 count),
+       ``top_tx_loop_error_sonet`` and ``top_tx_loop_error_sdh`` (one bit
+       error counted once),
        the far-end B1 check of every ``top_tx_*`` test in the 48-slot build,
        and at unit level ``tx_toh_basic``, ``tx_toh_basic_192`` and
        ``tx_toh_random`` (transport overhead stage looped into the receive
@@ -193,7 +199,10 @@ table says.
        ``presetn`` does not clear, and they are loaded only after the core has
        seen the request low and the acknowledge has returned low.
      - ``host_host_reset``, ``host_host_reset_fast`` and
-       ``host_host_reset_slow`` (host unit tests) and the handshake proof.
+       ``host_host_reset_slow`` (host unit tests) and the handshake proof. At
+       the top level ``top_reset_host`` and, with the transmit and low-order
+       paths running, ``top_tx_lo_reset_host`` (a transmit read aborted by the
+       reset, a read in the first cycle after it answered, no far-end error).
    * - S4
      - REI counts are lost or repeated when line and system rates differ,
        because the transmit generator reads a REI level once per transmitted
@@ -203,15 +212,21 @@ table says.
        to it and each transmitted REI field takes away what it sends, carrying
        any excess forward.
      - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` for the line and
-       the high-order paths. The tributary case needs the low-order units.
+       the high-order paths. For tributaries, ``top_tx_lo_loop_sonet`` sends
+       one errored block round the loop and requires exactly one REI-V sent
+       and counted. REI-V with the line 20 ppm off is not covered at the top
+       level.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
      - medium
      - Low-order RDI minimums count transmitted V5 bytes of the tributary (one
        in SDH, 20 in SONET). Line, high-order and TU-3 paths keep frame counts.
-     - Not built yet. The rule is in the transmit specification and the case
-       in the test plan.
+     - ``tx_lpg_rdi`` (unit test, RDI-V in exactly 20 V5 bytes in SONET),
+       ``top_tx_lo_loop_mixed_sdh`` (a tributary back from forced AIS sends
+       RDI-V in at least one V5 for the receiver's AIS-V) and
+       ``top_tx_lo_force_sonet`` (the same run still open after 6 V5 bytes,
+       because the whole 20-byte run needs about 90 frames).
 
 3. Review of the changes for traces, count tables and back-reporting
 ====================================================================
@@ -281,8 +296,10 @@ requirements in the same way. The findings are given in the following table.
        level ``tx_toh_rei``, ``tx_toh_rei_m0m1_192`` and ``tx_lpg_rei`` (one
        REI-V per errored block), and on the correlator side ``dcpm_back_line``,
        ``dcpm_back_path`` and ``dcpm_trib_actions`` (increments, takes, a take
-       meeting an increment, saturation). REI-V at the top level is not
-       covered.
+       meeting an increment, saturation). At the top level
+       ``top_tx_lo_loop_sonet`` loops one errored VT1.5 block and requires one
+       REI-V sent and one counted. REI-V with the line 20 ppm off and at a
+       high error rate is not covered.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -309,7 +326,13 @@ requirements in the same way. The findings are given in the following table.
      - ``top_tx_release_sonet`` and ``top_tx_release_sdh`` (forced AIS-P and
        forced unequipped released while the source justifies in the release
        frame: the far end accepts three equal pointers and no byte is
-       misaligned after acceptance), and at unit level ``tx_ais``, ``tx_uneq``,
-       ``tx_lpg_ais`` and ``tx_lpg_uneq`` (tributary and TU-3 releases). A
+       misaligned after acceptance), ``top_tx_lo_loop_mixed_sdh`` and
+       ``top_tx_lo_force_sonet`` (forced AIS and forced unequipped tributaries
+       released while the source justifies in the release superframe, the
+       pointer accepted again with no BIP-2 error at the far end and the
+       looped receiver back in NORM), and at unit level ``tx_ais``,
+       ``tx_uneq``, ``tx_lpg_ais`` and ``tx_lpg_uneq`` (tributary and TU-3
+       releases). The TU-3 release is not covered at the top level, because
+       the add source builds no TU-3. A
        return from the own pointer is bridged by three AIS-P frames, because a
        far end in NORM can read the new offset as a justification.

@@ -239,8 +239,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte
        equality with the source in ``PASS`` spans rather than by a far-end
-       pointer interpreter. No top-level test drives VT tributaries through
-       the transmit chain yet.
+       pointer interpreter. The top-level loop tests ``top_tx_lo_*`` drive
+       VT tributaries through the whole transmit chain and interpret them at
+       the far end.
    * - Top level
      - The top-level model of the low-order layer covers the pointers, the H4
        multiframe and the path monitor's status (label, RDI, RFI and ERDI, not
@@ -251,6 +252,21 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.
+   * - Top level, transmit
+     - The add source builds no TU-3, so no top-level test sends a TU-3 or
+       releases a forced TU-3 AIS through the transmitter.
+   * - Top level, transmit
+     - REI-V is looped for one errored block only. REI-V with the receive
+       line 20 ppm fast or slow and at a high error rate, and an RDI-V run
+       of the full 20 V5 bytes in SONET, have no top-level test (the latter
+       is checked by the unit test ``tx_lpg_rdi``).
+   * - Top level, transmit
+     - The far end keeps the J2 and K4 (Z7) bytes of every VC but no test
+       compares them, and the transmit model of ``top_tx_model_*`` does not
+       cover V5, J2, K4 or Z7. The payload of terminated tributaries is
+       checked only through BIP-2, because the generator rewrites their V5.
+   * - Top level, transmit
+     - The far-end tributary receiver has not been shown to fail on purpose.
 
 3. Failing tests and open mutants
 =================================
@@ -288,16 +304,40 @@ and result seen.
        (0 of 1,471,072 tributary bytes lost or duplicated in the default
        build), which is the last measurement of the full-line VT1.5 target.
    * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
-       ``top_tx_loop_sdh_48``
+       ``top_tx_loop_sdh_48`` and the phase tests ``top_tx_loop_error_*``,
+       ``top_tx_loop_path_*`` and ``top_tx_loop_ais_l_*``
      - ``line_tx`` looped to ``line_rx``, every path justifying once in four
        frames, one-second period of 4 frames
-     - No B3 count in the last completed second at add frame 14
-     - Path 0 counts 1 to 3 B3 errors in that second (3 and 1 in the default
-       build, 2 and 1 in the 48-slot build). Whether the transmitted B3 or the
-       receiver is at fault is not isolated. The later phases of the test
-       (a bit error, AIS-P, unequipped and line AIS on the loop) need more
-       than the cycle budget that fits CI in the default build, so they have
-       been run only behind this first failure.
+     - No B3 count in the last completed second at the end of the clean
+       loop (add frame 12, add frame 6 in the default build)
+     - Path 0 counts 1 to 3 B3 errors in that second, and in the SDH path
+       test path 39 counts 3 as well. Whether the transmitted B3 or the
+       receiver is at fault is not isolated. Each phase test runs its own
+       checks after this failure and shows every failed check in its log.
+   * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
+       ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
+       ``top_tx_lo_reset_host``
+     - 48-slot build, every STS-1 with 28 VT1.5 (or VT1.5, VT2 and VT6
+       groups mixed), ``add_v1`` on every V1 byte, every tributary
+       justifying once in four superframes, the ``SLOT`` registers of the
+       transmit low-order interpreter and of the receiver written after
+       bring-up, the even slots terminated in the low-order generator
+     - Once the transmit interpreter has accepted a tributary's pointer, the
+       generator sends the source V1 and V2 (mode ``PASS``, transmit
+       specification, section 8.1)
+     - At add frame 55 the transmit interpreter's ``TRIB`` reads NORM and
+       its ``PATH`` reads in multiframe for every tributary of slots 0 to 3,
+       but those tributaries leave with V1 and V2 all ones. 226 of 1,344
+       tributaries reach NORM at the far end, the looped receiver reads
+       AIS for the others, and ``MARK_COUNT`` of the generator reads 871.
+       The tributaries that pass are exactly those whose V1 byte lies in
+       row 0 or row 2 of a frame (STS pointers from about 500 to 580 and
+       above 700). A V1 byte in row 1 or in rows 3 to 8 gives AIS-V. The
+       checks of the later phases (one errored block, forced AIS and
+       unequipped) are run but cannot pass while the tributaries are AIS-V.
+       The reset checks themselves (no request, ``line_tx_valid`` or
+       ``irq`` in reset, PSLVERR in reset and sweep, the aborted read and
+       the read after the host reset) pass.
    * - ``top_tx_rei_slow_sdh``
      - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
        framing and pointers spared, every path terminated, then 8 clean

@@ -786,6 +786,12 @@ cycles later with a byte that counts up by one per request of its index
 (the request count plus 17 times the index), so a lost or repeated byte shows
 at the far end.
 
+A VT-structured path carries the tributaries of the line source, with
+their own pointers, justifications, V5 and BIP-2. Its V1 bytes (row 0 of a
+phase-0 SPE in the VT columns) get ``add_v1``. Their positions are found by
+laying the SPE bytes into the pointer period in the order the line source
+fills it, so they follow every STS justification.
+
 In drop-to-add loopback the add word ``w`` of a frame is the drop word ``w``
 of the frame before, with its marks. A drop word follows its request by three
 cycles and an add word must follow by two, so the loopback needs one frame
@@ -837,7 +843,20 @@ Payload                Every byte outside the POH column equal to the add side's
                        once by content and then taken in order, so a lost, repeated or
                        shifted byte fails
 Forced unequipped      Every SPE wholly inside the forced window is zero apart from B3
+Tributaries            Bytes of a VT-structured SPE split by column into VT1.5, VT2 and VT6
+                       tributaries, the multiframe phase taken from H4. V1/V2 interpreted per
+                       tributary with the size bits checked, a justification or NDF legal in
+                       the normal state, the first normal pointer after AIS taken at once
+VC stream              Cut at V5 into VCs of four times the tributary's frame bytes, with V3
+                       as data in a decrement and the byte after V3 skipped in an increment
+V5                     BIP-2 against the VC before, the label against the expected one,
+                       REI-V and RFI summed, RDI-V counted per V5 and in runs. J2 and K4 of
+                       every VC are kept for the tests
 =====================  =======================================================================
+
+The receiver under test takes three equal tributary pointers after AIS, so
+the far end accepting the first one reads the V5 bytes right after a release
+that the receiver does not yet see.
 
 10.3 Transmit model
 -------------------
@@ -868,16 +887,15 @@ Test                       Build  Frames  Purpose
 top_tx_selfcheck_sonet     48     30      Add source against the far end with no design: the scrambled
                                           add frames pass every check, and one flipped payload byte fails
 top_tx_selfcheck_sdh       48     30      The same in SDH mode
+top_tx_selfcheck_lo        48     30      The same with mixed VT groups on every fourth STS-1: every
+                                          tributary read with no BIP-2, pointer or label fault, one V1 mark
+                                          per tributary and superframe, each on a V1 byte, and one flipped
+                                          VC byte seen as one BIP-2 error
 top_tx_model_sonet         48     54      STS-1s, an STS-3c and an STS-12c, every path justifying once in
                                           four frames and one NDF, three paths terminated, overhead
                                           registers set: every byte against the model (seed 11)
 top_tx_model_sonet_2       48     54      The same with seed 12
 top_tx_model_sdh           48     54      The same in SDH mode with an AU-4 (seed 13)
-top_tx_loop_sonet          192    54      ``line_tx`` looped to ``line_rx``: no defect, no B1, B2 or B3
-                                          count, then one bit error counted once in B1, B2 and the looped
-                                          REI-L, AIS-P and unequipped from the add bus and forced, and
-                                          forced line AIS, each seen by the receiver and cleared
-top_tx_loop_sdh            192    54      The same in SDH mode
 top_tx_just_sonet          48     32      Drop bus looped to the add bus, every receive pointer justifying
                                           once in four frames: legal pointers, no byte lost or repeated,
                                           generated and received justification counts equal
@@ -896,6 +914,57 @@ top_tx_reset               48     27      Core reset in mid-frame with the trans
                                           request or ``line_tx_valid`` in reset or sweep, an access in the
                                           first cycle after reset, a clean line again after the sweep
 =========================  =====  ======  ==================================================================
+
+The loop tests feed ``line_tx`` back into ``line_rx`` (``+tx_loop=1``). Each
+test first runs a clean loop, reading the receive counters at
+``+clean_base`` (add frame 6) and checking at ``+clean_end`` (add frame 12)
+that the framer and section monitor see no defect and no B1, B2 or REI-L
+count, and that every 13th path is in NORM with no defect and no B3 count in
+the last second. The test then runs the phase given by ``+loop_phase`` from
+the next add frame. The loop tests are listed in the following table.
+
+=========================  =====  ======  ==================================================================
+Test                       Build  Frames  Purpose
+=========================  =====  ======  ==================================================================
+top_tx_loop_sonet          192    7       Clean loop only, counts read at add frame 3 and checked at 6
+top_tx_loop_sdh            192    7       The same in SDH mode
+top_tx_loop_sonet_48       48     13      Clean loop only
+top_tx_loop_sdh_48         48     13      The same in SDH mode
+top_tx_loop_error_sonet    48     18      One bit error in slot 5 of one frame, counted once in B1, B2 and
+                                          the looped REI-L
+top_tx_loop_error_sdh      48     18      The same in SDH mode
+top_tx_loop_path_sonet     48     35      AIS-P from the add bus on path 7 and forced on path 11,
+                                          unequipped from the add bus on path 9 and forced on path 12, each
+                                          seen by the receiver and cleared after the release
+top_tx_loop_path_sdh       48     35      The same in SDH mode
+top_tx_loop_ais_l_sonet    48     27      Forced line AIS for six frames, AIS-L declared and cleared by the
+                                          receiver
+top_tx_loop_ais_l_sdh      48     27      The same in SDH mode
+top_tx_lo_loop_sonet       48     56      Every STS-1 with 28 VT1.5, every tributary justifying once in
+                                          four superframes, the even slots terminated: every sampled
+                                          tributary in NORM with its label and no defect, no far-end BIP-2
+                                          error, then one bit error in a VC of slot 2 counted as one errored
+                                          block and one REI-V, sent once
+top_tx_lo_loop_mixed_sdh   48     80      VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
+                                          clean loop, then forced AIS on a terminated and a passed
+                                          tributary and forced unequipped on two terminated ones, released
+                                          while the source justifies in the release superframe: AIS-V and
+                                          UNEQ seen and cleared, the pointer accepted again, the release
+                                          justification sent, RDI-V from the terminated tributary in one
+                                          run of 1 to 6 V5 bytes
+top_tx_lo_force_sonet      48     80      The same with 28 VT1.5 in SONET mode, where the RDI-V run must
+                                          still be open at the end
+top_tx_lo_reset_core       48     32      Mixed VT structure, core reset in mid-frame: no add request,
+                                          ``line_tx_valid`` or ``irq`` in reset, transmit read and write
+                                          answered with PSLVERR in reset and in the sweep, the write without
+                                          effect, a clean far end after reconfiguration
+top_tx_lo_reset_host       48     30      VT1.5, host reset over a transmit read in flight: the read is
+                                          aborted, PREADY stays low in reset, a read in the first pclk
+                                          cycle after it is answered, the far end stays clean
+=========================  =====  ======  ==================================================================
+
+Every low-order loop test also checks that the low-order generator's
+``MARK_COUNT`` stays 0, because the add source marks every V1.
 
 10.5 Results
 ------------
@@ -934,4 +1003,27 @@ top_tx_reset               fail    25 s      ``add_req`` while the core answers 
 top_tx_loop_sonet          fail    876 s     B3 counted on a clean loop, then out of
                                              cycles (known issues, 3.1)
 top_tx_loop_sdh            fail    865 s     The same
+=========================  ======  ========  ==============================================
+
+The loop tests were split into a clean-loop test and one test per phase
+afterwards, and the low-order loop tests were added. They were run on this
+tree (seed 1) with the simulator binaries started by hand beside other
+builds, so the run times are upper bounds. The results are given in the
+following table.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_loop_path_sonet     fail    156 s     Clean loop fails on B3 of paths 0 and 39
+                                             (known issues, section 3). Every check of the
+                                             AIS-P and unequipped phase passes
+top_tx_loop_ais_l_sonet    fail    130 s     Clean loop as above. Line AIS declared and
+                                             cleared by the receiver
+top_tx_lo_loop_sonet       fail    356 s     Tributaries sent as AIS-V (known issues,
+                                             section 3), so the errored-block phase sees
+                                             no count
+top_tx_lo_reset_core       fail    120 s     Tributaries sent as AIS-V. No request,
+                                             ``line_tx_valid`` or ``irq`` in reset, transmit
+                                             access answered with PSLVERR in reset and for
+                                             33 reads of the sweep
 =========================  ======  ========  ==============================================

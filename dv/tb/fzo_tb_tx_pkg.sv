@@ -874,9 +874,6 @@ package fzo_tb_tx_pkg;
       env.apb.read(U_HPI, HPI_SLOT + 7, value);
       if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("add-side AIS: slot 7 record %08h", value));
       wait_add_frame(phase_start + 11);
-      env.apb.read(U_HPI, HPI_SLOT + 7, value);
-      if (value[12:10] != 3'(P_NORM))
-        check_fail($sformatf("after add-side AIS: slot 7 record %08h", value));
       env.apb.read(U_HPI, HPI_SLOT + 11, value);
       if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("forced AIS: slot 11 record %08h", value));
       env.apb.read(U_HPM, HPM_STATUS + 9, value);
@@ -885,6 +882,13 @@ package fzo_tb_tx_pkg;
       if (!value[16]) check_fail($sformatf("forced unequipped: path 12 status %08h", value));
       tx_force(TX_FORCE_AIS, 11, 0);
       tx_force(TX_FORCE_UNEQ, 12, 0);
+
+      // Path 7 justifies three frames after its AIS-P ends, which restarts
+      // the receiver's count of equal pointers, so it is read late.
+      wait_add_frame(phase_start + 14);
+      env.apb.read(U_HPI, HPI_SLOT + 7, value);
+      if (value[12:10] != 3'(P_NORM))
+        check_fail($sformatf("after add-side AIS: slot 7 record %08h", value));
       wait_add_frame(phase_start + 21);
       env.apb.read(U_HPI, HPI_SLOT + 11, value);
       if (value[12:10] != 3'(P_NORM))
@@ -1296,15 +1300,46 @@ package fzo_tb_tx_pkg;
   // ---------------------------------------------------------------------------
 
   class test_tx_selfcheck extends fzo_tb_tx_test;
+    bit          lo_vt;
+    int unsigned v1_marks;
+    int unsigned v1_wrong;
+
     function new(fzo_tb_env env);
       super.new(env, "tx_selfcheck");
+      void'($value$plusargs("lo_vt=%d", lo_vt));
     endfunction
 
+    // With +lo_vt=1 every fourth STS-1 carries mixed VT groups. Path 16
+    // stays without, because the source does not restart its tributaries
+    // after AIS-P.
     function void add_provision();
       add_mixed();
+      if (!lo_vt) return;
+      foreach (add.gen.path[h]) begin
+        int unsigned types[VT_GROUPS] = '{0, 1, 2, h % 3, 1, 0, 2};
+        if (add.gen.path[h].size != 1 || h % 4 != 0 || h == 16) continue;
+        add.gen.path[h].set_vt(types, h % 8);
+        far_end.path[h].set_vt(add.gen.path[h]);
+        foreach (far_end.path[h].trib[k]) far_end.path[h].trib[k].exp_label = 3'b010;
+      end
+    endfunction
+
+    // A V1 byte is NDF_OFF or NDF_ON with the size bits of its tributary, or
+    // all ones, whatever the pointer value.
+    function void count_v1_marks();
+      foreach (add.v1_mark[at]) begin
+        byte_t value = add.frame[at];
+        if (!add.v1_mark[at]) continue;
+        v1_marks++;
+        if (value != 8'hFF && value[7:4] != NDF_OFF && value[7:4] != NDF_ON) v1_wrong++;
+      end
     endfunction
 
     function void add_plan(fzo_tb_line_src src, int unsigned number);
+      if (lo_vt && number >= 8 && number % 4 == 0)
+        foreach (src.path[h])
+        foreach (src.path[h].trib[k])
+        if ((number / 4 + h + k) % 4 == 0) src.path[h].trib[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
       justify_all(src, number, 3);
       if (number == 12) src.path[0].ndf_next = 400;
       if (number >= 20 && number < 24) src.path[16].ais = 1;
@@ -1314,15 +1349,28 @@ package fzo_tb_tx_pkg;
       end
     endfunction
 
+    // Payload byte of path 0 to flip. With VT groups it is in SPE column 10
+    // and SPE row 1 or later, so that it lies in a VC.
+    function int unsigned flip_at();
+      int unsigned offset;
+      if (!lo_vt) return add.gen.idx(5, 40, 0);
+      for (int unsigned row = 1; row < ROWS; row++) begin
+        offset = (add.gen.path[0].ptr + row * SPE_COLS + 10) % SPE_POS;
+        if (offset < ROW3_POS) break;
+      end
+      return add.gen.idx(3 + offset / SPE_COLS, 3 + offset % SPE_COLS, 0);
+    endfunction
+
     // The add frame, with B1 and B2 set and scrambled, is what a correct
     // transmitter with a straight pointer path would send.
     function void send_frame(int unsigned number, bit flip);
       add.frames = number;
       add.next_frame();
+      count_v1_marks();
       for (int unsigned at = 0; at < add.frame_bytes; at++)
       add.collector.feed(add.frame[at], at % env.sts_num, add.spe_mark[at], add.j1_mark[at],
                          int'(number) - (at < 3 * add.row_bytes));
-      if (flip) add.frame[add.gen.idx(5, 40, 0)] ^= 8'h01;
+      if (flip) add.frame[flip_at()] ^= 8'h01;
       for (int unsigned w = 0; w < add.frame_bytes / 4; w++) begin
         bit [31:0] data;
         for (int b = 0; b < 4; b++) begin
@@ -1358,6 +1406,7 @@ package fzo_tb_tx_pkg;
       end
       if (far_end.path[16].accept_count < 2) env.fail("path 16 not accepted again after AIS");
       if (far_end.illegal_ptr != 0) env.fail("illegal pointer in the source");
+      if (lo_vt) check_tributaries();
       figures();
 
       // one flipped payload byte must be caught
@@ -1366,8 +1415,40 @@ package fzo_tb_tx_pkg;
         env.fail($sformatf(
                  "flipped byte: B2 errors %0d, far-end report '%s'", far_end.b2_viol, far_end.error
                  ));
+      if (lo_vt) begin
+        int unsigned bip = 0;
+        foreach (far_end.path[0].trib[k]) bip += far_end.path[0].trib[k].bip_viol;
+        if (bip != 1) env.fail($sformatf("flipped VC byte: %0d BIP-2 errors at the far end", bip));
+      end
       $display("flipped byte reported: %s", far_end.error);
     endtask
+
+    // Every tributary read with no fault, and one V1 mark per tributary and
+    // superframe, each on a V1 byte
+    function void check_tributaries();
+      int unsigned tribs = 0;
+      int unsigned vcs = 0;
+      int unsigned moves = 0;
+      foreach (far_end.path[h])
+      foreach (far_end.path[h].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[h].trib[k];
+        tribs++;
+        vcs += t.vc_count;
+        moves += t.inc_count + t.dec_count;
+        if (t.vc_count < 2 || t.bip_viol + t.illegal + t.label_errors != 0)
+          env.fail($sformatf(
+                   "path %0d tributary %0d: %0d VCs, %0d BIP-2 errors, %0d illegal pointers, %0d wrong labels",
+                   h, k, t.vc_count, t.bip_viol, t.illegal, t.label_errors));
+      end
+      $display("FIGURE top_%s_tributaries %0d", name, tribs);
+      $display("FIGURE top_%s_vc_checked %0d", name, vcs);
+      $display("FIGURE top_%s_trib_moves %0d", name, moves);
+      $display("FIGURE top_%s_v1_marks %0d", name, v1_marks);
+      if (moves == 0) env.fail("no tributary justification seen at the far end");
+      if (v1_wrong != 0) env.fail($sformatf("%0d of %0d V1 marks not on a V1 byte", v1_wrong, v1_marks));
+      if (v1_marks < tribs * (frames / 4 - 2) || v1_marks > tribs * (frames / 4 + 1))
+        env.fail($sformatf("%0d V1 marks for %0d tributaries in %0d frames", v1_marks, tribs, frames));
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -1692,6 +1773,7 @@ package fzo_tb_tx_pkg;
       join
       @(negedge env.vif.clk);
       env.vif.rst_n = 1;
+      env.reset_models();
       env.tick_q.push_back(env.vif.cycle + 2);
       far_end.restart();
 
