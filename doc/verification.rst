@@ -1007,23 +1007,37 @@ top_tx_loop_sdh            fail    865 s     The same
 
 The loop tests were split into a clean-loop test and one test per phase
 afterwards, and the low-order loop tests were added. They were run on this
-tree (seed 1) with the simulator binaries started by hand beside other
-builds, so the run times are upper bounds. The results are given in the
+tree (seed 1) with the simulator binaries started by hand on a loaded
+machine, so the run times are upper bounds. ``top_tx_loop_sonet`` and
+``top_tx_loop_sdh`` in the default build, ``top_tx_loop_error_sonet``,
+``top_tx_loop_ais_l_sdh`` and ``top_tx_lo_force_sonet`` were not run after
+the split. The results are given in the
 following table.
 
 =========================  ======  ========  ==============================================
 Test                       Result  Run time  Note
 =========================  ======  ========  ==============================================
-top_tx_loop_path_sonet     fail    156 s     Clean loop fails on B3 of paths 0 and 39
+top_tx_loop_error_sdh      fail    127 s     Clean loop fails on B3 of paths 0 and 39. The
+                                             bit error is counted once in B1, B2 and REI-L
+top_tx_loop_path_sdh       fail    156 s     Clean loop fails on B3 of path 0 (known
+                                             issues, section 3)
+top_tx_loop_path_sonet     fail    326 s     Clean loop fails on B3 of paths 0 and 39
                                              (known issues, section 3). Every check of the
                                              AIS-P and unequipped phase passes
-top_tx_loop_ais_l_sonet    fail    130 s     Clean loop as above. Line AIS declared and
+top_tx_loop_ais_l_sonet    fail    236 s     Clean loop as above. Line AIS declared and
                                              cleared by the receiver
 top_tx_lo_loop_sonet       fail    356 s     Tributaries sent as AIS-V (known issues,
                                              section 3), so the errored-block phase sees
                                              no count
-top_tx_lo_reset_core       fail    120 s     Tributaries sent as AIS-V. No request,
+top_tx_lo_loop_mixed_sdh   fail    620 s     Tributaries sent as AIS-V in the same rows as
+                                             with VT1.5 alone, so the forced and released
+                                             tributaries cannot be judged
+top_tx_lo_reset_core       fail    304 s     Tributaries sent as AIS-V. No request,
                                              ``line_tx_valid`` or ``irq`` in reset, transmit
                                              access answered with PSLVERR in reset and for
                                              33 reads of the sweep
+top_tx_lo_reset_host       fail    240 s     Tributaries sent as AIS-V. The transmit read
+                                             in flight is aborted, PREADY stays low, and
+                                             the read in the first cycle after the host
+                                             reset returns the written value
 =========================  ======  ========  ==============================================
