@@ -1019,8 +1019,10 @@ Test                       Result  Run time  Note
 =========================  ======  ========  ==============================================
 top_tx_loop_error_sdh      fail    127 s     Clean loop fails on B3 of paths 0 and 39. The
                                              bit error is counted once in B1, B2 and REI-L
-top_tx_loop_path_sdh       fail    156 s     Clean loop fails on B3 of path 0 (known
-                                             issues, section 3)
+top_tx_loop_path_sdh       fail    156 s     Clean loop fails on B3 of paths 0 and 39.
+                                             Run before the slot 7 read was moved to 9
+                                             frames after its AIS-P, when it still read
+                                             AIS 6 frames after, across a justification
 top_tx_loop_path_sonet     fail    326 s     Clean loop fails on B3 of paths 0 and 39
                                              (known issues, section 3). Every check of the
                                              AIS-P and unequipped phase passes
