@@ -343,11 +343,13 @@ and result seen.
      - Add source straight into the far end, no design, mixed VT groups on
        every fourth STS-1, one VC byte of path 0 flipped after 48 frames
      - One BIP-2 error at the far end
-     - 0 BIP-2 errors, because the test stopped two frames after the flip,
-       before the next V5. Every other check passes: 205 tributaries, 1,153
-       VCs and 352 justifications read with no fault, and all 2,460 V1
-       marks on V1 bytes. The test now runs ten frames after the flip and
-       has not been run since.
+     - 0 BIP-2 errors, because the test stopped 2, and then 10, frames after
+       the flip. The byte lies in a VT6, whose next V5 is read about 11
+       frames later, as a separate run of the far end alone with the same
+       flip showed. Every other check passes: 205 tributaries, 1,153 VCs
+       and 352 justifications read with no fault, and all 2,460 V1 marks on
+       V1 bytes. The test now runs 16 frames after the flip and has not
+       been run since.
    * - ``top_tx_rei_slow_sdh``
      - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
        framing and pointers spared, every path terminated, then 8 clean

@@ -1410,8 +1410,8 @@ package fzo_tb_tx_pkg;
       figures();
 
       // One flipped payload byte must be caught. A BIP-2 error shows only in
-      // the V5 of the next VC, up to two superframes later.
-      for (int unsigned f = frames; f < frames + (lo_vt ? 10 : 3); f++) send_frame(f, f == frames);
+      // the V5 of the next VC, which for a VT6 is read about 11 frames later.
+      for (int unsigned f = frames; f < frames + (lo_vt ? 16 : 3); f++) send_frame(f, f == frames);
       if (far_end.b2_viol != 1 || far_end.error == "")
         env.fail($sformatf(
                  "flipped byte: B2 errors %0d, far-end report '%s'", far_end.b2_viol, far_end.error
