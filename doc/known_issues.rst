@@ -265,9 +265,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        compares them, and the transmit model of ``top_tx_model_*`` does not
        cover V5, J2, K4 or Z7. The payload of terminated tributaries is
        checked only through BIP-2, because the generator rewrites their V5.
-   * - Top level, transmit
-     - The far-end tributary receiver has not yet been shown to fail on
-       purpose (``top_tx_selfcheck_lo``, section 3).
 
 3. Failing tests and open mutants
 =================================
@@ -339,17 +336,6 @@ and result seen.
        The reset checks themselves (no request, ``line_tx_valid`` or
        ``irq`` in reset, PSLVERR in reset and sweep, the aborted read and
        the read after the host reset) pass.
-   * - ``top_tx_selfcheck_lo``
-     - Add source straight into the far end, no design, mixed VT groups on
-       every fourth STS-1, one VC byte of path 0 flipped after 48 frames
-     - One BIP-2 error at the far end
-     - 0 BIP-2 errors, because the test stopped 2, and then 10, frames after
-       the flip. The byte lies in a VT6, whose next V5 is read about 11
-       frames later, as a separate run of the far end alone with the same
-       flip showed. Every other check passes: 205 tributaries, 1,153 VCs
-       and 352 justifications read with no fault, and all 2,460 V1 marks on
-       V1 bytes. The test now runs 16 frames after the flip and has not
-       been run since.
    * - ``top_tx_rei_slow_sdh``
      - SDH, receive line 20 ppm slow, bit errors at 3e-5 for 24 frames with
        framing and pointers spared, every path terminated, then 8 clean

@@ -1031,10 +1031,10 @@ top_tx_loop_ais_l_sonet    fail    236 s     Clean loop as above. Line AIS decla
 top_tx_lo_loop_sonet       fail    356 s     Tributaries sent as AIS-V (known issues,
                                              section 3), so the errored-block phase sees
                                              no count
-top_tx_selfcheck_lo        fail    3 s       No design. 205 tributaries, 1,153 VCs and 352
+top_tx_selfcheck_lo        pass    4 s       No design. 205 tributaries, 1,153 VCs and 352
                                              justifications with no fault, 2,460 V1 marks
-                                             all on V1 bytes. The flipped VC byte was not
-                                             yet read (known issues, section 3)
+                                             all on V1 bytes, the flipped VT6 byte seen as
+                                             one BIP-2 error
 top_tx_lo_loop_mixed_sdh   fail    620 s     Tributaries sent as AIS-V in the same rows as
                                              with VT1.5 alone, so the forced and released
                                              tributaries cannot be judged
