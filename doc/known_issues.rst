@@ -269,8 +269,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte
        equality with the source in ``PASS`` spans rather than by a far-end
-       pointer interpreter. No top-level test drives VT tributaries through
-       the transmit chain yet.
+       pointer interpreter. The top-level loop tests ``top_tx_lo_*`` drive
+       VT tributaries through the whole transmit chain and interpret them at
+       the far end.
    * - Top level
      - The line source builds VT1.5, VT2 and VT6 (TU-11, TU-12 and TU-2 of an
        AU-3) only. A TU-3, and TUG-2s in a TUG-3 of an AU-4, have no top-level
@@ -302,6 +303,19 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.
+   * - Top level, transmit
+     - The add source builds no TU-3, so no top-level test sends a TU-3 or
+       releases a forced TU-3 AIS through the transmitter.
+   * - Top level, transmit
+     - REI-V is looped for one errored block only. REI-V with the receive
+       line 20 ppm fast or slow and at a high error rate, and an RDI-V run
+       of the full 20 V5 bytes in SONET, have no top-level test (the latter
+       is checked by the unit test ``tx_lpg_rdi``).
+   * - Top level, transmit
+     - The far end keeps the J2 and K4 (Z7) bytes of every VC but no test
+       compares them, and the transmit model of ``top_tx_model_*`` does not
+       cover V5, J2, K4 or Z7. The payload of terminated tributaries is
+       checked only through BIP-2, because the generator rewrites their V5.
 
 3. Failing tests and open mutants
 =================================
@@ -330,30 +344,40 @@ and result seen.
        defect table and its interrupt leaves are not built in this release
        (section 1)
    * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
-       ``top_tx_loop_sdh_48``
+       ``top_tx_loop_sdh_48`` and the phase tests ``top_tx_loop_error_*``,
+       ``top_tx_loop_path_*`` and ``top_tx_loop_ais_l_*``
      - ``line_tx`` looped to ``line_rx``, every path justifying once in four
        frames, one-second period of 4 frames
-     - No B3 count in the last completed second at add frame 14
-     - Path 0 counts 1 to 3 B3 errors in that second (3 and 1 in the default
-       build, 2 and 1 in the 48-slot build). The far end on ``line_tx``
-       counts no B3 error, so the transmitted B3 is correct. The receive path
-       monitor checks the first B3 after the pointer is accepted against a
-       span that began at a J1 placed by the held offset of LOP and AIS (803
-       bytes for path 0 in the 48-slot SDH run), so it counts errors that the
-       line does not carry. The path comes up about 7 frames after reset, so
-       that B3 falls in the second checked. Checking no B3 across a J1 that
-       was not in NORM or CONC clears it, but the top-level model counts the
-       same B3 and ``top_pm_bip_*`` then fail, so the rule is left as it is
-   * - ``top_tx_loop_sdh_48`` (later phase)
-     - As above, add bus path 7 sends an all-ones pointer in add frames 20 to
-       23 and pointer 0x6919 again from frame 24
-     - The transmitted pointer of path 7 equals the add side's in every frame
-     - Seen in a run with the receive B3 rule relaxed as above, which gets
-       past the first check. Frame 24 is sent as AIS-P (0xFFFF), because the
-       generator holds AIS-P until the transmit interpreter accepts the
-       returning pointer (section 6.1 of the transmit specification), and the
-       test expects the pointer to pass at once. The test reports only its
-       first failure, so the phases after frame 24 are not known to pass
+     - No B3 count in the last completed second at the end of the clean
+       loop (add frame 12, add frame 6 in the default build)
+     - Path 0 counts 1 to 3 B3 errors in that second, and in the SDH path
+       test path 39 counts 3 as well. Whether the transmitted B3 or the
+       receiver is at fault is not isolated. Each phase test runs its own
+       checks after this failure and shows every failed check in its log.
+   * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
+       ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
+       ``top_tx_lo_reset_host``
+     - 48-slot build, every STS-1 with 28 VT1.5 (or VT1.5, VT2 and VT6
+       groups mixed), ``add_v1`` on every V1 byte, every tributary
+       justifying once in four superframes, the ``SLOT`` registers of the
+       transmit low-order interpreter and of the receiver written after
+       bring-up, the even slots terminated in the low-order generator
+     - Once the transmit interpreter has accepted a tributary's pointer, the
+       generator sends the source V1 and V2 (mode ``PASS``, transmit
+       specification, section 8.1)
+     - At add frame 55 the transmit interpreter's ``TRIB`` reads NORM and
+       its ``PATH`` reads in multiframe for every tributary of slots 0 to 3,
+       but those tributaries leave with V1 and V2 all ones. 226 of 1,344
+       tributaries reach NORM at the far end, the looped receiver reads
+       AIS for the others, and ``MARK_COUNT`` of the generator reads 871.
+       The tributaries that pass are exactly those whose V1 byte lies in
+       row 0 or row 2 of a frame (STS pointers from about 500 to 580 and
+       above 700). A V1 byte in row 1 or in rows 3 to 8 gives AIS-V. The
+       checks of the later phases (one errored block, forced AIS and
+       unequipped) are run but cannot pass while the tributaries are AIS-V.
+       The reset checks themselves (no request, ``line_tx_valid`` or
+       ``irq`` in reset, PSLVERR in reset and sweep, the aborted read and
+       the read after the host reset) pass.
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
