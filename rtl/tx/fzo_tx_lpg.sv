@@ -307,7 +307,6 @@ module fzo_tx_lpg
         .hpi_clr_i      (hpi_clr_i),
         .valid_i        (lpi_lpg_word_i.valid),
         .word_idx_i     (lpi_lpg_word_i.word_idx),
-        .row_i          (lpi_lpg_word_i.row),
         .data_i         (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
         .mark_i         (lpi_lpg_word_i.mark[l]),
         .add_v1_i       (lpi_lpg_word_i.tx[l].add_v1),

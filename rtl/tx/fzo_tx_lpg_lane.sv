@@ -28,7 +28,6 @@ module fzo_tx_lpg_lane
     // byte of this lane, cycle 0
     input logic           valid_i,
     input fzo_word_idx_t  word_idx_i,
-    input fzo_row_t       row_i,
     input fzo_byte_t      data_i,
     input fzo_lane_mark_t mark_i,
     input logic           add_v1_i,
@@ -72,7 +71,6 @@ module fzo_tx_lpg_lane
   localparam int unsigned K_NUM = TRIB_PER_STS;
   localparam int unsigned PIPE = 5;
   localparam logic [4:0] HOLD_SONET = 5'd19;
-  localparam fzo_row_t TU3_H3_ROW = fzo_row_t'(2);
   localparam logic [2:0] LABEL_EXT = 3'b101;
 
   // Consecutive words of a lane must alternate record banks
@@ -215,15 +213,21 @@ module fzo_tx_lpg_lane
   assign word      = word_idx_i[WORD_AW-1:0];
   assign k         = trib_k[4:0];
 
+  // The only V byte of a TU-3 is its H3, and V bytes lie in the SPE's first
+  // row wherever the STS pointer puts it
+  logic tu3_byte;
+
+  assign tu3_byte = (mark_i.conc == CONC_3C) && ({1'b0, mark_i.path} < (PATH_W + 1)'(STS_NUM));
+
   always_comb begin
     byte_in = '0;
     byte_in.valid = valid_i;
     byte_in.in_trib  = valid_i && (mark_i.lo_ptr_state != PTR_INIT) &&
         (32'(word_idx_i) < WORDS) && (32'(trib_k) < K_NUM);
     byte_in.rec_rd = byte_in.in_trib && !sweep_i && !lm_busy;
-    byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && (row_i == '0);
-    byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && (row_i == TU3_H3_ROW);
-    byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && (row_i == '0);
+    byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && !tu3_byte;
+    byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && tu3_byte;
+    byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && !tu3_byte;
     byte_in.vbyte_idx = mark_i.vbyte_idx;
     byte_in.decide = byte_in.v1 || byte_in.tu3;
     byte_in.v5 = byte_in.in_trib && mark_i.lo_start && !mark_i.lopoh;

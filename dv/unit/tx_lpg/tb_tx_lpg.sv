@@ -455,6 +455,8 @@ module tb_tx_lpg;
     p              = (r < 2) ? f - 1 : f;
     s              = (p < 0) ? '{st: PTR_LOP, off: 0, just: 0} : src[t][p];
     m.trib         = fzo_trib_t'(t);
+    m.conc         = CONC_3C;
+    m.path         = fzo_path_t'(t / K_NUM);
     m.lo_ptr_state = s.st;
     m.lo_srv_fail  = (s.st != PTR_NORM);
     if (c == 1) begin
