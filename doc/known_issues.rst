@@ -332,17 +332,6 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``top_lo_irq_sdh``
-     - 48 slots, SDH, 28 VT1.5 on STS-1 0, all pointers acquired. At frame
-       28 IRQ_MASK_LP (correlator offset 018h) is written with 3FFFFh and
-       the global IRQ_MASK with bit 8
-     - The write is taken, the changes of acquisition are found through
-       IRQ_SUMMARY bit 2, TRIB_NEXT and TRIB_CHANGE, and AIS-V of tributary
-       13 later raises ``irq`` and is found in four reads (correlator
-       specification of the tributary defect table, sections 7.2 and 9.1)
-     - The write of IRQ_MASK_LP ends with PSLVERR, because the tributary
-       defect table and its interrupt leaves are not built in this release
-       (section 1)
    * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
        ``top_tx_loop_sdh_48`` and the phase tests ``top_tx_loop_error_*``,
        ``top_tx_loop_path_*`` and ``top_tx_loop_ais_l_*``

@@ -2254,7 +2254,7 @@ package fzo_tb_test_pkg;
       paths = '{0, 1, 5, env.sts_num - 1};
       poll_frames(0, 4);
       env.src.protect_ptr = 1;
-      env.src.ber         = sdh ? 3.0e-5 : 1.0e-5;
+      env.src.ber         = 3.0e-5;
       env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
       env.sec_start = env.vif.cycle;
       env.sec_len   = 4;

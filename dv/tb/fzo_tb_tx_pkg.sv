@@ -455,6 +455,8 @@ package fzo_tb_tx_pkg;
     endtask
 
     // Checks the pointer of every head against the one the add side sent
+    int returned_after[int unsigned];
+
     task automatic watch_pointers();
       int unsigned last = 0;
       forever begin
@@ -473,6 +475,14 @@ package fzo_tb_tx_pkg;
           sent = add.sent_ptr[a][h];
           if (p.ais_from >= 0 && a >= p.ais_from && a <= p.ais_to) sent = AIS_WORD;
           got = far_end.pointer_of(far_end.prev, h);
+          // The generator holds AIS-P until its interpreter has accepted the
+          // returning source pointer, three frames or a few more when the
+          // source justifies meanwhile (transmit specification, section 6.1)
+          if (p.ais_from >= 0 && a > p.ais_to) begin
+            bit back = returned_after.exists(h) && returned_after[h] == p.ais_to;
+            if (!back && got == AIS_WORD && a <= p.ais_to + 6) continue;
+            if (!back) returned_after[h] = p.ais_to;
+          end
           if (sent != got)
             defer($sformatf(
                   "far-end frame %0d path %0d: pointer %04h, add side sent %04h", f, h, got, sent));
