@@ -47,8 +47,14 @@ clean:
 
 # ---- CI: the README's test command ------------------------------------------
 # Proofs run under their own target until every unit runs at the top level.
+# The mutants run beside the tests at a lower priority and fill the cores that
+# the last long tests leave idle.
 ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory mutants
-	@$(MAKE) --no-print-directory test
+	@mkdir -p build; \
+	  ( nice -n 15 $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
+	    echo $$? > build/mutants.rc ) & \
+	  $(MAKE) --no-print-directory test; test_rc=$$?; \
+	  wait; cat build/mutants.log; \
+	  exit $$(( test_rc || $$(cat build/mutants.rc) ))

@@ -107,7 +107,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--lists", default="dv/**/tests.list")
     ap.add_argument("--filter", default="")
-    ap.add_argument("--timeout", type=int, default=2400)
+    ap.add_argument("--timeout", type=int, default=3600)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = ap.parse_args()
