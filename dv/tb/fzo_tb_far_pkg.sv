@@ -619,9 +619,17 @@ package fzo_tb_far_pkg;
       if (m0m1_on && sts_num == 192) rei = cur[idx(8, 1, m0)] * 256 + rei;
       rei_l_sum += rei;
 
-      // DCC and order wire advance by one request per frame
-      for (int unsigned i = 0; i < 12; i++) check_dcc(i, dcc_at(i));
-      for (int unsigned i = 0; i < 3; i++) check_dcc(16 + i, ow_at(i));
+      // DCC and order wire advance by one request per frame. AIS-L sets the
+      // line overhead (D4 to D12 and E2) to all ones, and the check takes the
+      // sequence up again after it.
+      for (int unsigned i = 0; i < 12; i++) begin
+        if (ais_l_now && i >= 3) dcc_last.delete(i);
+        else check_dcc(i, dcc_at(i));
+      end
+      for (int unsigned i = 0; i < 3; i++) begin
+        if (ais_l_now && i == 2) dcc_last.delete(16 + i);
+        else check_dcc(16 + i, ow_at(i));
+      end
     endfunction
 
     function byte_t dcc_at(int unsigned index);

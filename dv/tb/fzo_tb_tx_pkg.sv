@@ -456,6 +456,7 @@ package fzo_tb_tx_pkg;
 
     // Checks the pointer of every head against the one the add side sent
     int returned_after[int unsigned];
+    int last_ais[int unsigned];
 
     task automatic watch_pointers();
       int unsigned last = 0;
@@ -478,10 +479,12 @@ package fzo_tb_tx_pkg;
           // The generator holds AIS-P until its interpreter has accepted the
           // returning source pointer, three frames or a few more when the
           // source justifies meanwhile (transmit specification, section 6.1)
-          if (p.ais_from >= 0 && a > p.ais_to) begin
-            bit back = returned_after.exists(h) && returned_after[h] == p.ais_to;
-            if (!back && got == AIS_WORD && a <= p.ais_to + 6) continue;
-            if (!back) returned_after[h] = p.ais_to;
+          if (sent == AIS_WORD) begin
+            last_ais[h] = a;
+          end else if (last_ais.exists(h) && a <= last_ais[h] + 6 &&
+                       !(returned_after.exists(h) && returned_after[h] == last_ais[h])) begin
+            if (got == AIS_WORD) continue;
+            returned_after[h] = last_ais[h];
           end
           if (sent != got)
             defer($sformatf(
