@@ -332,17 +332,21 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``, ``top_tx_loop_sonet_48``,
-       ``top_tx_loop_sdh_48`` and the phase tests ``top_tx_loop_error_*``,
-       ``top_tx_loop_path_*`` and ``top_tx_loop_ais_l_*``
-     - ``line_tx`` looped to ``line_rx``, every path justifying once in four
-       frames, one-second period of 4 frames
-     - No B3 count in the last completed second at the end of the clean
-       loop (add frame 12, add frame 6 in the default build)
-     - Path 0 counts 1 to 3 B3 errors in that second, and in the SDH path
-       test path 39 counts 3 as well. Whether the transmitted B3 or the
-       receiver is at fault is not isolated. Each phase test runs its own
-       checks after this failure and shows every failed check in its log.
+   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``
+     - Default build, ``line_tx`` looped to ``line_rx``, every path
+       justifying once in four frames, counts read at add frame 3 and
+       checked at add frame 6
+     - Every receive pointer record in NORM at the check, no B3 count
+     - Slot 0 reads 0x0004_0800, a record in AIS. The 48-slot versions of
+       the same test pass. Whether the short default-build run checks too
+       early or the transmit path comes up late is not isolated
+   * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
+     - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
+     - Line AIS declared and cleared at the receiver, the payload equal to
+       the add side outside the AIS-L frames
+     - At far-end frame 13 path 14 carries a payload byte of all ones where
+       the add side sent 0x15. Whether the generator ends AIS-L late or the
+       far end compares a frame that is still AIS-L is not isolated
    * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
        ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
        ``top_tx_lo_reset_host``
@@ -353,20 +357,16 @@ and result seen.
        bring-up, the even slots terminated in the low-order generator
      - Once the transmit interpreter has accepted a tributary's pointer, the
        generator sends the source V1 and V2 (mode ``PASS``, transmit
-       specification, section 8.1)
-     - At add frame 55 the transmit interpreter's ``TRIB`` reads NORM and
-       its ``PATH`` reads in multiframe for every tributary of slots 0 to 3,
-       but those tributaries leave with V1 and V2 all ones. 226 of 1,344
-       tributaries reach NORM at the far end, the looped receiver reads
-       AIS for the others, and ``MARK_COUNT`` of the generator reads 871.
-       The tributaries that pass are exactly those whose V1 byte lies in
-       row 0 or row 2 of a frame (STS pointers from about 500 to 580 and
-       above 700). A V1 byte in row 1 or in rows 3 to 8 gives AIS-V. The
-       checks of the later phases (one errored block, forced AIS and
-       unequipped) are run but cannot pass while the tributaries are AIS-V.
-       The reset checks themselves (no request, ``line_tx_valid`` or
-       ``irq`` in reset, PSLVERR in reset and sweep, the aborted read and
-       the read after the host reset) pass.
+       specification, section 8.1), and the looped receiver reaches NORM
+       on every tributary
+     - At the clean check (add frame 28) the receiver's record of
+       tributary 14 is in AIS (0x0000_0800) and tributaries 0 and 7 read
+       status 0x0004_0000, and the far end finds an SPE of path 1 that
+       matches no add-side SPE. In the reset tests 832 or more tributaries
+       stay silent at the far end. The generator first found V1 and the
+       TU-3 H3 by the frame row, so only tributaries with V1 in frame row 0
+       passed. It now finds them by their marks, and these tests still fail
+       as described. The cause is not isolated
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
