@@ -220,8 +220,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with every tributary's V5 in one column and is not proven.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
-       only, the add bus answers with idle words only, coverage is not
-       collected yet, and every test runs on one seed.
+       only, coverage is not collected yet, and most tests run on one seed.
+       The low-order count and error-rate tests and the transmit model test
+       run on three.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
@@ -288,9 +289,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the first multiframes of AIS-V at the source, and the count and status
        tests use LOP-V from invalid pointers instead.
    * - Top level
-     - J2 is not returned to an earlier trace, and the tributary defect
-       table, its interrupts, SF and SD, dDEG and dEXC are not tested at the
-       top level. Defect seconds are compared only in seconds in which every
+     - J2 is not returned to an earlier trace, and the tributary SF and SD,
+       dDEG and dEXC are not tested at the top level. The tributary interrupt
+       walk is (``top_lo_irq_sdh``). Defect seconds are compared only in seconds in which every
        record agreed, because scrub records carry the state at times the model
        does not know.
    * - Top level
