@@ -261,12 +261,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        bench carries VT1.5 only, so the VT2 and VT6 sizes and the RFI-V rule
        of section 8.5 of the transmit specification are not run.
    * - TX low-order
-     - Timing is not met before placement. The last synthesis of the stage
-       (192 slots) failed by 16,360 ps on the J2 memory ports, since
-       registered and not timed again, and by 1,897 ps from the stage-1
-       entry to the per-tributary flag flops (pending clear, J2 swap and
-       select), which still needs a registered decode or the flags in RAM.
-   * - TX low-order
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte
        equality with the source in ``PASS`` spans rather than by a far-end
@@ -402,10 +396,14 @@ which drove the lane memory's in-flight compare and bank logic, the stage-4
 registers and the pins of three RAMs with no buffering before placement.
 Each of the three memories now takes its own copy of that address, loaded
 only on the bytes that use it, and the bank check of a read is registered a
-stage early. The unit then meets the clock with 848 ps to spare
+stage early. The unit then meets the clock with 848 ps to spare, and
+792 ps since both pointer interpreters share one pointer machine
 (``make synth UNIT=fzo_rx_lpi STS_NUM=192``), and the path monitor, with the
 VC-3 of a TU-3 added, with 836 ps (``make synth UNIT=fzo_rx_hpm
-STS_NUM=192``). The whole design has not been synthesized since.
+STS_NUM=192``). The transmit low-order stage missed by 16,360 ps on its
+first run and meets the clock with 705 ps on its second
+(``make synth UNIT=fzo_tx_lpg STS_NUM=192``). The whole design has not been
+synthesized since.
 
 The requirement figures and their state are given in the following table.
 

@@ -878,27 +878,17 @@ only (so RFI-V of a VT2 or VT6 and the VT2 and VT6 sizes are not run), and
 makes every host change with the stream paused.
 
 The stage alone was synthesized for ASAP7 in the 192-slot build
-(``make synth UNIT=fzo_tx_lpg``) and timed before placement at 384 MHz. It
-has 173,393 cells with 21,073 flops and 336 macros of 2,752,512 bits in all.
-The worst hold slack is 23 ps at the fast corner and the worst setup slack
-is -16,360 ps at the slow corner. The failing paths of that run are listed in
-the following table.
-
-=========================================================  ============
-Path                                                       Slack, WC
-=========================================================  ============
-Sweep flag to the J2 memory write address                  -16,360 ps
-Staging registers through the CRC-7 to the J2 write data   -4,050 ps
-Commit word to the J2 memory write address                 -3,766 ps
-Stage 1 record logic to the J2 memory read address         -2,440 ps
-Stage 1 entry to the pending clear, swap and select flops  -1,897 ps
-=========================================================  ============
-
-After that run the J2 write port was registered in each lane, the CRC-7 is
-kept as one share per staging word, and the J2 read was moved to stage 2,
-which takes the first four paths out of the logic. The stage has not been
-synthesized again since. The last path, a decode of the stage-1 entry to
-every flag flop of the lane, is left (section "Known issues").
+(``make synth UNIT=fzo_tx_lpg``) and timed before placement at 384 MHz. The
+first run missed by 16,360 ps from the sweep flag to the J2 memory write
+address, with further paths through the CRC-7 of the staging registers
+(-4,050 ps), from the commit word to the J2 write address (-3,766 ps), from
+the stage-1 record logic to the J2 read address (-2,440 ps) and from the
+stage-1 entry to the flag flops (-1,897 ps). The J2 write port was then
+registered in each lane, the CRC-7 is kept as one share per staging word,
+and the J2 read was moved to stage 2. The second run meets the clock with
+176,576 cells, 21,457 flops and 336 macros of 2,752,512 bits, a worst setup
+slack of 705 ps at the slow corner (count table read to write data) and a
+worst hold slack of 21 ps at the fast corner.
 
 8.14 Not built
 --------------

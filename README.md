@@ -160,7 +160,7 @@ before their count tables moved to RAM.
 | `fzo_rx_frm` | 4,085 | 695 | 0 | 0 | +1,559 ps | +28 ps |
 | `fzo_rx_soh` | 52,075 | 9,493 | 0 | 0 | +1,343 ps | +31 ps |
 | `fzo_rx_hpi` | 101,582 | 20,646 | 0 | 0 | +1,504 ps | +31 ps |
-| `fzo_rx_lpi` | 213,637 | 32,577 | 136 | 1,114,112 | +848 ps | +19 ps |
+| `fzo_rx_lpi` | 213,091 | 32,577 | 136 | 1,114,112 | +792 ps | +21 ps |
 | `fzo_rx_hpm` | 241,271 | 42,247 | 48 | 393,216 | +836 ps | +18 ps |
 | `fzo_es` | 215,231 | 31,178 | 24 | 196,608 | +512 ps | +29 ps |
 | `fzo_dcpm` | 497,940 | 63,201 | 0 | 0 | +1,511 ps | +31 ps |
@@ -171,9 +171,13 @@ before their count tables moved to RAM.
 | `fzo_tx_regs` | 116,463 | not kept | 0 | 0 | +1,332 ps | +32 ps |
 | `fzo_tx_hpoh` | 79,673 | not kept | 16 | 131,072 | +1,386 ps | +29 ps |
 | `fzo_tx_toh` | 20,496 | not kept | 0 | 0 | +1,223 ps | +31 ps |
-| `fzo_tx_lpg` | 173,393 | 21,073 | 336 | 2,752,512 | -16,360 ps | +23 ps |
+| `fzo_tx_lpg` | 176,576 | 21,457 | 336 | 2,752,512 | +705 ps | +21 ps |
 
-The `fzo_tx_lpg` row was taken before its J2 memory ports were registered,
-and that stage has not been synthesized again since (transmit specification,
-section 8.13). The low-order path monitor, the transmit unit as a whole and the correlator with its low-order layer and
-back-reporting have not been synthesized. The whole design (`make synth`) was last synthesized before this rework, at -941 ps on the path monitor's record memory, a path that no longer exists. A new whole-design run did not finish within the time these figures were taken. The layout flow (`make pnr`) has not been run.
+The first synthesis of `fzo_tx_lpg` missed by 16,360 ps on its J2 memory
+write address. The row above is the second, after the J2 write port was
+registered and the J2 read moved a stage later. The `fzo_rx_lpi` row was
+taken after both pointer interpreters moved to one shared pointer machine.
+The low-order path monitor, the transmit unit as a whole and the correlator
+with its tributary layer have not been synthesized. The whole design
+(`make synth`) was last synthesized before the receive-path rework, at
+-941 ps on a record memory that no longer exists. The layout flow (`make pnr`) has not been run.
