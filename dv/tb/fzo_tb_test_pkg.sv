@@ -59,7 +59,9 @@ package fzo_tb_test_pkg;
       env.vif.rst_n   = 1;
       // the system timing runs from reset and ticks once before any sys_fp
       env.tick_q.push_back(env.vif.cycle + 2);
-      env.apb.wait_ready(500);
+      // The longest sweep, 28 * STS_NUM cycles in the transmit low-order
+      // stage, outlasts 500 reads of a fast pclk in the default build
+      env.apb.wait_ready(4000);
       env.set_mode(sdh);
       configure();
       env.sys_phase = env.frame_cycles / 2;
@@ -3172,7 +3174,7 @@ package fzo_tb_test_pkg;
       env.wait_cycles(20);
       env.vif.presetn = 1;
       env.vif.rst_n   = 1;
-      env.apb.wait_ready(500);
+      env.apb.wait_ready(4000);
 
       for (int index = 0; index < tb_top_reg_count(); index++) begin
         int        address;
