@@ -211,6 +211,10 @@ def run():
     bad = 0
     waived = 0
     equivalent = 0
+
+    # The equivalence proofs run beside the mutants, and count only for
+    # survivors marked equivalent
+    proof = subprocess.Popen(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, result in pool.map(run_one, rows):
             note = ""
@@ -228,10 +232,8 @@ def run():
         bad += 1
 
     # Survivors marked equivalent count only when their proofs close again
-    if equivalent:
-        proof = subprocess.run(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
-        if proof.returncode:
-            bad += equivalent
+    if proof.wait() and equivalent:
+        bad += equivalent
     print(f"mutants: {len(rows) - bad} killed or waived, {bad} open")
     sys.exit(1 if bad else 0)
 
