@@ -109,7 +109,7 @@ It runs these targets:
 | `make mutants` | Deliberate one-line RTL faults from `dv/mutants/mutants.tsv` against their tests |
 | `make test`    | Unit and top-level tests in Verilator, random initial state, assertions on   |
 
-Two targets run outside `make ci`: `make formal` (SymbiYosys proofs in
+`make ci` runs lint and elab first, then the tests with the mutants beside them at a lower priority. Two targets run outside `make ci`: `make formal` (SymbiYosys proofs in
 `dv/formal/`) and `make synth` (ASAP7 synthesis and timing of the whole
 design, or of one unit with `make synth UNIT=fzo_rx_lpi`, from the one
 configuration in `syn/`).
