@@ -362,6 +362,16 @@ and result seen.
        TU-3 H3 by the frame row, so only tributaries with V1 in frame row 0
        passed. It now finds them by their marks, and these tests still fail
        as described. The cause is not isolated
+   * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
+     - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
+       tributary 2 from the start, BIP-2 and REI-V errors on every
+       tributary from frame 20, one-second period of 4 frames
+     - TRIB_PM2 of tributary 2 as the model predicts from the monitor's
+       records (FDS when every record of the second carried RDI-V)
+     - FDS 1 where the model expects 0 (second 2 at frame 34 in SDH,
+       second 7 at frame 54 in SONET). The tests passed against the
+       correlator before its tributary defect table was merged and fail
+       since. Whether the table or the model is wrong is not isolated
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
