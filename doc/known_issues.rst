@@ -369,9 +369,10 @@ and result seen.
      - TRIB_PM2 of tributary 2 as the model predicts from the monitor's
        records (FDS when every record of the second carried RDI-V)
      - FDS 1 where the model expects 0 (second 2 at frame 34 in SDH,
-       second 7 at frame 54 in SONET). The tests passed against the
-       correlator before its tributary defect table was merged and fail
-       since. Whether the table or the model is wrong is not isolated
+       second 7 at frame 54 in SONET). ``top_lo_pm_sdh`` passed against
+       the design before the correlator's tributary defect table and the
+       monitor's fixes were merged. Whether the design or the model is
+       wrong is not isolated
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
