@@ -379,7 +379,10 @@ LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
 the design with its clears, hold, CRC-7 and single provisioning register.
 
 Of the 30 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 24 are
-caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
+caught by a test and 4 are proved equivalent. Mutant 7 left the table when
+its line went into the shared pointer classifier, and mutant 31 was drawn in
+its place with ``scripts/mutants.py redraw``. Mutant 25 follows its statement
+into the shared trace machine, where its variable is named ``at_o``. Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
 are proved by a Yosys miter closed by ABC's ``dprove`` instead
@@ -437,10 +440,8 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    slow corner before
                                                    placement. Whole design
                                                    and layout not run
-CI suite near ten minutes                          Not met. 43 minutes before    ``.ci/run``
-                                                   the transmit and low-order
-                                                   units, and the test target
-                                                   alone took 67 minutes on
-                                                   the merged tree beside a
-                                                   mutant run
+CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
+                                                   on a shared machine: lint
+                                                   and elab 10, tests 68,
+                                                   mutants 18 after the tests
 =================================================  ============================  =================================
