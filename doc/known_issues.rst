@@ -441,7 +441,9 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    placement. Whole design
                                                    and layout not run
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
-                                                   on a shared machine: lint
-                                                   and elab 10, tests 68,
-                                                   mutants 18 after the tests
+                                                   on a shared machine to the
+                                                   end of the mutant runs
+                                                   (lint and elab 10, tests
+                                                   68), then the equivalence
+                                                   proofs
 =================================================  ============================  =================================
