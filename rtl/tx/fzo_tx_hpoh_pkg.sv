@@ -19,7 +19,6 @@ package fzo_tx_hpoh_pkg;
   localparam int unsigned TRACE_WORDS = TRACE_LEN / 4;
   localparam int unsigned TRACE_WORD_W = $clog2(TRACE_WORDS);
   localparam int unsigned CRC_W = 7;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
   localparam fzo_byte_t J1_FIRST = 8'h80;
   // CRC-7 of the all-zero trace, byte 0 taken as J1_FIRST
   localparam logic [CRC_W-1:0] CRC_EMPTY = 7'h09;
@@ -70,17 +69,6 @@ package fzo_tx_hpoh_pkg;
   // Functions
   // ===========================================================================
 
-  function automatic logic [CRC_W-1:0] crc7_byte(logic [CRC_W-1:0] crc, fzo_byte_t data);
-    logic [CRC_W-1:0] c;
-    logic             f;
-    c = crc;
-    for (int i = BYTE_W - 1; i >= 0; i--) begin
-      f = c[CRC_W-1] ^ data[i];
-      c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-    end
-    return c;
-  endfunction
-
   // Message bits of trace word w as they enter the CRC-7. Byte 0 carries the
   // CRC itself, so it is left out, and bytes 1 to 15 lose their MSB.
   function automatic fzo_data_t crc7_mask(logic [1:0] w, fzo_data_t word);
@@ -101,7 +89,7 @@ package fzo_tx_hpoh_pkg;
     c = '0;
     for (int i = 0; i < TRACE_SHORT; i++) begin
       b = (i / 4 == int'(w)) ? d[DATA_W-1-8*(i%4)-:BYTE_W] : '0;
-      c = crc7_byte(c, b);
+      c = fzo_trace_pkg::crc7_byte(c, b);
     end
     return c;
   endfunction

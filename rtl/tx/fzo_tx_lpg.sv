@@ -41,7 +41,6 @@ module fzo_tx_lpg
   localparam int unsigned TRACE_ROW_W = 64;
   localparam int unsigned MSG_LEN = 16;
   localparam int unsigned CRC_W = 7;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned K_NUM = TRIB_PER_STS;
   localparam int unsigned PJC_W = 12;
@@ -202,14 +201,8 @@ module fzo_tx_lpg
   // CRC-7 of a message whose first byte is 80h
   function automatic logic [CRC_W-1:0] crc7(fzo_byte_t [MSG_LEN-1:0] msg);
     logic [CRC_W-1:0] c;
-    logic             f;
     c = '0;
-    for (int i = 0; i < MSG_LEN; i++) begin
-      for (int b = 7; b >= 0; b--) begin
-        f = c[CRC_W-1] ^ msg[i][b];
-        c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-      end
-    end
+    for (int i = 0; i < MSG_LEN; i++) c = fzo_trace_pkg::crc7_byte(c, msg[i]);
     return c;
   endfunction
 

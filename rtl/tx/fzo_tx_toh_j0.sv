@@ -23,22 +23,15 @@ module fzo_tx_toh_j0 (
   localparam int unsigned TRACE_LEN = 64;
   localparam int unsigned SHORT_LEN = 16;
   localparam int unsigned CRC_W = 7;
-  localparam logic [CRC_W-1:0] CRC_POLY = 7'h09;
   localparam logic [1:0] MODE_16 = 2'd1;
   localparam logic [1:0] MODE_64 = 2'd2;
 
   // CRC-7 of the 16-byte message, byte 0 taken as 80h
   function automatic logic [CRC_W-1:0] crc7(fzo_byte_t [TRACE_LEN-1:0] trace);
-    logic      [CRC_W-1:0] c;
-    fzo_byte_t             b;
-    logic                  f;
+    logic [CRC_W-1:0] c;
     c = '0;
     for (int i = 0; i < SHORT_LEN; i++) begin
-      b = (i == 0) ? 8'h80 : {1'b0, trace[i][6:0]};
-      for (int k = BYTE_W - 1; k >= 0; k--) begin
-        f = c[CRC_W-1] ^ b[k];
-        c = {c[CRC_W-2:0], 1'b0} ^ (f ? CRC_POLY : '0);
-      end
+      c = fzo_trace_pkg::crc7_byte(c, (i == 0) ? 8'h80 : {1'b0, trace[i][6:0]});
     end
     return c;
   endfunction

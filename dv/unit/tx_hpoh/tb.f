@@ -1,4 +1,5 @@
 rtl/pkg/fzo_pkg.sv
+rtl/common/fzo_trace_pkg.sv
 rtl/asap7/fakeram7_128x64.sv
 rtl/asap7/fakeram7_2048x39.sv
 rtl/asap7/fakeram7_256x256.sv

@@ -1,5 +1,6 @@
 -f rtl/asap7/fzo_asap7_models.f
 rtl/pkg/fzo_pkg.sv
+rtl/common/fzo_trace_pkg.sv
 rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_ram_1r1w.sv

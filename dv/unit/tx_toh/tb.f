@@ -1,4 +1,5 @@
 rtl/pkg/fzo_pkg.sv
+rtl/common/fzo_trace_pkg.sv
 rtl/common/fzo_irq_reg.sv
 rtl/frm/fzo_rx_frm_hunt.sv
 rtl/frm/fzo_rx_frm_fsm.sv
