@@ -185,7 +185,8 @@ package fzo_pkg;
     fzo_path_t      path;
     logic           ho_srv_fail;
     // low-order pointer interpreter. lopoh marks a POH byte of the VC-3 in
-    // a TU-3, and poh_row then gives its row.
+    // a TU-3, and poh_row then gives its row. lo_type is the provisioned
+    // type of the tributary or TU-3 that owns the byte.
     logic [1:0]     mf_phase;
     logic           mf_valid;
     logic           vbyte;
@@ -193,6 +194,7 @@ package fzo_pkg;
     logic           vt_spe;
     logic           lo_start;
     logic           lopoh;
+    fzo_trib_type_e lo_type;
     fzo_trib_t      trib;
     fzo_ptr_state_e lo_ptr_state;
     logic           lo_inc;
@@ -252,18 +254,19 @@ package fzo_pkg;
   } fzo_prov_t;
 
   typedef struct packed {
-    logic        valid;
-    fzo_layer_e  layer;
-    fzo_chan_t   chan;
-    fzo_prov_t   prov;
-    fzo_defect_t defect;
-    logic        bip_valid;
-    fzo_cnt_t    bip_err;
-    logic        rei_valid;
-    fzo_cnt_t    rei;
-    logic [1:0]  pj_inc;
-    logic [1:0]  pj_dec;
-    logic        scrub;
+    logic           valid;
+    fzo_layer_e     layer;
+    fzo_chan_t      chan;
+    fzo_prov_t      prov;
+    fzo_trib_type_e lo_type;
+    fzo_defect_t    defect;
+    logic           bip_valid;
+    fzo_cnt_t       bip_err;
+    logic           rei_valid;
+    fzo_cnt_t       rei;
+    logic [1:0]     pj_inc;
+    logic [1:0]     pj_dec;
+    logic           scrub;
   } fzo_event_t;
 
   // ===========================================================================
@@ -395,12 +398,15 @@ package fzo_pkg;
   // are set on the add stream by the transmit interpreters.
   // ho_ais and ho_uneq are set by the pointer generator on every byte of a
   // path it sends as AIS-P or as unequipped, from H1 to the last SPE byte.
+  // lo_ais is set by the low-order stage on every byte of a TU-3 it sends
+  // as AIS, from its H1 to the last byte of the frame.
   typedef struct packed {
     logic add_spe;
     logic add_j1;
     logic add_v1;
     logic ho_ais;
     logic ho_uneq;
+    logic lo_ais;
   } fzo_tx_mark_t;
 
   typedef struct packed {
