@@ -12,12 +12,7 @@ all: lint test elab
 
 # ---- lint ------------------------------------------------------------------
 lint:
-	@set -e; for f in $(BUILDS); do \
-	  echo "verilator -Wall $$f"; \
-	  verilator --lint-only -Wall --quiet-stats rtl/lint/waivers.vlt -f $$f --top-module fzo_top; \
-	  echo "slang $$f"; \
-	  slang -q --top fzo_top -f $$f; \
-	done; echo "lint passed on $(words $(BUILDS)) builds"
+	@bash scripts/lint.sh $(BUILDS)
 
 # ---- test ------------------------------------------------------------------
 test:
@@ -46,15 +41,23 @@ clean:
 	rm -rf build
 
 # ---- CI: the README's test command ------------------------------------------
-# Proofs run under their own target until every unit runs at the top level.
-# The mutants run beside the tests at a lower priority and fill the cores that
-# the last long tests leave idle.
+# Proofs and synthesis run under their own targets. The tests start at once;
+# lint and elab, then the mutants, run beside them at lower priorities and
+# fill the cores that the last long tests leave idle.
 ci:
-	@$(MAKE) --no-print-directory lint
-	@$(MAKE) --no-print-directory elab
 	@mkdir -p build; \
+	  ( nice -n 5 $(MAKE) --no-print-directory lint > build/lint.log 2>&1; \
+	    echo $$? > build/lint.rc; \
+	    nice -n 5 $(MAKE) --no-print-directory elab > build/elab.log 2>&1; \
+	    echo $$? > build/elab.rc ) & \
 	  ( nice -n 15 $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
 	    echo $$? > build/mutants.rc ) & \
-	  $(MAKE) --no-print-directory test; test_rc=$$?; \
-	  wait; cat build/mutants.log; \
-	  exit $$(( test_rc || $$(cat build/mutants.rc) ))
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory test 2>&1 | tee build/test.log; \
+	  test_rc=$${PIPESTATUS[0]}; \
+	  echo "test target: $$(( $$(date +%s) - start )) s"; \
+	  wait; \
+	  cat build/lint.log build/elab.log build/mutants.log; \
+	  echo "lint rc $$(cat build/lint.rc), elab rc $$(cat build/elab.rc), test rc $$test_rc, mutants rc $$(cat build/mutants.rc), $$(( $$(date +%s) - start )) s in all"; \
+	  echo "tests: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/test.log | tail -n 1)"; \
+	  exit $$(( test_rc || $$(cat build/lint.rc) || $$(cat build/elab.rc) || $$(cat build/mutants.rc) ))

@@ -3,7 +3,8 @@
 # elab.sh : Yosys elaboration check of each shipped build
 # =============================================================================
 # Fails on any latch, combinational loop, undriven or multiply driven net.
-# The builds are elaborated side by side and reported in order.
+# The builds are elaborated side by side, as many at once as the cores given
+# to this process, and reported in order.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 command -v yosys >/dev/null || { echo "elab: yosys not found"; exit 1; }
@@ -33,8 +34,10 @@ elab_one() {
   fi
 }
 
+jobs=$(nproc)
 pids=()
 for flist in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   name=$(basename "$flist" .f)
   elab_one "$flist" > "build/elab/$name.result" 2>&1 &
   pids+=($!)

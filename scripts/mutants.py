@@ -184,9 +184,11 @@ def run_one(row):
     lines[idx] = lines[idx].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
     pattern = "^" + row["test"] + ("" if row["test"].endswith("_") else "$")
+    # The copies share the tree's compiler cache
+    env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
     res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
                           "--jobs", "2", "--timeout", "600"],
-                         cwd=work, capture_output=True, text=True)
+                         cwd=work, capture_output=True, text=True, env=env)
     out = res.stdout + res.stderr
     open(os.path.join(work, "run.log"), "w").write(out)
     if "BUILD FAILED" in out:
@@ -207,7 +209,7 @@ def run():
     rows = read_table()
     if not rows:
         sys.exit("no mutants drawn")
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = max(1, len(os.sched_getaffinity(0)) // 2)
     bad = 0
     waived = 0
     equivalent = 0

@@ -16,6 +16,7 @@ import hashlib
 import heapq
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -53,6 +54,19 @@ def build_key(test):
     return test["top"] + "_" + hashlib.sha1(text.encode()).hexdigest()[:8]
 
 
+def build_env():
+    """Compiles through ccache where it is installed, so the benches of the
+    mutant copies recompile only the files that their fault changes."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        env.setdefault("CCACHE_MAXSIZE", "8G")
+        # the benches compile against a precompiled header
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
 def build(test, jobs):
     key = build_key(test)
     out = os.path.join(ROOT, "build", "test", key)
@@ -61,7 +75,8 @@ def build(test, jobs):
            "--top-module", test["top"], "-f", test["flist"], "-o", "sim"]
            + test["opts"])
     with open(os.path.join(out, "build.log"), "w") as log:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                             env=build_env())
     return key, rc, os.path.join(out, "sim")
 
 
@@ -103,13 +118,22 @@ def run(test, sim, timeout, seed):
     return ok, time.time() - start, log_path, figures
 
 
+def cores():
+    """The cores this process may run on, which taskset or a container may
+    hold below the machine's count."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--lists", default="dv/**/tests.list")
     ap.add_argument("--filter", default="")
     ap.add_argument("--timeout", type=int, default=3600)
     ap.add_argument("--seed", type=int, default=1)
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--jobs", type=int, default=cores())
     args = ap.parse_args()
 
     tests = [t for t in read_lists(args.lists) if re.search(args.filter, t["name"])]
@@ -172,7 +196,7 @@ def main():
             if item[0] == "build":
                 key = item[1]
                 try:
-                    _, rc, sim = build(builds[key][0], 4 if builds[key][0]["top"] == "tb_top" else 2)
+                    _, rc, sim = build(builds[key][0], min(args.jobs, 4 if builds[key][0]["top"] == "tb_top" else 2))
                 except Exception as exc:  # noqa: BLE001
                     print(f"build {key}: {exc}", flush=True)
                     rc, sim = 1, None
