@@ -217,6 +217,9 @@ def run():
     # The equivalence proofs run beside the mutants, and count only for
     # survivors marked equivalent
     proof = subprocess.Popen(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
+    # Rows against a top-level test run last, when the tree's own tb_top
+    # build has filled the compiler cache
+    rows.sort(key=lambda r: (r["test"].startswith("top_"), int(r["id"])))
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, result in pool.map(run_one, rows):
             note = ""
