@@ -230,6 +230,8 @@ def main():
     known_failed = sum(1 for n, r in results.items() if not r[0] and n in known)
     failed = len(results) - passed - known_failed
 
+    longest = sorted(results.items(), key=lambda kv: kv[1][1], reverse=True)[:5]
+    print("longest: " + ", ".join(f"{n} {r[1]:.0f} s" for n, r in longest))
     if known_failed:
         print(f"{known_failed} known failing (dv/known_failing.txt)")
     print(f"{passed} passed, {failed} failed")

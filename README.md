@@ -92,9 +92,9 @@ left and every failing test.
 
 ## Build and test
 
-Tools: Verilator 5, Yosys with `read_slang`, slang, SymbiYosys, Python 3 and
-GNU make. `.ci/run` installs what is missing from Debian and runs the test
-command:
+Tools: Verilator 5, Yosys with `read_slang`, slang, SymbiYosys, ccache,
+Python 3 and GNU make. `.ci/run` installs what is missing from Debian and runs
+the test command:
 
 ```
 make ci
@@ -109,7 +109,18 @@ It runs these targets:
 | `make mutants` | Deliberate one-line RTL faults from `dv/mutants/mutants.tsv` against their tests |
 | `make test`    | Unit and top-level tests in Verilator, random initial state, assertions on   |
 
-`make ci` runs lint and elab first, then the tests with the mutants beside them at a lower priority. Two targets run outside `make ci`: `make formal` (SymbiYosys proofs in
+`make ci` starts the tests at once and runs lint and elab, then the mutants,
+beside them at lower priorities. Every script takes its parallelism from the
+cores the process may use (`nproc`, or the affinity mask in Python), so
+`taskset` or a smaller machine gets fewer jobs. Benches are compiled through
+ccache with the cache in `build/ccache`, so a mutant's copy of a bench
+recompiles only the C++ files its fault changes. An equivalence proof of a
+surviving mutant (`dv/mutants/eqy/prove.sh`) is reused only when the SHA-256
+hashes of every file it reads (the script, the proof script and each source
+on its read lines) equal those recorded in `dv/mutants/eqy/proved.sha256`
+when it last closed. Any other proof is run again, and
+`prove.sh --record` writes the hashes of a run in which every proof closed.
+Two targets run outside `make ci`: `make formal` (SymbiYosys proofs in
 `dv/formal/`) and `make synth` (ASAP7 synthesis and timing of the whole
 design, or of one unit with `make synth UNIT=fzo_rx_lpi`, from the one
 configuration in `syn/`).
