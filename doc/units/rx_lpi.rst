@@ -316,6 +316,10 @@ Mark                Set on
                     of a TU-3
 ``trib``            Tributary index ``t`` on every byte of the tributary (V bytes,
                     TU-3 H1 to H3, stuff and SPE bytes)
+``lo_type``         Provisioned type of the tributary on every byte that carries
+                    ``trib``: ``TRIB_VT15``, ``TRIB_VT2`` or ``TRIB_VT6`` from the
+                    group field (TU-11, TU-12 and TU-2 in a TUG-3 alike), and
+                    ``TRIB_TU3`` in a TU-3
 ``lo_ptr_state``    Section 7, on every byte of the tributary
 ``lo_inc``          V3 (TU-3 H3) of an increment frame
 ``lo_dec``          V3 (TU-3 H3) of a decrement frame
@@ -327,6 +331,12 @@ Mark                Set on
 ``path``            Record of the slot's own VC-3 (``p``) on every byte of a TU-3
                     (H1 to H3, stuff and SPE bytes)
 ==================  ===============================================================
+
+The ``lo_type`` mark follows the structure applied at the boundary
+(section 8), including the frames in which a record still has a pending clear,
+so a monitor downstream never has to learn the size of a tributary from the
+distance between its V bytes. The unit is also instanced on the transmit add
+stream, where the same marks reach the low-order generator.
 
 The position marks use the offset held by the machine in every state, so they
 continue in AIS and LOP. A record with a pending clear (section 8) is the one
@@ -596,7 +606,7 @@ Test                         Build          Scenario                            
 
 The unit testbench (``dv/unit/lpi``) was written from this specification
 with its own model and checks every mark of every output byte 6 cycles after
-its input word, including the VC-3 POH marks and ``path`` of every TU-3, as
+its input word, including the VC-3 POH marks, ``lo_type`` and ``path`` of every TU-3, as
 well as the posted clears, the registers and the TRIB reads. Its 33 tests are
 listed in ``dv/unit/lpi/tests.list`` and cover every pointer event in both
 standards and every tributary size in mixed structures, both vote modes with

@@ -200,6 +200,7 @@ module fzo_rx_lpi
         lpi_hpm_word_o.mark[l].vbyte_idx    = lane_mark[l].vbyte_idx;
         lpi_hpm_word_o.mark[l].vt_spe       = lane_mark[l].vt_spe;
         lpi_hpm_word_o.mark[l].lo_start     = lane_mark[l].lo_start;
+        lpi_hpm_word_o.mark[l].lo_type      = lane_mark[l].lo_type;
         lpi_hpm_word_o.mark[l].trib         = lane_mark[l].trib;
         lpi_hpm_word_o.mark[l].lo_ptr_state = lane_mark[l].lo_ptr_state;
         lpi_hpm_word_o.mark[l].lo_inc       = lane_mark[l].lo_inc;

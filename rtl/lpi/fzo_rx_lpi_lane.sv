@@ -459,6 +459,7 @@ module fzo_rx_lpi_lane
     if (c4.vt_trib || c4.tu3_ptr || c4.tu3_pos) begin
       mark4.trib = TRIB_W'({c4.word, LANE_W'(LANE)}) * TRIB_W'(TRIB_PER_STS) + TRIB_W'(c4.tslot);
       mark4.own_path = c4.mode == MODE_TU3;
+      mark4.lo_type = (c4.mode == MODE_TU3) ? TRIB_TU3 : grp_type(c4.grp);
       if (s4_q.pend) begin
         mark4.lo_ptr_state = PTR_LOP;
         mark4.lo_srv_fail  = 1'b1;

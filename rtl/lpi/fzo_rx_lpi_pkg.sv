@@ -222,6 +222,14 @@ package fzo_rx_lpi_pkg;
 
   localparam logic [1:0] TU3_SS = 2'b10;
 
+  function automatic fzo_trib_type_e grp_type(lpi_grp_e grp);
+    unique case (grp)
+      GRP_VT2: return TRIB_VT2;
+      GRP_VT6: return TRIB_VT6;
+      default: return TRIB_VT15;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Column tables
   // ===========================================================================
@@ -313,6 +321,7 @@ package fzo_rx_lpi_pkg;
     logic [1:0]     vbyte_idx;
     logic           vt_spe;
     logic           lo_start;
+    fzo_trib_type_e lo_type;
     fzo_trib_t      trib;
     fzo_ptr_state_e lo_ptr_state;
     logic           lo_inc;

@@ -383,6 +383,16 @@ function automatic lp_loc_t locate(bit [15:0] slot_word, int p, int r, int c);
   return loc;
 endfunction
 
+// Tributary type carried in the marks for a size class
+function automatic fzo_trib_type_e trib_type(int size);
+  case (size)
+    SZ_VT2:  return TRIB_VT2;
+    SZ_VT6:  return TRIB_VT6;
+    SZ_TU3:  return TRIB_TU3;
+    default: return TRIB_VT15;
+  endcase
+endfunction
+
 // ===========================================================================
 // Multiframe machines, one per path head
 // ===========================================================================
@@ -574,6 +584,7 @@ function automatic void clear_lo_marks(inout fzo_lane_mark_t e);
   e.vt_spe       = 0;
   e.lo_start     = 0;
   e.lopoh        = 0;
+  e.lo_type      = TRIB_VT15;
   e.trib         = '0;
   e.lo_ptr_state = PTR_INIT;
   e.lo_inc       = 0;
@@ -616,8 +627,9 @@ function automatic fzo_lane_mark_t model_byte(int p, int r, int c, fzo_lane_mark
 
   loc = locate(m_active[p], p, r, c);
   if (loc.kind == BK_NONE || loc.kind == BK_TU3_STUFF) return e;
-  t      = loc.trib;
-  e.trib = fzo_trib_t'(t);
+  t         = loc.trib;
+  e.trib    = fzo_trib_t'(t);
+  e.lo_type = trib_type(loc.size);
 
   // TU-3
   if (loc.kind != BK_VT) begin

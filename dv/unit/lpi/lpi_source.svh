@@ -396,6 +396,7 @@ function automatic void make_word(int row, int col, int w, output fzo_rx_word_t 
       mark.vbyte_idx    = 2'(rnd());
       mark.vt_spe       = 1'(rnd());
       mark.lo_start     = 1'(rnd());
+      mark.lo_type      = fzo_trib_type_e'(rnd());
       mark.trib         = fzo_trib_t'(rnd());
       mark.lo_ptr_state = fzo_ptr_state_e'(rnd() % 7);
       mark.lo_inc       = 1'(rnd());

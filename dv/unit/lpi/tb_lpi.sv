@@ -169,6 +169,8 @@ module tb_lpi;
     if (got.vt_spe != exp.vt_spe) s = {s, $sformatf(" vt_spe %0d/%0d", got.vt_spe, exp.vt_spe)};
     if (got.lo_start != exp.lo_start)
       s = {s, $sformatf(" lo_start %0d/%0d", got.lo_start, exp.lo_start)};
+    if (got.lo_type != exp.lo_type)
+      s = {s, $sformatf(" lo_type %0d/%0d", got.lo_type, exp.lo_type)};
     if (got.trib != exp.trib) s = {s, $sformatf(" trib %0d/%0d", got.trib, exp.trib)};
     if (got.lo_ptr_state != exp.lo_ptr_state)
       s = {s, $sformatf(" lo_ptr_state %0d/%0d", got.lo_ptr_state, exp.lo_ptr_state)};
