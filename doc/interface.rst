@@ -312,8 +312,23 @@ Code   Layer             Channel index
 1      MS                0
 2      HO path           Path record, slot for STS-1 and AU-3, ``STS_NUM`` plus
                          the head's STS-3 group for a concatenated path
-3      LO path           Tributary, ``slot * 28 + group * 4 + member``
+3      LO path           Tributary, ``slot * 28 + group * 4 + member``. A
+                         TU-3 uses ``slot * 28``, the slot being the member
+                         slot of the AU-4 that carries its TUG-3
 =====  ================  ====================================================
+
+Every low-order record carries the provisioned tributary type in
+``lo_type`` (``TRIB_VT15``, ``TRIB_VT2``, ``TRIB_VT6`` or ``TRIB_TU3``), also
+in a scrub record. A VT sends its record at its V3 byte, once per multiframe.
+A TU-3 sends its record with ``lo_type`` ``TRIB_TU3`` at its H3 byte, once
+per frame and whatever its pointer state, with ``DEF_LP_LOP``,
+``DEF_LP_AIS``, ``DEF_LP_SRV`` and ``DEF_LP_INIT`` from its pointer state as
+for a VT, the justification of its pointer in ``pj_inc`` and ``pj_dec``, no
+BIP or REI count and no path overhead defect. The decision taken at the H2 of
+a frame is in the record of that frame's H3, so a TU-LOP or TU-AIS reaches
+the correlator in the frame in which it is declared (``rx_lpm`` unit
+specification, section 9.4). The VC-3 of the TU-3 reports in the HO path
+layer on record ``slot``.
 
 7. Requests that meet on one resource
 =====================================

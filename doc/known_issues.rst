@@ -205,15 +205,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        frame AIS-P, is not tested. The gating of ``add_req`` by the transmit
        sweep sits in ``fzo_top`` and is covered by no test of its own.
    * - LO path
-     - The pointer defects of a TU-3 (LOP and AIS of its H1/H2) are not
-       reported by the low-order path monitor, which reports at V3 bytes only,
-       and the high-order path monitor reports the pointer state of the AU
-       that carries the TU-3.
-   * - LO path
-     - The bytes of the frame that spans a structure change are placed by the
-       old tributary size. The low-order pointer interpreter marks them with a
-       server fail, so none is applied, but the unit bench drives its own
-       marks and does not model that.
+     - The TU-3 record is tested in the unit bench of the path monitor, which
+       drives the marks of a TU-3 itself. No bench runs it behind the
+       low-order pointer interpreter, and no top-level test provisions a
+       TU-3.
    * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles

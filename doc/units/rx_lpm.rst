@@ -37,7 +37,8 @@ the tributary provisioning, and every event record carries it to the
 correlator. SONET or SDH rules follow the ``sdh`` bit of the global
 configuration. N2/Z6, K4 bits 2 to 4 and 8 (VCAT, APS, data link) and, in SDH
 mode, K4 bits 5 to 7 pass through untouched. The VC-3 carried in a TU-3 is
-monitored by the high-order path monitor.
+monitored by the high-order path monitor, and this unit reports the pointer
+state of the TU-3 itself once per frame (section 9.4).
 
 The rules follow the documents in the following table and the V5, J2, K4 and
 Z7 rows of the SDH/SONET comparison table. Sections are named by their
@@ -96,6 +97,8 @@ tributary byte.
 Mark                   Use
 =====================  ===========================================================================
 ``trib``               Tributary of the byte, ``28 * slot + 4 * group + member``
+``lo_type``            Provisioned tributary type, gives the size (section 5.1) and
+                       is copied into the records
 ``lo_ptr_state``       Tributary byte (above), AIS and LOP of the report (section 9.2)
 ``vt_spe``             The byte belongs to the VC and is added to its BIP-2 sum
 ``lo_start``           First byte of a VC (V5, or the J1 of a VC-3 in a TU-3)
@@ -119,9 +122,10 @@ and for V5, J2 and K4 bytes of tributaries with equal pointers, so a lane
 takes one read-modify-write in every valid cycle.
 
 A lane holds ``28 * W`` records (1,344 in the default build, 336 in the
-48-slot build). Tributary indexes of a TU-3 (``28 * p``) or of an unused group
-have records too, and they stay at their initial state because no event
-reaches them (section 10.3).
+48-slot build). The TU-3 of slot ``p`` uses record ``28 * p`` (section 9.4).
+The other tributary indexes of a TU-3 slot and those of an unused group have
+records too, and they stay at their initial state because no event reaches
+them (section 10.3).
 
 5 Byte table and VC framing
 ===========================
@@ -130,34 +134,30 @@ reaches them (section 10.3).
 ------------------
 
 Every tributary has an entry in the byte table of its lane, at the same entry
-number as its record. It holds the BIP-2 sum, the VC byte count, the frame
-byte count, a run flag for each count and the size of the tributary.
+number as its record. It holds the BIP-2 sum, the VC byte count with its run
+flag, and the size under which the count was made.
 
-The size is taken from the structure that the low-order pointer interpreter
-marks. A VT1.5, VT2 or VT6 has 27, 36 or 108 bytes in every frame, its V byte
-included, whatever its pointer does. Every byte of the tributary (section 3)
-advances the frame count, and a V byte restarts it at 0 and sets its run
-flag. At each V byte the length of the frame that ends there (the count plus
-one, when the run flag is set) gives the size, as listed in the following
-table. Any other length gives size 0 (unknown). The size is known from the
-second V byte after a reset, and a pointer jump leaves it unchanged.
+The size of a byte is given by its ``lo_type`` mark, which the low-order
+pointer interpreter takes from the provisioned structure, as listed in the
+following table. It is known from the first byte after a reset or a structure
+change, and a pointer jump leaves it unchanged.
 
-======  ===============  ============  ==========  ======================
-Size    Tributary        Frame bytes   VC bytes    POH step ``N``
-======  ===============  ============  ==========  ======================
-0       unknown          other         other       none
-1       VT1.5 / VC-11    27            104         26
-2       VT2 / VC-12      36            140         35
-3       VT6 / VC-2       108           428         107
-======  ===============  ============  ==========  ======================
+======  ===============  ==============  ==========  ======================
+Size    Tributary        ``lo_type``     VC bytes    POH step ``N``
+======  ===============  ==============  ==========  ======================
+0       TU-3             ``TRIB_TU3``    none        none
+1       VT1.5 / VC-11    ``TRIB_VT15``   104         26
+2       VT2 / VC-12      ``TRIB_VT2``    140         35
+3       VT6 / VC-2       ``TRIB_VT6``    428         107
+======  ===============  ==============  ==========  ======================
 
-A TU-3 has 768 bytes in a frame and always has size 0, so none of its bytes
-is taken as V5, J2 or K4.
+A TU-3 has size 0, so none of its bytes is taken as V5, J2 or K4. Its VC-3
+is monitored by the high-order path monitor.
 
-The frame that spans a structure change ends at the first V byte of the new
-structure and still gives the old size, so the bytes of that frame are placed
-by the old size. The low-order pointer interpreter marks every byte of such a
-tributary with a server fail until its next V2, so none of them is applied.
+A byte whose size differs from the size stored in its entry (the first byte
+of a tributary after a structure change) clears the run flag before it is
+used, so a count made under the old structure never places a J2 or K4 or
+makes a VC whole.
 
 5.2 VC byte count
 -----------------
@@ -173,9 +173,9 @@ whole.
 -------------
 
 The POH bytes of a VC are found by their place in it, counted in VC bytes
-from V5 (position 0). They are listed in the following table. The size and
-the run flag are those held before the byte, so every VC that starts after
-the second V byte of a tributary has its V5, J2 and K4, the first VC after a
+from V5 (position 0). They are listed in the following table. The size is
+that of the byte and the run flag is the one held before the byte, so every
+VC has its V5, J2 and K4, the first VC after a reset, a structure change or a
 pointer jump included.
 
 ==========  ================================================  ===============
@@ -393,6 +393,8 @@ unit's input, and stores the candidate byte one cycle later.
 
 Every V3 byte of a tributary (``vbyte`` set, ``vbyte_idx`` 2) produces the
 record of the tributary, exactly 6 cycles after the byte was at the input.
+The H3 byte of a TU-3 carries the same marks and reports once per frame
+(section 9.4).
 V3 is a fixed position of the pointer frame, so the record leaves in every
 multiframe, also in AIS, LOP and LOM, and also when the byte carries data
 during a decrement. When that byte is also a V5, J2 or K4, the byte is
@@ -404,7 +406,8 @@ The fields of a record are listed in the following table.
 Field          Value
 =============  ================================================================
 ``layer``      ``LAYER_LP``
-``chan``       Tributary index ``t``
+``chan``       Tributary index ``t`` (``28 * p`` for the TU-3 of slot ``p``)
+``lo_type``    ``lo_type`` of the byte that made the record
 ``prov``       ``nim``, ``tim_ais``, ``uneq_ais`` and ``plm_ais`` of the
                tributary configuration read by the byte
 ``defect``     Section 9.2
@@ -445,18 +448,41 @@ DEF_LP_SRV      12    ``lo_srv_fail``
 DEF_LP_INIT     13    ``ptr_state`` is PTR_INIT
 ==============  ====  =======================================================
 
-The record stores ``lo_ptr_state`` and ``lo_srv_fail`` of every report for
-the scrub. Bits 11, 14 and 15 are 0.
+The record stores ``lo_ptr_state`` and ``lo_srv_fail`` of every report, and
+``lo_type`` of every V3, V5, J2, K4 or TU-3 H3 byte, for the scrub. Bits 11,
+14 and 15 are 0.
 
 9.3 Scrub records
 -----------------
 
 A scrub of a live record (section 10.3) without a pending clear sends a
-record with ``scrub`` set, 6 cycles after the scrub read. Its defect vector
+record with ``scrub`` set, 6 cycles after the scrub read. It carries the
+stored ``lo_type``. Its defect vector
 holds the stored pointer bits and defects of the record, and SRV is set when
 the stored ``lo_srv_fail`` or the last ``ho_srv_fail`` seen on a byte of the
 tributary's slot is set. INIT is 0, its counts are not valid, its
 justification fields are 0, and its pending counts stay for the next report.
+
+9.4 TU-3 records
+----------------
+
+The TU-3 of slot ``p`` (a slot in mode TU3 of the low-order pointer
+interpreter, one TUG-3 of an AU-4) reports on channel ``28 * p`` with
+``lo_type`` set to ``TRIB_TU3``. Its H3 byte carries ``vbyte`` with
+``vbyte_idx`` 2 and is taken as its report position. The H3 opportunity is a
+fixed position of every frame, and the pointer interpreter marks it with the
+state decided at the H2 of the same frame. The record therefore leaves once
+per frame, 6 cycles after the H3 byte was at the input, whatever the pointer
+state, and a TU-LOP or TU-AIS declared at an H2 reaches the correlator in the
+frame in which it is declared.
+
+The fields are those of section 9.1. AIS, LOP, SRV and INIT come from the
+marks of the H3 byte as for a VT (section 9.2), ``pj_inc`` and ``pj_dec``
+carry the justification of the TU-3 pointer in that frame, and
+``bip_valid``, ``rei_valid`` and the counts are 0, because a TU-3 has no V5.
+The path overhead defects are 0. The record is live from its first H3 and is
+scrubbed like any other (sections 9.3 and 10.3), and its tributary status
+word (section 12.3) shows it live.
 
 10 Channel clears and scrub
 ===========================
@@ -483,8 +509,8 @@ CRC count returns the initial state while the clear is pending. A clear on the i
 to no byte that entered earlier.
 A scrub that takes a clear and whose writeback is dropped hands it to the
 real byte that caused the drop, so no clear is lost. The byte table and the
-trace memory are not cleared. A new tributary finds its size again from its
-first whole frame, and the trace contents are not used before the next
+trace memory are not cleared. A new tributary takes its size from its marks
+at once (section 5.1), and the trace contents are not used before the next
 acceptance.
 
 10.2 Initial state
@@ -560,15 +586,15 @@ or ``fzo_ram_1r1w``.
 =====================  ============  =======  ====================================
 Storage                Entries       Bits     Contents
 =====================  ============  =======  ====================================
-Lane memory            1,344         134      Tributary record
+Lane memory            1,344         136      Tributary record
 Configuration table    1,344         21       Tributary configuration
-Byte table             1,344         22       BIP-2 sum, VC and frame counts,
-                                              run flags, size
+Byte table             1,344         14       BIP-2 sum, VC count, run flag,
+                                              size
 Trace memory           3 x 2,688     64       Expected trace, two message buffers
 =====================  ============  =======  ====================================
 
-RAM use is 753,984 bits per lane and 3,015,936 bits for the unit, of which
-the trace memory takes 68%. The pending clears (two bits per record) and the
+RAM use is 745,920 bits per lane and 2,983,680 bits for the unit, of which
+the trace memory takes 69%. The pending clears (two bits per record) and the
 per-slot server fail are flops.
 
 12 Host window
@@ -800,8 +826,10 @@ Build           Valid cycles         Longest wait
 
 The unit bench with its own model (``dv/unit/lpm``) is written from this
 specification, and its tests are listed in the verification plan. The tests
-of the tributary size, the pointer jump and the channel clear are given in
-the following table with their run times on one core.
+of the tributary size, the pointer jump, the channel clear and the TU-3
+records are given in the following table with their run times on one core.
+The tests that use the bench's own model, ``lpm_ext_sdh`` included, and the
+bring-up tests, 35 in all, pass with this specification.
 
 ==========================  =========  =============================================  ======  =========
 Test                        Build      Scenario                                       Result  Run time
@@ -816,6 +844,16 @@ Test                        Build      Scenario                                 
                                        slot moved, a new label on three tributaries
 ``lpm_clear``               48 slots   Status of a cleared tributary read before      pass    5 s
                                        the clear is applied reads 0
+``lpm_first_v5_sonet``      48 slots   Tributaries whose V5 lies between V1 and V2    pass    7 s
+                                       from the first frame after the reset, and
+                                       group 1 of slot 0 turned into VT2 with its V5
+                                       there, every V5 with REI set. The first record
+                                       of each carries the REI of that first V5
+``lpm_first_v5_sdh``        48 slots   The same in SDH mode, every cycle valid        pass    5 s
+``lpm_tu3_ptr_sonet``       48 slots   Two TU-3s among the VT slots: AIS, LOP,        pass    9 s
+                                       justifications, server fail, ``PTR_INIT`` and
+                                       TU-3 AIS, one record per frame at each H3
+``lpm_tu3_ptr_sdh``         48 slots   The same in SDH mode                           pass    11 s
 ==========================  =========  =============================================  ======  =========
 
 The acceptance of an extended label is reached by ``lpm_ext_sdh`` of the unit

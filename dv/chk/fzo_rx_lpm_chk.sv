@@ -118,6 +118,13 @@ module fzo_rx_lpm_chk #(
         |-> !lpm_dcpm_event_o[l].bip_valid && !lpm_dcpm_event_o[l].rei_valid
         && lpm_dcpm_event_o[l].pj_inc == '0 && lpm_dcpm_event_o[l].pj_dec == '0)
     else $error("scrub record with counts on lane %0d", l);
+
+    a_tu3_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lpm_dcpm_event_o[l].valid && lpm_dcpm_event_o[l].lo_type == TRIB_TU3
+        |-> lpm_dcpm_event_o[l].chan % CHAN_W'(TRIB_PER_STS) == '0
+        && !lpm_dcpm_event_o[l].bip_valid && !lpm_dcpm_event_o[l].rei_valid)
+    else $error("TU-3 record off its channel or with counts on lane %0d", l);
   end
 
   // ===========================================================================

@@ -164,29 +164,28 @@ module fzo_rx_lpm_lane
   end
 
   lpm_byte_t       bt_new;
+  logic      [1:0] size_q2;
+  logic            run_q2;
   logic            whole_q2;
   logic      [1:0] bip_diff_q2;
   lpm_ev_t         ev_q2;
   logic            start_q2;
   logic            poh_q2;
 
+  // The size comes from the provisioned type in the marks. A count made
+  // under another size (a structure change) is not continued.
+  assign size_q2  = type_size(s2_q.mark.lo_type);
+  assign run_q2   = bt_rdata.run && bt_rdata.size == size_q2;
   assign start_q2 = s2_q.mark.lo_start && !s2_q.mark.lopoh;
-  assign poh_q2   = s2_q.bt_read && s2_q.mark.vt_spe && bt_rdata.size != SIZE_NONE;
-  assign whole_q2 = bt_rdata.run && bt_rdata.count == vc_last(bt_rdata.size);
+  assign poh_q2   = s2_q.bt_read && s2_q.mark.vt_spe && size_q2 != SIZE_NONE;
+  assign whole_q2 = run_q2 && bt_rdata.count == vc_last(size_q2);
 
   always_comb begin
     bt_new      = bt_rdata;
+    bt_new.size = size_q2;
+    bt_new.run  = run_q2;
     bip_diff_q2 = bt_rdata.sum ^ s2_q.data[7:6];
     ev_q2       = '0;
-
-    // frame length from one V byte to the next
-    if (s2_q.mark.vbyte) begin
-      bt_new.size        = bt_rdata.frame_run ? frame_size(bt_rdata.frame_count) : SIZE_NONE;
-      bt_new.frame_run   = 1'b1;
-      bt_new.frame_count = '0;
-    end else if (bt_rdata.frame_count != '1) begin
-      bt_new.frame_count = bt_rdata.frame_count + FRAME_CNT_W'(1);
-    end
 
     // VC byte count and BIP-2 sum
     if (s2_q.mark.vt_spe && s2_q.mark.lo_start) begin
@@ -199,8 +198,8 @@ module fzo_rx_lpm_lane
       if (bt_rdata.count != '1) begin
         bt_new.count = bt_rdata.count + VC_CNT_W'(1);
       end
-      ev_q2.j2 = poh_q2 && bt_rdata.run && bt_rdata.count == before_j2(bt_rdata.size);
-      ev_q2.k4 = poh_q2 && bt_rdata.run && bt_rdata.count == before_k4(bt_rdata.size);
+      ev_q2.j2 = poh_q2 && run_q2 && bt_rdata.count == before_j2(size_q2);
+      ev_q2.k4 = poh_q2 && run_q2 && bt_rdata.count == before_k4(size_q2);
     end
     ev_q2.rep = s2_q.trib && s2_q.mark.vbyte && s2_q.mark.vbyte_idx == 2'd2;
   end
@@ -488,6 +487,7 @@ module fzo_rx_lpm_lane
     logic [WORD_IW-1:0]  word;
     fzo_byte_t           data;
     logic [1:0]          size;
+    fzo_trib_type_e      lo_type;
     logic                whole;
     logic [1:0]          bip_diff;
     fzo_ptr_state_e      lo_state;
@@ -514,7 +514,8 @@ module fzo_rx_lpm_lane
         ev_q3.k         <= rd_k;
         ev_q3.word      <= rd_word;
         ev_q3.data      <= s2_q.data;
-        ev_q3.size      <= bt_rdata.size;
+        ev_q3.size      <= size_q2;
+        ev_q3.lo_type   <= s2_q.mark.lo_type;
         ev_q3.whole     <= whole_q2;
         ev_q3.bip_diff  <= bip_diff_q2;
         ev_q3.lo_state  <= s2_q.mark.lo_ptr_state;
@@ -690,9 +691,13 @@ module fzo_rx_lpm_lane
   fzo_ptr_state_e               rep_state;
   logic                         rep_srv;
 
-  // The report keeps its pointer state for the scrub
+  // The report keeps its pointer state, and every real byte the type, for
+  // the scrub
   always_comb begin
     rec_wb = rec_fin_q5;
+    if (!ev_q5.ev.scrub) begin
+      rec_wb.lo_type = ev_q5.lo_type;
+    end
     if (ev_q5.ev.rep) begin
       rec_wb.ptr_state = ev_q5.lo_state;
       rec_wb.srv_fail  = ev_q5.srv_fail;
@@ -738,6 +743,7 @@ module fzo_rx_lpm_lane
       event_d.valid = 1'b1;
       event_d.layer = LAYER_LP;
       event_d.chan = CHAN_W'(trib_q5);
+      event_d.lo_type = rec_wb.lo_type;
       event_d.prov = '{
           plm_ais: cfg_q5.plm_ais,
           uneq_ais: cfg_q5.uneq_ais,

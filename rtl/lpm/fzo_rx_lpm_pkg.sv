@@ -22,7 +22,6 @@ package fzo_rx_lpm_pkg;
   localparam int unsigned RDI_CNT_W = 4;
   localparam int unsigned PEND_W = 3;
   localparam int unsigned VC_CNT_W = 9;
-  localparam int unsigned FRAME_CNT_W = 7;
   localparam int unsigned MFAS_W = 11;
   localparam int unsigned EXT_POS_W = 5;
 
@@ -40,7 +39,7 @@ package fzo_rx_lpm_pkg;
   localparam logic [EXT_POS_W-1:0] EXT_POS_MFAS = 5'd10;
   localparam logic [EXT_POS_W-1:0] EXT_POS_LABEL = 5'd19;
 
-  // Tributary sizes, from the bytes of one frame
+  // Tributary sizes with a VC-1 or VC-2 path overhead
   localparam logic [1:0] SIZE_NONE = 2'd0;
   localparam logic [1:0] SIZE_VT15 = 2'd1;
   localparam logic [1:0] SIZE_VT2 = 2'd2;
@@ -108,12 +107,10 @@ package fzo_rx_lpm_pkg;
 
   // Per-tributary state that changes on every byte of the tributary
   typedef struct packed {
-    logic [1:0]             size;
-    logic                   frame_run;
-    logic [FRAME_CNT_W-1:0] frame_count;
-    logic [VC_CNT_W-1:0]    count;
-    logic                   run;
-    logic [1:0]             sum;
+    logic [1:0]          size;
+    logic [VC_CNT_W-1:0] count;
+    logic                run;
+    logic [1:0]          sum;
   } lpm_byte_t;
 
   // Path overhead defects kept in the record
@@ -132,6 +129,7 @@ package fzo_rx_lpm_pkg;
   // One tributary record. The trace bytes live in the trace memory.
   typedef struct packed {
     logic                   live;
+    fzo_trib_type_e         lo_type;
     fzo_ptr_state_e         ptr_state;
     logic                   srv_fail;
     logic [2:0]             label_cand;
@@ -205,13 +203,13 @@ package fzo_rx_lpm_pkg;
     return {data[7] ^ data[5] ^ data[3] ^ data[1], data[6] ^ data[4] ^ data[2] ^ data[0]};
   endfunction
 
-  // Size from the count of the last byte of a frame (its length - 1)
-  function automatic logic [1:0] frame_size(logic [FRAME_CNT_W-1:0] last);
-    unique case (last)
-      7'd26:   return SIZE_VT15;
-      7'd35:   return SIZE_VT2;
-      7'd107:  return SIZE_VT6;
-      default: return SIZE_NONE;
+  // Size of a tributary type. A TU-3 carries a VC-3, which has no V5.
+  function automatic logic [1:0] type_size(fzo_trib_type_e lo_type);
+    unique case (lo_type)
+      TRIB_VT15: return SIZE_VT15;
+      TRIB_VT2:  return SIZE_VT2;
+      TRIB_VT6:  return SIZE_VT6;
+      default:   return SIZE_NONE;
     endcase
   endfunction
 

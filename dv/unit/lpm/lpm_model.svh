@@ -34,14 +34,13 @@ class lpm_rec;
   bit          run;
   int unsigned count;
   int unsigned size;
-  bit          frame_run;
-  int unsigned frame_count;
   bit    [1:0] sum;
   int unsigned v5_applied;
   int unsigned v5_unchecked;
 
   // record
   bit          live;
+  int unsigned lo_type;
   bit    [2:0] label_cand;
   int unsigned label_cnt;
   bit    [2:0] label;
@@ -82,6 +81,7 @@ class lpm_rec;
   // Channel clear: every record field to its initial state
   function void clear();
     live       = 0;
+    lo_type    = 0;
     label_cand = 0;
     label_cnt  = 0;
     label      = 0;
@@ -138,9 +138,10 @@ class lpm_rec;
   endfunction
 endclass
 
-// Expected event record of one V3 byte
+// Expected event record of one V3 byte or TU-3 H3 byte
 typedef struct {
   int unsigned  chan;
+  int unsigned  lo_type;
   bit    [15:0] defect;
   bit           bip_valid;
   int unsigned  bip_err;
@@ -353,15 +354,16 @@ class lpm_model;
     r = rec_of(t);
     c = cfg_of(t);
 
-    // The size is that of the last whole frame, counted over every byte of
-    // the tributary from one V byte to the next
-    size = r.size;
-    if (m.vbyte) begin
-      r.size        = !r.frame_run ? 0 : (r.frame_count == 26) ? 1 : (r.frame_count == 35) ? 2 :
-                      (r.frame_count == 107) ? 3 : 0;
-      r.frame_run   = 1;
-      r.frame_count = 0;
-    end else if (r.frame_count < 127) r.frame_count++;
+    // The size follows the provisioned type in the marks, and a VC count
+    // made under another size does not run on
+    case (m.lo_type)
+      TRIB_VT15: size = 1;
+      TRIB_VT2:  size = 2;
+      TRIB_VT6:  size = 3;
+      default:   size = 0;
+    endcase
+    if (r.size != size) r.run = 0;
+    r.size = size;
 
     // VC bytes and BIP-2 sum
     if (m.vt_spe) begin
@@ -386,7 +388,8 @@ class lpm_model;
       bit          is_j2 = !start && r.run && r.count == n;
       bit          is_k4 = !start && r.run && r.count == 3 * n;
       if (is_v5 || is_j2 || is_k4) begin
-        r.live = 1;
+        r.live    = 1;
+        r.lo_type = m.lo_type;
         if (!m.lo_srv_fail) begin
           if (is_v5) v5(r, c, value, sum_held, whole, size);
           if (is_j2) j2(r, c, value);
@@ -397,7 +400,9 @@ class lpm_model;
 
     if (!(m.vbyte && m.vbyte_idx == 2)) return 0;
     r.live                    = 1;
+    r.lo_type                 = m.lo_type;
     report.chan               = t;
+    report.lo_type            = m.lo_type;
     report.defect             = '0;
     report.defect[DEF_LP_AIS] = (m.lo_ptr_state == PTR_AIS);
     report.defect[DEF_LP_LOP] = (m.lo_ptr_state == PTR_LOP);

@@ -81,6 +81,16 @@ module tb_lpm
   bit          trib_srv   [int unsigned];
   bit          trib_ais   [int unsigned];
 
+  // TU-3 slots, their pointer state and their first-report log
+  bit          tu3_slot   [int unsigned];
+  fzo_ptr_state_e tu3_state[int unsigned];
+  bit          tu3_inc    [int unsigned];
+  bit          tu3_dec    [int unsigned];
+  bit          ho_init    [int unsigned];
+  int unsigned tu3_reports;
+  bit   [15:0] tu3_defects;
+  int unsigned first_rep  [int unsigned];
+
   byte_t       spe_data   [STS_NUM][SPE_POS];
   fzo_lane_mark_t spe_mark[STS_NUM][SPE_POS];
 
@@ -182,8 +192,58 @@ module tb_lpm
     return path[t/28].trib[t%28];
   endfunction
 
+  // TU-3 bytes as the low-order pointer interpreter marks them: H1 to H3 in
+  // column 1, positions from column 2 with position 0 at row 2, and the
+  // VC-3 J1 at position 0 so its POH runs down column 2.
+  function automatic void build_tu3(int unsigned p);
+    for (int unsigned r = 0; r < ROWS; r++)
+    for (int unsigned c = 0; c < SPE_COLS; c++) begin
+      int unsigned    b = r * SPE_COLS + c;
+      fzo_lane_mark_t m = '0;
+      byte_t          value = byte_t'($urandom);
+      m.spe         = 1;
+      m.ptr_state   = (ho_init.exists(p) && ho_init[p]) ? PTR_INIT : PTR_NORM;
+      m.conc        = CONC_3C;
+      m.path        = fzo_path_t'(p);
+      m.ho_srv_fail = ho_srv[p];
+      if (c == 0) begin
+        m.hopoh   = 1;
+        m.poh_row = 4'(r);
+      end else if (c >= 2 || r <= 2) begin
+        m.trib         = fzo_trib_t'(28 * p);
+        m.lo_type      = TRIB_TU3;
+        m.lo_ptr_state = tu3_state.exists(p) ? tu3_state[p] : PTR_NORM;
+        m.lo_srv_fail  = ho_srv[p] || m.lo_ptr_state != PTR_NORM;
+        if (c == 1) begin
+          value = (r == 0) ? 8'h68 : (r == 1) ? 8'h00 : 8'h00;
+          if (r == 2) begin
+            m.vbyte     = 1;
+            m.vbyte_idx = 2'd2;
+            m.lo_inc    = tu3_inc.exists(p) && tu3_inc[p];
+            m.lo_dec    = tu3_dec.exists(p) && tu3_dec[p];
+          end
+        end else begin
+          m.vt_spe = 1;
+          if (c == 2) begin
+            m.lopoh    = 1;
+            m.poh_row  = 4'((r + 7) % ROWS);
+            m.lo_start = (r == 2);
+          end
+        end
+      end else begin
+        value = 8'h00;
+      end
+      spe_data[p][b] = value;
+      spe_mark[p][b] = m;
+    end
+  endfunction
+
   // One SPE per slot and frame. Pointer 522 puts SPE row r in frame row r.
   function automatic void build_spe(int unsigned p, int unsigned phase);
+    if (tu3_slot.exists(p)) begin
+      build_tu3(p);
+      return;
+    end
     for (int unsigned r = 0; r < ROWS; r++)
     for (int unsigned c = 0; c < SPE_COLS; c++) begin
       int unsigned    b = r * SPE_COLS + c;
@@ -207,6 +267,7 @@ module tb_lpm
         m.mf_phase     = 2'(phase);
         m.mf_valid     = 1;
         m.trib         = fzo_trib_t'(index);
+        m.lo_type      = (t.kind == 2) ? TRIB_VT6 : (t.kind == 1) ? TRIB_VT2 : TRIB_VT15;
         m.vbyte        = (r == 0 && v == 0);
         m.vbyte_idx    = m.vbyte ? 2'(phase) : 2'd0;
         m.vt_spe       = t.last_spe;
@@ -238,9 +299,17 @@ module tb_lpm
         fzo_lane_mark_t m = word.mark[l];
         lpm_report_t    report;
         if (m.lo_ptr_state == PTR_INIT) continue;
-        if (trib_ais.exists(m.trib) && trib_ais[m.trib]) out_word.data[31-8*l-:8] = 8'hFF;
-        if (model.byte_in(m, word.data[31-8*l-:8], m.ptr_state == PTR_INIT, report))
+        if ((trib_ais.exists(m.trib) && trib_ais[m.trib]) || tu3_ais[4*word.word_idx+l])
+          out_word.data[31-8*l-:8] = 8'hFF;
+        if (model.byte_in(m, word.data[31-8*l-:8], m.ptr_state == PTR_INIT, report)) begin
           expect_rec[l][cycle+RECORD_LAT] = report;
+          if (!first_rep.exists(report.chan))
+            first_rep[report.chan] = 2 * report.bip_valid + int'(report.rei != 0);
+          if (report.lo_type == TRIB_TU3) begin
+            tu3_reports++;
+            tu3_defects |= report.defect;
+          end
+        end
       end
       expect_word[cycle+STREAM_LAT] = out_word;
     end
@@ -285,20 +354,25 @@ module tb_lpm
           if (ev.valid !== 1'b1 || ev.scrub !== 1'b0)
             fail($sformatf("lane %0d: no record for tributary %0d", l, r.chan));
           else if (ev.layer != LAYER_LP || ev.chan != fzo_chan_t'(r.chan) ||
+                   ev.lo_type != fzo_trib_type_e'(r.lo_type) ||
                    ev.defect != r.defect || ev.bip_valid != r.bip_valid ||
                    ev.bip_err != fzo_cnt_t'(r.bip_err) || ev.rei_valid != r.bip_valid ||
                    ev.rei != fzo_cnt_t'(r.rei) || ev.pj_inc != {1'b0, r.pj_inc} ||
                    ev.pj_dec != {1'b0, r.pj_dec} || ev.prov != fzo_prov_t'(r.prov))
             fail($sformatf(
-                 "lane %0d tributary %0d: record chan %0d defect %04h bip %0d/%0d rei %0d inc %0d dec %0d prov %02h, model defect %04h bip %0d/%0d rei %0d inc %0d dec %0d prov %02h",
-                 l, r.chan, ev.chan, ev.defect, ev.bip_valid, ev.bip_err, ev.rei, ev.pj_inc,
-                 ev.pj_dec, ev.prov, r.defect, r.bip_valid, r.bip_err, r.rei, r.pj_inc, r.pj_dec,
-                 r.prov));
+                 "lane %0d tributary %0d: record chan %0d type %0d defect %04h bip %0d/%0d rei %0d inc %0d dec %0d prov %02h, model type %0d defect %04h bip %0d/%0d rei %0d inc %0d dec %0d prov %02h",
+                 l, r.chan, ev.chan, ev.lo_type, ev.defect, ev.bip_valid, ev.bip_err, ev.rei,
+                 ev.pj_inc, ev.pj_dec, ev.prov, r.lo_type, r.defect, r.bip_valid, r.bip_err, r.rei,
+                 r.pj_inc, r.pj_dec, r.prov));
           expect_rec[l].delete(cycle);
         end else if (ev.valid === 1'b1 && ev.scrub === 1'b0) begin
           fail($sformatf("lane %0d: record of tributary %0d with none expected", l, ev.chan));
         end else if (ev.valid === 1'b1 && ev.layer != LAYER_LP) begin
           fail($sformatf("lane %0d: scrub record of layer %0d", l, ev.layer));
+        end else if (ev.valid === 1'b1 && model.rec.exists(ev.chan) && model.rec[ev.chan].live &&
+                     ev.lo_type != fzo_trib_type_e'(model.rec[ev.chan].lo_type)) begin
+          fail($sformatf("lane %0d: scrub record of tributary %0d with type %0d, model %0d", l,
+                         ev.chan, ev.lo_type, model.rec[ev.chan].lo_type));
         end
       end
     end
@@ -417,6 +491,12 @@ module tb_lpm
         watch = '{0, 1, 2};
       end
       "jump": watch = '{0, 1, 2, 113, 114};
+      "first": watch = '{4, 5, 6, 23, 27};
+      "tu3": begin
+        tu3_slot[6] = 1;
+        tu3_slot[7] = 1;
+        watch = '{0, 5, 168, 196};
+      end
       "struct": watch = '{4, 5, 6, 8, 9};
       default: watch = '{0, 1, 5, 29, 112, 113, 120, 140};
     endcase
@@ -485,6 +565,27 @@ module tb_lpm
         foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k])
           path[p].trib[k].bip_flip = ($urandom_range(99, 0) < 30);
       end
+      "first": begin
+        // every V5 of slot 0 carries REI, and group 1 turns into VT2 with
+        // its V5 between V1 and V2
+        if (f == 20) begin
+          int unsigned types[VT_GROUPS] = '{0, 1, 0, 0, 0, 0, 0};
+          path[0].set_vt(types, 100);
+        end
+        foreach (path[0].trib[k]) path[0].trib[k].rei = 1;
+      end
+      "tu3": begin
+        // pointer states of the TU-3 in slot 6, server fail, INIT and
+        // TU-3 AIS in slot 7
+        if (f == 12 || f == 20) repeat (8) idle_word();
+        tu3_state[6] = (f >= 8 && f < 16) ? PTR_AIS : (f >= 16 && f < 24) ? PTR_LOP : PTR_NORM;
+        tu3_inc[6]   = (f == 30);
+        tu3_dec[6]   = (f == 34);
+        ho_init[7]   = (f == 4 || f == 5);
+        ho_srv[7]    = (f >= 10 && f < 14);
+        tu3_state[7] = (f >= 26 && f < 30) ? PTR_AIS : PTR_NORM;
+        tu3_ais[7]   = (f >= 12 && f < 20);
+      end
       "ais": begin
         // let the lookups of the last frame drain before the table changes
         if (f == 6 || f == 14) repeat (8) idle_word();
@@ -505,6 +606,7 @@ module tb_lpm
     for (int unsigned m = 0; m < 4; m++) begin
       int unsigned t = 28 * p + 4 * g + m;
       if (model.rec.exists(t)) model.rec[t].clear();
+      first_rep.delete(t);
     end
     @(negedge clk);
     lpi_clr = '0;
@@ -523,6 +625,18 @@ module tb_lpm
       "jump": foreach (jump_tribs[i]) begin
         lpm_rec r = model.rec_of(jump_tribs[i]);
         if (!(r.label_ok && r.label == 3'b011 && r.plm && r.v5_unchecked == 1)) ok = 0;
+      end
+      "first": begin
+        // the first report after the reset (23 and 27) and after the change
+        // (4 to 6) carries the REI of a V5 that came before the second V byte
+        foreach (watch[i]) if (!first_rep.exists(watch[i]) || first_rep[watch[i]] != 3) ok = 0;
+        if (model.rec_of(4).size != 2 || model.rec_of(23).size != 1) ok = 0;
+      end
+      "tu3": begin
+        if (tu3_reports != 2 * frames) ok = 0;
+        if (!(tu3_defects[DEF_LP_AIS] && tu3_defects[DEF_LP_LOP] && tu3_defects[DEF_LP_SRV] &&
+              tu3_defects[DEF_LP_INIT]))
+          ok = 0;
       end
       "struct": foreach (struct_tribs[i]) begin
         lpm_rec r = model.rec_of(struct_tribs[i]);
@@ -577,7 +691,7 @@ module tb_lpm
     for (int unsigned f = 0; f < frames; f++) begin
       send_frame(f);
       if (test_name == "clear" && f == 20) clear_group(0, 1);
-      if (test_name == "struct" && f == 19) clear_group(0, 1);
+      if ((test_name == "struct" || test_name == "first") && f == 19) clear_group(0, 1);
       foreach (crc_watch[i]) if (f % 16 == 15) check_crc_count(crc_watch[i]);
     end
     repeat (20) idle_word();
@@ -587,6 +701,7 @@ module tb_lpm
     $display("FIGURE lpm_%s_words_checked %0d", test_name, words_checked);
     $display("FIGURE lpm_%s_status_reads %0d", test_name, status_checked);
     $display("FIGURE lpm_%s_bip_counted %0d", test_name, bip_counted);
+    $display("FIGURE lpm_%s_tu3_records %0d", test_name, tu3_reports);
     foreach (watch[i]) $display("model tributary %0d status %08h", watch[i], model.rec_of(watch[i]).status());
     if (records_checked == 0 || status_checked == 0) fail("nothing was checked");
     plan_reached();

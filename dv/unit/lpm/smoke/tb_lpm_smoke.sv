@@ -191,8 +191,8 @@ module tb_lpm_smoke;
     if (accepted) acc = value;
   endfunction
 
-  // The size is known from the second V byte on, and the BIP-2 is checked
-  // from the second V5 on, the first to close a whole VC
+  // The size is known from the marks at once, and the BIP-2 is checked from
+  // the second V5 on, the first to close a whole VC
   function automatic void model_v5(int t, byte v5, bit [1:0] sum_prev, bit whole);
     bit [1:0] diff;
     bit       acc;
@@ -312,6 +312,7 @@ module tb_lpm_smoke;
     n_step = 9 * w_cols - 1;
     t = 28 * p + 4 * g + member;
     mark.trib = TRIB_W'(t);
+    mark.lo_type = (grp_type[p][g] == 0) ? TRIB_VT15 : TRIB_VT2;
     mark.lo_ptr_state = lop[t] ? PTR_LOP : PTR_NORM;
     mark.lo_srv_fail = lop[t];
     if (r == 0 && v == 0) begin
@@ -359,13 +360,13 @@ module tb_lpm_smoke;
       data[0] = rdi_bit[t];
       vc_num[t]++;
       k = vc_num[t];
-      m_size_ok[t] = v_seen[t] >= 2;
+      m_size_ok[t] = 1;
       if (m_size_ok[t]) m_live[t] = 1;
       if (m_size_ok[t] && !lop[t]) model_v5(t, data, sum_prev, vc_num[t] >= 2);
       vc_sum[t] = bip2(data);
       return;
     end
-    m_size_ok[t] = v_seen[t] >= 2 && vc_num[t] >= 1;
+    m_size_ok[t] = vc_num[t] >= 1;
     if (idx == n_step) begin
       data = trace[t][(k + J2_SHIFT) % 16];
       if (m_size_ok[t]) m_live[t] = 1;
@@ -512,6 +513,8 @@ module tb_lpm_smoke;
         if (ev.valid) begin
           if (ev.layer != LAYER_LP || int'(ev.chan) >= TRIB_NUM || (ev.chan / 28) % 4 != l)
             fail($sformatf("record on lane %0d with bad layer or channel %0d", l, ev.chan));
+          else if (ev.lo_type != ((grp_type[ev.chan/28][(ev.chan%28)/4] == 0) ? TRIB_VT15 : TRIB_VT2))
+            fail($sformatf("record of tributary %0d with type %0d", ev.chan, ev.lo_type));
           else if (ev.scrub) begin
             scrub_count++;
             scrub_seen[ev.chan] = 1;
