@@ -277,6 +277,12 @@ unit that does not answer within the bound given in the host specification
 completes with PSLVERR and has no effect. The register tables of each unit are
 in its own specification, and ``sw/fzo_regs.h`` gives them to software.
 
+Every word of the J1 and J2 trace memories (expected and accepted traces)
+reads 0 after a core reset until it is written, so an accepted trace read
+before the first acceptance of its channel returns 0. Words 4 to 15 of a
+16-byte J1 trace read 0 unless a 64-byte message has been stored for the
+path since the reset (``rx_hpm`` unit specification).
+
 Every interrupt source is reached in at most four reads. The correlator's
 sources, the largest group, are found with the reads of the following table
 (correlator specification, section 7.2). Offsets are word offsets in the

@@ -133,10 +133,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with a fixed TU-3 offset. No test justifies the TU-3 pointer while its
        VC-3 is monitored, and no top-level test provisions a TU-3, because
        the top-level model and line source build no low-order structure.
-   * - HO path
-     - The message buffers are not swept after reset. An accepted trace read
-       before the first acceptance, and words 4 to 15 of a 16-byte trace, are
-       undefined.
    * - Correlator
      - In SDH mode an errored block is a record with a non-zero BIP count.
    * - Correlator

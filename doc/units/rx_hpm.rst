@@ -332,10 +332,12 @@ bit. Two accesses of one channel must be at least two cycles apart. Every
 RAM of the default build is 512 rows of 64 bits and maps onto four
 ``fakeregfile_128x64`` macros.
 
-After a core reset the expected trace is swept to zero at one row per cycle,
-``STS_NUM * 8 / 3`` cycles (512 in the default build, 128 in the 48-slot
-build), while ``init_busy_o`` is high. The buffers are not swept, so the
-accepted trace reads undefined until the first acceptance.
+After a core reset the expected trace and both message buffers are swept to
+zero at one row per cycle, ``STS_NUM * 8 / 3`` cycles (512 in the default
+build, 128 in the 48-slot build), while ``init_busy_o`` is high. The three
+RAMs of a lane are written by the same sweep address, so the sweep takes no
+longer than the expected trace alone did. Every trace word therefore reads a
+defined value after the sweep (section 12.1).
 
 7.6 Trace machine
 -----------------
@@ -609,9 +611,13 @@ Offset                             Type  Content
 =================================  ====  ======================================
 
 Trace word ``w`` holds trace bytes ``4w`` (bits 31:24) to ``4w + 3``
-(bits 7:0). A 16-byte trace uses words 0 to 3, and words 4 to 15 of its
-accepted trace are undefined. The expected trace resets to all zeros, and the
-accepted trace is undefined until the first acceptance.
+(bits 7:0). After a core reset every expected and accepted trace word reads
+0 until it is written. The accepted trace therefore reads 0 until the first
+acceptance of the path. A 16-byte trace uses words 0 to 3, and its words 4 to
+15 read 0 as long as neither message buffer of the path has held a 64-byte
+message since the reset. Otherwise they read the bytes 16 to 63 of the last
+64-byte message stored in the buffer that is now accepted. A channel clear
+does not clear the trace memory (section 10.1).
 
 12.2 Path configuration
 -----------------------
@@ -743,8 +749,8 @@ IRQ change in the cycle of its clear            The bit stays set
 
 A core reset clears the configuration table, the B3 valid flags, the pending
 clears, the select bits and the interrupt registers, and starts the sweeps of
-the path records (``STS_NUM / 6`` cycles) and of the expected traces
-(``STS_NUM * 8 / 3`` cycles). Records in the pipeline at the reset are lost.
+the path records (``STS_NUM / 6`` cycles) and of the trace memory, expected
+trace and both message buffers (``STS_NUM * 8 / 3`` cycles). Records in the pipeline at the reset are lost.
 While ``init_busy_o`` is set, no record is processed, scrubbed or reported,
 and status, count and trace accesses wait. The stream word passes unchanged
 during the sweep. Words inside the unit when the reset is asserted leave with
@@ -785,6 +791,9 @@ Test group                 Content
 ``hpm_burst_host``,        All paths' overhead in one column with host reads during the
 ``hpm_sts192_burst``       burst, acknowledge delay
 ``hpm_reset_mid``          Core reset in mid-frame, access in the first cycle after reset
+``hpm_trace_reset_*``      Core reset after traces have been accepted, in both formats:
+                           every expected and accepted trace word of every path reads 0
+                           in the first frame after the reset
 ``hpm_restructure*``       Groups dissolved into STS-1s with CLR_STS3 clears, dissolved
                            group records cleared by the scrub alone
 ``hpm_clear_random``,      Random CLR_STS3, CLR_TUG3 and CLR_VTG clears under traffic

@@ -623,8 +623,9 @@ Offset                             Type  Content
 =================================  ====  ======================================
 
 Trace word ``w`` holds trace bytes ``4w`` (bits 31:24) to ``4w + 3``
-(bits 7:0). The expected trace resets to all zeros, and the accepted trace is
-undefined until the first acceptance.
+(bits 7:0). The initialization sweep writes zeros to the expected trace and
+to both message buffers, so every trace word reads 0 after a reset until it
+is written, and the accepted trace reads 0 until the first acceptance.
 
 12.2 Tributary configuration
 ----------------------------
@@ -761,7 +762,7 @@ IRQ change in the cycle of its clear            The bit stays set
 
 A core reset clears the IRQ registers, the pending clears and the per-slot
 state, and starts the sweeps of the records, the configuration table, the
-byte table and the expected traces, which end after ``56 * W`` cycles (2,688
+byte table and the trace memory, which end after ``56 * W`` cycles (2,688
 in the default build, 672 in the 48-slot build). While ``init_busy_o`` is
 set, no byte is processed, scrubbed or reported, and table accesses wait.
 The stream word and the AIS replacement run during the sweep. Words inside

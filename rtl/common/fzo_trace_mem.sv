@@ -65,7 +65,7 @@ module fzo_trace_mem #(
   endfunction
 
   // ===========================================================================
-  // Expected trace sweep
+  // Initialization sweep of the expected trace and both message buffers
   // ===========================================================================
 
   logic  init_busy_q;
@@ -263,8 +263,20 @@ module fzo_trace_mem #(
     );
 
     for (genvar b = 0; b < 2; b++) begin : g_buf
-      logic wr_en;
-      assign wr_en = dp_valid_q && dp_store_i[l] && dp_sel_q == 1'(!b);
+      logic  wr_en;
+      addr_t wr_addr;
+      row_t  wr_data;
+
+      always_comb begin
+        wr_en   = dp_valid_q && dp_store_i[l] && dp_sel_q == 1'(!b);
+        wr_addr = dp_addr_q;
+        wr_data = cand_merge;
+        if (init_busy_q) begin
+          wr_en   = 1'b1;
+          wr_addr = init_addr_q;
+          wr_data = '0;
+        end
+      end
 
       fzo_ram_1r1w #(
           .DEPTH(DEPTH),
@@ -275,8 +287,8 @@ module fzo_trace_mem #(
           .rd_addr_i(rd_addr),
           .rd_data_o(buf_row[b]),
           .wr_en_i  (wr_en),
-          .wr_addr_i(dp_addr_q),
-          .wr_data_i(cand_merge)
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data)
       );
     end
   end

@@ -536,6 +536,10 @@ task automatic core_reset();
   rst_n = 1'b1;
 endtask
 
+bit trace_all;
+int trace_reset_reads = 0;
+int accepted_before_reset = 0;
+
 task automatic after_reset_checks();
   int rd;
   // first cycle after reset: configuration answers at once, status after the sweep
@@ -544,6 +548,17 @@ task automatic after_reset_checks();
   win_read('h1400, rd);
   if (rd != 0) $fatal(1, "TEST FAILED: status after reset %h", rd);
   if (init_busy) $fatal(1, "TEST FAILED: status read answered during the sweep");
+  // every expected and accepted trace word reads 0 until it is written
+  for (int p = 0; p < PATH_NUM; p++) begin
+    if (!trace_all && !(p == 0 || p == 1 || p == PATH_NUM / 2 + 1 || p == PATH_NUM - 1)) continue;
+    for (int w = 0; w < 16; w++) begin
+      win_read('h2000 + 16 * p + w, rd);
+      if (rd != 0) $fatal(1, "TEST FAILED: expected trace of path %0d word %0d after reset %h", p, w, rd);
+      win_read('h3000 + 16 * p + w, rd);
+      if (rd != 0) $fatal(1, "TEST FAILED: accepted trace of path %0d word %0d after reset %h", p, w, rd);
+      trace_reset_reads += 2;
+    end
+  end
   // unmapped, out-of-range and read-only locations answer with err
   begin
     bit err;
@@ -570,11 +585,14 @@ task automatic run_frame(int f);
   for (int row = 0; row < 9; row++) begin
     for (int col = 0; col < 90; col++) begin
       if (row == reset_row && col == reset_col) begin
+        for (int p = 0; p < PATH_NUM; p++) accepted_before_reset += m[p].j1_valid;
         scrub_check = 0;
         core_reset();
         model_reset();
         after_reset_checks();
         while (init_busy) @(negedge clk);
+        // the reset cleared the IRQ mask
+        win_write('h0001, 'h1FF);
         setup_config();
         idle(8);
         monitor_on = 1;
@@ -832,12 +850,25 @@ task automatic final_checks();
     end
     win_read('h1400 + p, rd);
     if (rd != want) $fatal(1, "TEST FAILED: status of path %0d %h, expected %h", p, rd, want);
-    // a 16-byte trace holds words 0 to 3 only
+    // a 16-byte trace holds words 0 to 3, and words 4 to 15 of buffers that
+    // never held a 64-byte message read 0, as does a trace never accepted
     if (m[p].j1_valid) begin
       for (int w = 0; w < (cfg_m[p].j1_64 ? 16 : 4); w++) begin
         win_read('h3000 + 16 * p + w, rd);
         if (rd != {m[p].acc[4*w], m[p].acc[4*w+1], m[p].acc[4*w+2], m[p].acc[4*w+3]})
           $fatal(1, "TEST FAILED: accepted trace of path %0d word %0d", p, w);
+      end
+      if (!j1_64_all) begin
+        for (int w = 4; w < 16; w++) begin
+          win_read('h3000 + 16 * p + w, rd);
+          if (rd != 0) $fatal(1, "TEST FAILED: accepted trace of path %0d word %0d reads %h", p, w, rd);
+        end
+      end
+    end else if (!path_cleared[p] && restruct_frame < 0 && clr_rate == 0) begin
+      for (int w = 0; w < 16; w++) begin
+        win_read('h3000 + 16 * p + w, rd);
+        if (rd != 0)
+          $fatal(1, "TEST FAILED: trace of path %0d never accepted, word %0d reads %h", p, w, rd);
       end
     end
   end
@@ -999,6 +1030,7 @@ initial begin
   if (!$value$plusargs("tim=%d", tim_all)) tim_all = 0;
   if (!$value$plusargs("j1_64=%d", j1_64_all)) j1_64_all = 0;
   if (!$value$plusargs("need=%h", need_mask)) need_mask = 0;
+  if (!$value$plusargs("trace_all=%d", trace_all)) trace_all = 0;
   begin
     string s;
     if (!$value$plusargs("struct=%s", s)) s = "sts1";
@@ -1140,6 +1172,10 @@ initial begin
     if (def_seen[b] != 0) $display("FIGURE hpm_defect_bit%0d_records %0d", b, def_seen[b]);
     if (need_mask[b] && def_seen[b] == 0) $fatal(1, "TEST FAILED: defect bit %0d never seen", b);
   end
+  $display("FIGURE hpm_trace_reads_after_reset %0d", trace_reset_reads);
+  $display("FIGURE hpm_traces_accepted_before_reset %0d", accepted_before_reset);
+  if (trace_all && reset_frame >= 0 && accepted_before_reset == 0)
+    $fatal(1, "TEST FAILED: no trace accepted before the reset");
   $display("FIGURE hpm_pj_records %0d", pj_seen);
   $display("FIGURE hpm_records %0d", rec_count);
   $display("FIGURE hpm_b3_blocks %0d", bip_records);
