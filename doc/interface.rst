@@ -277,6 +277,12 @@ unit that does not answer within the bound given in the host specification
 completes with PSLVERR and has no effect. The register tables of each unit are
 in its own specification, and ``sw/fzo_regs.h`` gives them to software.
 
+Every word of the J1 and J2 trace memories (expected and accepted traces)
+reads 0 after a core reset until it is written, so an accepted trace read
+before the first acceptance of its channel returns 0. Words 4 to 15 of a
+16-byte J1 trace read 0 unless a 64-byte message has been stored for the
+path since the reset (``rx_hpm`` unit specification).
+
 Every interrupt source is reached in at most four reads. The correlator's
 sources, the largest group, are found with the reads of the following table
 (correlator specification, section 7.2). Offsets are word offsets in the
@@ -312,8 +318,23 @@ Code   Layer             Channel index
 1      MS                0
 2      HO path           Path record, slot for STS-1 and AU-3, ``STS_NUM`` plus
                          the head's STS-3 group for a concatenated path
-3      LO path           Tributary, ``slot * 28 + group * 4 + member``
+3      LO path           Tributary, ``slot * 28 + group * 4 + member``. A
+                         TU-3 uses ``slot * 28``, the slot being the member
+                         slot of the AU-4 that carries its TUG-3
 =====  ================  ====================================================
+
+Every low-order record carries the provisioned tributary type in
+``lo_type`` (``TRIB_VT15``, ``TRIB_VT2``, ``TRIB_VT6`` or ``TRIB_TU3``), also
+in a scrub record. A VT sends its record at its V3 byte, once per multiframe.
+A TU-3 sends its record with ``lo_type`` ``TRIB_TU3`` at its H3 byte, once
+per frame and whatever its pointer state, with ``DEF_LP_LOP``,
+``DEF_LP_AIS``, ``DEF_LP_SRV`` and ``DEF_LP_INIT`` from its pointer state as
+for a VT, the justification of its pointer in ``pj_inc`` and ``pj_dec``, no
+BIP or REI count and no path overhead defect. The decision taken at the H2 of
+a frame is in the record of that frame's H3, so a TU-LOP or TU-AIS reaches
+the correlator in the frame in which it is declared (``rx_lpm`` unit
+specification, section 9.4). The VC-3 of the TU-3 reports in the HO path
+layer on record ``slot``.
 
 7. Requests that meet on one resource
 =====================================
