@@ -325,35 +325,28 @@ module fzo_dcpm_trib
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     // verilator lint_off UNUSEDSIGNAL
-    fzo_event_t                                        event_in;
+    fzo_event_t                                   event_in;
     // verilator lint_on UNUSEDSIGNAL
 
-    locate_t                                           rec_where;
-    logic                                              rec_valid_q1;
-    locate_t                                           rec_where_q1;
-    act_t                                              rec_act_q1;
-    logic                                              rec_rei_q1;
-    fzo_trib_t                                         rec_trib_q1;
-    logic          [     KEEP_W-1:0]                   rec_defect_q1;
-    fzo_prov_t                                         rec_prov_q1;
-    logic          [BER_COUNT_W-1:0]                   rec_bip_q1;
-    logic          [  ENTRY_NUM-1:0]                   rfi_q;
-    locate_t                                           ais_where_q1;
-    locate_t                                           req_where;
-    logic                                              req_valid_q1;
-    logic                                              req_take_q1;
-    locate_t                                           req_where_q1;
-    logic                                              ais_q2;
-    fzo_back_rsp_t                                     rsp_d;
-    fzo_back_rsp_t                                     rsp_q2;
-
-    act_t          [   SLOT_NUM-1:0][TRIB_PER_STS-1:0] act_q;
-    logic          [   SLOT_NUM-1:0][TRIB_PER_STS-1:0] rei_q;
-    logic          [   SLOT_NUM-1:0]                   slot_clear;
-    logic          [   SLOT_NUM-1:0][  VT_GRP_NUM-1:0] group_clear;
+    locate_t                                      rec_where;
+    logic                                         rec_valid_q1;
+    locate_t                                      rec_where_q1;
+    act_t                                         rec_act_q1;
+    logic                                         rec_rei_q1;
+    fzo_trib_t                                    rec_trib_q1;
+    logic       [     KEEP_W-1:0]                 rec_defect_q1;
+    fzo_prov_t                                    rec_prov_q1;
+    logic       [BER_COUNT_W-1:0]                 rec_bip_q1;
+    locate_t                                      ais_where_q1;
+    locate_t                                      req_where;
+    logic                                         req_valid_q1;
+    logic                                         req_take_q1;
+    locate_t                                      req_where_q1;
+    logic       [   SLOT_NUM-1:0]                 slot_clear;
+    logic       [   SLOT_NUM-1:0][VT_GRP_NUM-1:0] group_clear;
 
     // The range check is folded into the valid bits
-    logic                                              unused_where_ok;
+    logic                                         unused_where_ok;
     assign unused_where_ok = rec_where_q1.ok ^ req_where_q1.ok;
 
     assign event_in        = lpm_dcpm_event_i[l];
@@ -443,69 +436,6 @@ module fzo_dcpm_trib
       end
     end
 
-    // table entries
-    for (genvar q = 0; q < SLOT_NUM; q++) begin : g_slot
-      for (genvar m = 0; m < TRIB_PER_STS; m++) begin : g_member
-        logic cleared;
-        logic rec_hit;
-        logic take_hit;
-
-        assign cleared = slot_clear[q] || group_clear[q][m/4];
-        assign rec_hit = rec_valid_q1 && (32'(rec_where_q1.slot_idx) == q) &&
-            (32'(rec_where_q1.member) == m);
-        assign take_hit = req_valid_q1 && req_take_q1 && (32'(req_where_q1.slot_idx) == q) &&
-            (32'(req_where_q1.member) == m);
-
-        // A clear wins over a record or a take in the same cycle
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            act_q[q][m] <= '0;
-          end else if (cleared || rec_hit) begin
-            act_q[q][m] <= cleared ? '0 : rec_act_q1;
-          end
-        end
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            rei_q[q][m] <= 1'b0;
-          end else if (cleared || rec_hit || take_hit) begin
-            rei_q[q][m] <= !cleared && ((rei_q[q][m] && !take_hit) || (rec_hit && rec_rei_q1));
-          end
-        end
-      end
-    end
-
-    // answers
-    always_comb begin
-      rsp_d = '0;
-      if (req_valid_q1) begin
-        rsp_d.rei = 4'(rei_q[req_where_q1.slot_idx][req_where_q1.member]);
-        rsp_d.rfi = rfi_q[entry_of(req_where_q1.slot_idx, req_where_q1.member)];
-        case (act_q[req_where_q1.slot_idx][req_where_q1.member].class_code)
-          CLASS_PAYLOAD: rsp_d.erdi = 3'b010;
-          CLASS_SERVER:  rsp_d.erdi = 3'b101;
-          CLASS_CONN:    rsp_d.erdi = 3'b110;
-          default:       rsp_d.erdi = 3'b001;
-        endcase
-        rsp_d.rdi = (act_q[req_where_q1.slot_idx][req_where_q1.member].class_code ==
-                     CLASS_SERVER) || (sdh_i && (act_q[req_where_q1.slot_idx][req_where_q1.member]
-                     .class_code == CLASS_CONN));
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ais_q2 <= 1'b0;
-        rsp_q2 <= '0;
-      end else begin
-        ais_q2 <= ais_where_q1.ok && act_q[ais_where_q1.slot_idx][ais_where_q1.member].ais;
-        rsp_q2 <= rsp_d;
-      end
-    end
-
-    assign dcpm_lpm_ais_o[l]     = ais_q2;
-    assign dcpm_tx_trib_rsp_o[l] = rsp_q2;
-
     // defect table
     fzo_dcpm_trib_lane #(
         .STS_NUM(STS_NUM),
@@ -529,6 +459,9 @@ module fzo_dcpm_trib
         .rec_prov_i       (rec_prov_q1),
         .rec_ne_i         (count_q1[0]),
         .rec_bip_i        (rec_bip_q1),
+        .rec_ais_i        (rec_act_q1.ais),
+        .rec_class_i      (rec_act_q1.class_code),
+        .rec_rei_i        (rec_rei_q1),
         .slot_clear_i     (slot_clear),
         .group_clear_i    (group_clear),
         .host_req_i       (host_pending_q && (host_op_lane_q == LANE_W'(l))),
@@ -543,8 +476,14 @@ module fzo_dcpm_trib
         .sweep_slot_i     (token_q + LANE_W'(1) == LANE_W'(l)),
         .grant_i          ((token_q == LANE_W'(l)) && !path_busy_i),
         .event_o          (lane_event[l]),
+        .ais_valid_i      (ais_where_q1.ok),
+        .ais_entry_i      (entry_of(ais_where_q1.slot_idx, ais_where_q1.member)),
+        .ais_o            (dcpm_lpm_ais_o[l]),
+        .req_valid_i      (req_valid_q1),
+        .req_take_i       (req_take_q1),
+        .req_entry_i      (entry_of(req_where_q1.slot_idx, req_where_q1.member)),
+        .rsp_o            (dcpm_tx_trib_rsp_o[l]),
         .leaf_o           (lane_leaf[l]),
-        .rfi_o            (rfi_q),
         .init_busy_o      (lane_init[l])
     );
   end

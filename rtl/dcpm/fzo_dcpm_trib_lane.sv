@@ -39,6 +39,9 @@ module fzo_dcpm_trib_lane
     input fzo_prov_t                   rec_prov_i,
     input logic      [       PM_W-1:0] rec_ne_i,
     input logic      [BER_COUNT_W-1:0] rec_bip_i,
+    input logic                        rec_ais_i,
+    input logic      [            1:0] rec_class_i,
+    input logic                        rec_rei_i,
 
     // channel clears of this lane's slots
     input logic [SLOT_NUM-1:0]                 slot_clear_i,
@@ -60,8 +63,16 @@ module fzo_dcpm_trib_lane
     input  logic      grant_i,
     output fzo_prot_t event_o,
 
+    // AIS and back-reporting lookups, one cycle after the request
+    input  logic                        ais_valid_i,
+    input  logic          [ENTRY_W-1:0] ais_entry_i,
+    output logic                        ais_o,
+    input  logic                        req_valid_i,
+    input  logic                        req_take_i,
+    input  logic          [ENTRY_W-1:0] req_entry_i,
+    output fzo_back_rsp_t               rsp_o,
+
     output logic [ENTRY_NUM-1:0] leaf_o,
-    output logic [ENTRY_NUM-1:0] rfi_o,
     output logic                 init_busy_o
 );
 
@@ -92,6 +103,9 @@ module fzo_dcpm_trib_lane
     logic [1:0][BER_COUNT_W-1:0] ber_count;
     logic [1:0][BER_SUM_W-1:0]   ber_sum;
     logic [1:0]                  ber_state;
+    logic                        act_ais;
+    logic [1:0]                  act_class;
+    logic                        rei_tag;
   } tstate_t;
 
   localparam int unsigned STATE_W = $bits(tstate_t);
@@ -229,6 +243,9 @@ module fzo_dcpm_trib_lane
   fzo_prov_t                   rec_prov_q1;
   logic      [       PM_W-1:0] rec_ne_q1;
   logic      [BER_COUNT_W-1:0] rec_bip_q1;
+  logic                        rec_ais_q1;
+  logic      [            1:0] rec_class_q1;
+  logic                        rec_rei_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +273,9 @@ module fzo_dcpm_trib_lane
       rec_prov_q1      <= '0;
       rec_ne_q1        <= '0;
       rec_bip_q1       <= '0;
+      rec_ais_q1       <= 1'b0;
+      rec_class_q1     <= '0;
+      rec_rei_q1       <= 1'b0;
     end else if (op_take) begin
       op_drop_q1       <= rec_drop;
       op_write_q1      <= host_write_i;
@@ -269,6 +289,9 @@ module fzo_dcpm_trib_lane
       rec_prov_q1      <= rec_prov_i;
       rec_ne_q1        <= rec_ne_i;
       rec_bip_q1       <= rec_bip_i;
+      rec_ais_q1       <= rec_ais_i;
+      rec_class_q1     <= rec_class_i;
+      rec_rei_q1       <= rec_rei_i;
     end
   end
 
@@ -279,22 +302,27 @@ module fzo_dcpm_trib_lane
   // A clear marks every entry of its slot or group, and the next visit of
   // each entry applies it.
   logic [ENTRY_NUM-1:0] pending_q;
+  logic                 clear_any;
 
-  for (genvar e = 0; e < ENTRY_NUM; e++) begin : g_pending
-    localparam int unsigned SLOT = e / TRIB_PER_STS;
-    localparam int unsigned GROUP = (e % TRIB_PER_STS) / 4;
+  assign clear_any = (|slot_clear_i) || (|group_clear_i);
 
-    logic hit;
-    logic used;
-
-    assign hit  = slot_clear_i[SLOT] || group_clear_i[SLOT][GROUP];
-    assign used = op_valid_q1 && (32'(op_entry_q1) == e);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q[e] <= 1'b0;
-      end else if (hit || used) begin
-        pending_q[e] <= hit;
+  // The visited entry is released first, so a clear in the same cycle stays
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (op_valid_q1 || clear_any) begin
+      if (op_valid_q1) begin
+        pending_q[op_entry_q1] <= 1'b0;
+      end
+      for (int unsigned q = 0; q < SLOT_NUM; q++) begin
+        if (slot_clear_i[q]) begin
+          pending_q[q*TRIB_PER_STS+:TRIB_PER_STS] <= '1;
+        end
+        for (int unsigned k = 0; k < VT_GRP_NUM; k++) begin
+          if (group_clear_i[q][k]) begin
+            pending_q[q*TRIB_PER_STS+4*k+:4] <= '1;
+          end
+        end
       end
     end
   end
@@ -323,6 +351,7 @@ module fzo_dcpm_trib_lane
   assign old_status = {base.deg, base.exc, base.sd, base.sf, base.defect};
 
   logic [RUN_W:0] step;
+  logic           take_tag;
 
   always_comb begin
     word        = base;
@@ -348,6 +377,9 @@ module fzo_dcpm_trib_lane
       word.ber_count = '0;
       word.ber_sum   = '0;
       word.ber_state = '0;
+      word.act_ais   = 1'b0;
+      word.act_class = '0;
+      word.rei_tag   = take_tag;
     end
 
     // second close
@@ -398,6 +430,11 @@ module fzo_dcpm_trib_lane
       word.ne_sec   = add_sat(word.ne_sec, rec_ne_q1);
       for (int d = 0; d < 2; d++) begin
         word.ber_count[d] = ber_add(word.ber_count[d], rec_bip_q1);
+      end
+      word.act_ais   = rec_ais_q1;
+      word.act_class = rec_class_q1;
+      if (rec_rei_q1) begin
+        word.rei_tag = !take_tag;
       end
     end
 
@@ -500,21 +537,44 @@ module fzo_dcpm_trib_lane
     end
   end
 
-  // Interrupt leaves and RFI levels, one entry rewritten per visit
-  for (genvar e = 0; e < ENTRY_NUM; e++) begin : g_entry
-    logic hit;
-
-    assign hit = op_valid_q1 && (32'(op_entry_q1) == e);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        leaf_o[e] <= 1'b0;
-        rfi_o[e]  <= 1'b0;
-      end else if (hit) begin
-        leaf_o[e] <= |(update.change & mask_i);
-        rfi_o[e]  <= update.rfi;
-      end
+  // Interrupt leaves, one entry rewritten per visit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_o <= '0;
+    end else if (op_valid_q1) begin
+      leaf_o[op_entry_q1] <= |(update.change & mask_i);
     end
   end
+
+  // ===========================================================================
+  // Action and back-reporting tables
+  // ===========================================================================
+
+  fzo_dcpm_trib_back #(
+      .STS_NUM(STS_NUM)
+  ) u_back (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sdh_i       (sdh_i),
+      .init_busy_i (init_busy_q),
+      .init_addr_i (init_addr_q),
+      .pending_i   (pending_q),
+      .wb_valid_i  (op_valid_q1),
+      .wb_entry_i  (op_entry_q1),
+      .wb_ais_i    (update.act_ais),
+      .wb_class_i  (update.act_class),
+      .wb_rfi_i    (update.rfi),
+      .wb_rei_tag_i(update.rei_tag),
+      .tag_rd_i    (op_take),
+      .tag_entry_i (op_entry),
+      .tag_o       (take_tag),
+      .ais_valid_i (ais_valid_i),
+      .ais_entry_i (ais_entry_i),
+      .ais_o       (ais_o),
+      .req_valid_i (req_valid_i),
+      .req_take_i  (req_take_i),
+      .req_entry_i (req_entry_i),
+      .rsp_o       (rsp_o)
+  );
 
 endmodule

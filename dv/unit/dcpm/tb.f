@@ -10,6 +10,7 @@ rtl/dcpm/fzo_dcpm_path.sv
 rtl/dcpm/fzo_dcpm_prot.sv
 rtl/dcpm/fzo_dcpm_pm.sv
 rtl/dcpm/fzo_dcpm_back.sv
+rtl/dcpm/fzo_dcpm_trib_back.sv
 rtl/dcpm/fzo_dcpm_trib_lane.sv
 rtl/dcpm/fzo_dcpm_trib_find.sv
 rtl/dcpm/fzo_dcpm_trib.sv
