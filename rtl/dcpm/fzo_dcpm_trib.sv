@@ -249,7 +249,7 @@ module fzo_dcpm_trib
   // Sweep slots and protection grant
   // ===========================================================================
 
-  // Lane l sweeps in the cycle before its grant, so a sweep visit can always
+  // Lane l sweeps two cycles before its grant, so a sweep visit can always
   // send the event it finds.
   logic [LANE_W-1:0] token_q;
 
@@ -473,7 +473,7 @@ module fzo_dcpm_trib
         .host_issue_o     (lane_issue[l]),
         .host_done_o      (lane_done[l]),
         .host_rdata_o     (lane_rdata[l]),
-        .sweep_slot_i     (token_q + LANE_W'(1) == LANE_W'(l)),
+        .sweep_slot_i     (token_q + LANE_W'(2) == LANE_W'(l)),
         .grant_i          ((token_q == LANE_W'(l)) && !path_busy_i),
         .event_o          (lane_event[l]),
         .ais_valid_i      (ais_where_q1.ok),

@@ -328,129 +328,235 @@ module fzo_dcpm_trib_lane
   end
 
   // ===========================================================================
-  // Update
+  // Update, first stage: clear, second and block close, record
   // ===========================================================================
 
-  logic    [STATE_W-1:0] ram_rdata;
-  tstate_t               base;
-  tstate_t               word;
-  tstate_t               update;
-  logic    [ STAT_W-1:0] old_status;
-  logic    [ STAT_W-1:0] new_status;
-  logic    [ STAT_W-1:0] change_set;
-  logic                  cleared;
-  logic                  dropped;
-  logic                  event_valid;
-  logic                  last_valid_q;
-  logic    [ENTRY_W-1:0] last_entry_q;
-  tstate_t               last_word_q;
+  // The update runs in two stages after the read. The first owns every field
+  // of the word except the detector states, the status, the change bits and
+  // the values last sent, which the second stage owns. The action and
+  // back-reporting fields are final in the first stage and written to their
+  // tables from there, so lookups see a record as early as before. A visit of
+  // the entry in the second stage hands its first-stage word to the next
+  // visit of the same entry, and its whole word one cycle later, so a record
+  // for the same entry in consecutive cycles sees every earlier result.
+  logic      [STATE_W-1:0] ram_rdata;
+  tstate_t                 base1;
+  tstate_t                 word1;
+  logic                    cleared1;
+  logic                    dropped1;
+  logic      [        1:0] closed1;
+  logic                    pipe_hit1;
+  logic                    last_valid_q;
+  logic      [ENTRY_W-1:0] last_entry_q;
+  tstate_t                 last_word_q;
+  logic      [    RUN_W:0] step;
+  logic                    tag1;
 
-  // The RAM misses a write made in the cycle of the read, so the last write
-  // replaces the RAM data for the same entry.
-  assign base = (last_valid_q && (last_entry_q == op_entry_q1)) ? last_word_q : tstate_t'(ram_rdata);
-  assign old_status = {base.deg, base.exc, base.sd, base.sf, base.defect};
-
-  logic [RUN_W:0] step;
-  logic           take_tag;
+  logic                    op_valid_q2;
+  logic                    op_host_q2;
+  logic                    op_write_q2;
+  logic                    op_change_q2;
+  logic      [ STAT_W-1:0] op_clear_mask_q2;
+  logic      [ENTRY_W-1:0] op_entry_q2;
+  fzo_trib_t               op_trib_q2;
+  tstate_t                 word_q2;
+  logic      [ KEEP_W-1:0] old_defect_q2;
+  logic                    cleared_q2;
+  logic                    dropped_q2;
+  logic      [        1:0] closed_q2;
+  logic                    pipe_hit_q2;
 
   always_comb begin
-    word        = base;
-    step        = '0;
-    new_status  = '0;
-    event_valid = 1'b0;
-    update      = '0;
-    change_set  = '0;
-    cleared     = pending_q[op_entry_q1];
-    dropped     = 1'b0;
+    if (op_valid_q2 && (op_entry_q2 == op_entry_q1)) begin
+      pipe_hit1 = 1'b1;
+      base1     = word_q2;
+    end else if (last_valid_q && (last_entry_q == op_entry_q1)) begin
+      pipe_hit1 = 1'b0;
+      base1     = last_word_q;
+    end else begin
+      pipe_hit1 = 1'b0;
+      base1     = tstate_t'(ram_rdata);
+    end
+  end
+
+  always_comb begin
+    word1    = base1;
+    step     = '0;
+    cleared1 = pending_q[op_entry_q1];
+    dropped1 = 1'b0;
+    closed1  = '0;
 
     // channel clear
-    if (cleared) begin
-      word.defect    = '0;
-      word.prov      = '0;
-      word.present   = 1'b0;
-      word.seen      = 1'b0;
-      word.rdi_seen  = 1'b0;
-      word.rfi       = 1'b0;
-      word.rfi_run   = '0;
-      word.sdh_deg   = 1'b0;
-      word.deg_run   = '0;
-      word.ber_count = '0;
-      word.ber_sum   = '0;
-      word.ber_state = '0;
-      word.act_ais   = 1'b0;
-      word.act_class = '0;
-      word.rei_tag   = take_tag;
+    if (cleared1) begin
+      word1.defect    = '0;
+      word1.prov      = '0;
+      word1.present   = 1'b0;
+      word1.seen      = 1'b0;
+      word1.rdi_seen  = 1'b0;
+      word1.rfi       = 1'b0;
+      word1.rfi_run   = '0;
+      word1.sdh_deg   = 1'b0;
+      word1.deg_run   = '0;
+      word1.ber_count = '0;
+      word1.ber_sum   = '0;
+      word1.act_ais   = 1'b0;
+      word1.act_class = '0;
+      word1.rei_tag   = tag1;
     end
 
     // second close
-    if (word.sec_tag != op_sec_q1) begin
-      step = persist_step(word.deg_run, word.sdh_deg, word.ne_sec >= degthr_i, degm_i, degm_i);
-      {word.deg_run, word.sdh_deg} = step;
+    if (word1.sec_tag != op_sec_q1) begin
+      step = persist_step(word1.deg_run, word1.sdh_deg, word1.ne_sec >= degthr_i, degm_i, degm_i);
+      {word1.deg_run, word1.sdh_deg} = step;
       step = persist_step(
-        word.rfi_run,
-        word.rfi,
-        word.rdi_seen || rdi_level(
-          word.defect, word.prov.nim, sdh_i
+        word1.rfi_run,
+        word1.rfi,
+        word1.rdi_seen || rdi_level(
+          word1.defect, word1.prov.nim, sdh_i
         ),
         RFI_SET_SECONDS,
         RFI_CLEAR_SECONDS
       );
-      {word.rfi_run, word.rfi} = step;
-      if (word.present && !word.seen && line_live_i) begin
-        dropped      = 1'b1;
-        word.present = 1'b0;
-        word.defect  = '0;
-        word.rfi     = 1'b0;
-        word.rfi_run = '0;
+      {word1.rfi_run, word1.rfi} = step;
+      if (word1.present && !word1.seen && line_live_i) begin
+        dropped1      = 1'b1;
+        word1.present = 1'b0;
+        word1.defect  = '0;
+        word1.rfi     = 1'b0;
+        word1.rfi_run = '0;
       end
-      word.seen     = 1'b0;
-      word.rdi_seen = 1'b0;
-      word.ne_sec   = '0;
-      word.sec_tag  = op_sec_q1;
+      word1.seen     = 1'b0;
+      word1.rdi_seen = 1'b0;
+      word1.ne_sec   = '0;
+      word1.sec_tag  = op_sec_q1;
     end
 
-    // block close, dEXC in detector 0 and dDEG in detector 1
+    // block close, dEXC in detector 0 and dDEG in detector 1, judged next
     for (int d = 0; d < 2; d++) begin
-      if (word.block_tag[d] != op_block_q1[d]) begin
-        word.ber_sum[d] = ber_close(word.ber_sum[d], word.ber_count[d]);
-        word.ber_state[d] =
-            ber_judge(word.ber_sum[d], word.ber_state[d], ber_rule_i[d].set, ber_rule_i[d].clear);
-        word.ber_count[d] = '0;
-        word.block_tag[d] = op_block_q1[d];
+      if (word1.block_tag[d] != op_block_q1[d]) begin
+        closed1[d]         = 1'b1;
+        word1.ber_sum[d]   = ber_close(word1.ber_sum[d], word1.ber_count[d]);
+        word1.ber_count[d] = '0;
+        word1.block_tag[d] = op_block_q1[d];
       end
     end
 
     // record
     if (op_rec_q1 && !op_drop_q1) begin
-      word.defect   = rec_defect_q1;
-      word.prov     = rec_prov_q1;
-      word.present  = 1'b1;
-      word.seen     = 1'b1;
-      word.rdi_seen = word.rdi_seen || rdi_level(rec_defect_q1, rec_prov_q1.nim, sdh_i);
-      word.ne_sec   = add_sat(word.ne_sec, rec_ne_q1);
+      word1.defect   = rec_defect_q1;
+      word1.prov     = rec_prov_q1;
+      word1.present  = 1'b1;
+      word1.seen     = 1'b1;
+      word1.rdi_seen = word1.rdi_seen || rdi_level(rec_defect_q1, rec_prov_q1.nim, sdh_i);
+      word1.ne_sec   = add_sat(word1.ne_sec, rec_ne_q1);
       for (int d = 0; d < 2; d++) begin
-        word.ber_count[d] = ber_add(word.ber_count[d], rec_bip_q1);
+        word1.ber_count[d] = ber_add(word1.ber_count[d], rec_bip_q1);
       end
-      word.act_ais   = rec_ais_q1;
-      word.act_class = rec_class_q1;
+      word1.act_ais   = rec_ais_q1;
+      word1.act_class = rec_class_q1;
       if (rec_rei_q1) begin
-        word.rei_tag = !take_tag;
+        word1.rei_tag = !tag1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q2 <= 1'b0;
+    end else begin
+      op_valid_q2 <= op_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_host_q2       <= 1'b0;
+      op_write_q2      <= 1'b0;
+      op_change_q2     <= 1'b0;
+      op_clear_mask_q2 <= '0;
+      op_entry_q2      <= '0;
+      op_trib_q2       <= '0;
+      word_q2          <= '0;
+      old_defect_q2    <= '0;
+      cleared_q2       <= 1'b0;
+      dropped_q2       <= 1'b0;
+      closed_q2        <= '0;
+      pipe_hit_q2      <= 1'b0;
+    end else if (op_valid_q1) begin
+      op_host_q2       <= op_host_q1;
+      op_write_q2      <= op_write_q1;
+      op_change_q2     <= op_change_q1;
+      op_clear_mask_q2 <= op_clear_mask_q1;
+      op_entry_q2      <= op_entry_q1;
+      op_trib_q2       <= op_trib_q1;
+      word_q2          <= word1;
+      old_defect_q2    <= base1.defect;
+      cleared_q2       <= cleared1;
+      dropped_q2       <= dropped1;
+      closed_q2        <= closed1;
+      pipe_hit_q2      <= pipe_hit1;
+    end
+  end
+
+  // ===========================================================================
+  // Update, second stage: judgement, status, change bits, writeback
+  // ===========================================================================
+
+  tstate_t              base2;
+  tstate_t              update;
+  logic    [STAT_W-1:0] old_status;
+  logic    [STAT_W-1:0] new_status;
+  logic    [STAT_W-1:0] change_set;
+  logic                 event_valid;
+
+  // second-stage fields of the visit ahead of this one
+  always_comb begin
+    base2 = word_q2;
+    if (pipe_hit_q2) begin
+      base2.ber_state = last_word_q.ber_state;
+      base2.exc       = last_word_q.exc;
+      base2.deg       = last_word_q.deg;
+      base2.sf        = last_word_q.sf;
+      base2.sd        = last_word_q.sd;
+      base2.change    = last_word_q.change;
+      base2.sent_sf   = last_word_q.sent_sf;
+      base2.sent_sd   = last_word_q.sent_sd;
+    end
+  end
+
+  assign old_status = {base2.deg, base2.exc, base2.sd, base2.sf, old_defect_q2};
+
+  always_comb begin
+    update      = base2;
+    new_status  = '0;
+    event_valid = 1'b0;
+    change_set  = '0;
+
+    if (cleared_q2) begin
+      update.ber_state = '0;
+    end
+
+    for (int d = 0; d < 2; d++) begin
+      if (closed_q2[d]) begin
+        update.ber_state[d] = ber_judge(update.ber_sum[d], update.ber_state[d], ber_rule_i[d].set,
+                                        ber_rule_i[d].clear);
       end
     end
 
     // status
-    word.exc   = !sdh_i && word.ber_state[0];
-    word.deg   = sdh_i ? word.sdh_deg : word.ber_state[1];
-    word.sf    = word.present && (word.exc || signal_fail(word.defect, word.prov.nim, sdh_i));
-    word.sd    = word.present && word.deg;
-    new_status = {word.deg, word.exc, word.sd, word.sf, word.defect};
+    update.exc = !sdh_i && update.ber_state[0];
+    update.deg = sdh_i ? update.sdh_deg : update.ber_state[1];
+    update.sf = update.present &&
+        (update.exc || signal_fail(update.defect, update.prov.nim, sdh_i));
+    update.sd = update.present && update.deg;
+    new_status = {update.deg, update.exc, update.sd, update.sf, update.defect};
 
     // A clear or an age expiry takes the defects, SF and SD to 0 before the
     // record of the same visit, so a bit that falls and rises again in one
     // visit is still marked.
-    if (cleared) begin
+    if (cleared_q2) begin
       change_set = old_status | new_status;
-    end else if (dropped) begin
+    end else if (dropped_q2) begin
       change_set[STAT_W-3:0] = old_status[STAT_W-3:0] | new_status[STAT_W-3:0];
       change_set[STAT_W-1:STAT_W-2] = old_status[STAT_W-1:STAT_W-2] ^ new_status[STAT_W-1:STAT_W-2];
     end else begin
@@ -458,24 +564,23 @@ module fzo_dcpm_trib_lane
     end
 
     // change bits, a change in the cycle of its clear stays set
-    word.change = word.change & ~((op_host_q1 && op_write_q1 && op_change_q1) ? op_clear_mask_q1 : '0);
-    word.change = word.change | change_set;
+    update.change = update.change &
+        ~((op_host_q2 && op_write_q2 && op_change_q2) ? op_clear_mask_q2 : '0);
+    update.change = update.change | change_set;
 
     // protection event
-    event_valid = (word.sf != word.sent_sf) || (word.sd != word.sent_sd);
+    event_valid = (update.sf != update.sent_sf) || (update.sd != update.sent_sd);
     if (event_valid && grant_i) begin
-      word.sent_sf = word.sf;
-      word.sent_sd = word.sd;
+      update.sent_sf = update.sf;
+      update.sent_sd = update.sd;
     end
-
-    update = word;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
     end else begin
-      last_valid_q <= op_valid_q1;
+      last_valid_q <= op_valid_q2;
     end
   end
 
@@ -483,8 +588,8 @@ module fzo_dcpm_trib_lane
     if (!rst_n) begin
       last_entry_q <= '0;
       last_word_q  <= '0;
-    end else if (op_valid_q1) begin
-      last_entry_q <= op_entry_q1;
+    end else if (op_valid_q2) begin
+      last_entry_q <= op_entry_q2;
       last_word_q  <= update;
     end
   end
@@ -497,8 +602,8 @@ module fzo_dcpm_trib_lane
       .rd_en_i  (op_take),
       .rd_addr_i(op_entry),
       .rd_data_o(ram_rdata),
-      .wr_en_i  (init_busy_q || op_valid_q1),
-      .wr_addr_i(init_busy_q ? init_addr_q : op_entry_q1),
+      .wr_en_i  (init_busy_q || op_valid_q2),
+      .wr_addr_i(init_busy_q ? init_addr_q : op_entry_q2),
       .wr_data_i(init_busy_q ? '0 : update)
   );
 
@@ -508,9 +613,9 @@ module fzo_dcpm_trib_lane
 
   always_comb begin
     event_o       = '0;
-    event_o.valid = op_valid_q1 && event_valid && grant_i;
+    event_o.valid = op_valid_q2 && event_valid && grant_i;
     event_o.layer = LAYER_LP;
-    event_o.chan  = op_trib_q1;
+    event_o.chan  = op_trib_q2;
     event_o.sf    = update.sf;
     event_o.sd    = update.sd;
   end
@@ -520,9 +625,9 @@ module fzo_dcpm_trib_lane
       host_done_o  <= 1'b0;
       host_rdata_o <= '0;
     end else begin
-      host_done_o <= op_valid_q1 && op_host_q1;
-      if (op_valid_q1 && op_host_q1) begin
-        if (op_change_q1) begin
+      host_done_o <= op_valid_q2 && op_host_q2;
+      if (op_valid_q2 && op_host_q2) begin
+        if (op_change_q2) begin
           host_rdata_o <= 32'(update.change);
         end else begin
           host_rdata_o <= {
@@ -541,8 +646,8 @@ module fzo_dcpm_trib_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_o <= '0;
-    end else if (op_valid_q1) begin
-      leaf_o[op_entry_q1] <= |(update.change & mask_i);
+    end else if (op_valid_q2) begin
+      leaf_o[op_entry_q2] <= |(update.change & mask_i);
     end
   end
 
@@ -561,13 +666,13 @@ module fzo_dcpm_trib_lane
       .pending_i   (pending_q),
       .wb_valid_i  (op_valid_q1),
       .wb_entry_i  (op_entry_q1),
-      .wb_ais_i    (update.act_ais),
-      .wb_class_i  (update.act_class),
-      .wb_rfi_i    (update.rfi),
-      .wb_rei_tag_i(update.rei_tag),
+      .wb_ais_i    (word1.act_ais),
+      .wb_class_i  (word1.act_class),
+      .wb_rfi_i    (word1.rfi),
+      .wb_rei_tag_i(word1.rei_tag),
       .tag_rd_i    (op_take),
       .tag_entry_i (op_entry),
-      .tag_o       (take_tag),
+      .tag_o       (tag1),
       .ais_valid_i (ais_valid_i),
       .ais_entry_i (ais_entry_i),
       .ais_o       (ais_o),
