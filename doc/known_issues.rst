@@ -354,14 +354,27 @@ and result seen.
        generator sends the source V1 and V2 (mode ``PASS``, transmit
        specification, section 8.1), and the looped receiver reaches NORM
        on every tributary
-     - At the clean check (add frame 28) the receiver's record of
-       tributary 14 is in AIS (0x0000_0800) and tributaries 0 and 7 read
+     - At the clean check (add frame 36) the receiver's record of
+       tributary 14 is in AIS (0x0000_0800), tributaries 0 and 7 read
        status 0x0004_0000, and the far end finds an SPE of path 1 that
-       matches no add-side SPE. In the reset tests 832 or more tributaries
-       stay silent at the far end. The generator first found V1 and the
-       TU-3 H3 by the frame row, so only tributaries with V1 in frame row 0
-       passed. It now finds them by their marks, and these tests still fail
-       as described. The cause is not isolated
+       matches no add-side SPE. In the reset tests every tributary is still
+       silent at the far end at the first check. The design follows its
+       specification here and the checks come too early. In
+       ``top_tx_lo_loop_sonet`` the configuration writes end in add frame
+       4. Tributary 14 justifies in add frames 8, 24 and 40, so the transmit
+       interpreter accepts its pointer at the V2 of frame 21, and the
+       generator sends the source V1 and V2 unchanged from the V1 of frame
+       25. The first pointer after AIS-V carries the increment of frame 24,
+       so the far end accepts the pointer 0x028 only at far-end frame 44,
+       and the receiver's label filter needs 5 more V5 bytes. Tributary 0
+       is sent from frame 17 and accepted at frame 36. No byte that left
+       the generator differs from the transmit specification (section 8)
+       in this run. With the clean check moved to add frame 52
+       (``+lo_clean=52``) the far end sees every tributary in NORM with no
+       BIP-2 error, illegal pointer, label error or payload mismatch, the
+       error phase counts 1 errored block, 1 REI-V received and 1 sent,
+       and only the 111 checked tributaries accepted last still read
+       status 0x0004_0000 (no label accepted yet)
    * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
      - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
        tributary 2 from the start, BIP-2 and REI-V errors on every
