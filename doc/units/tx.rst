@@ -665,8 +665,11 @@ tributary becomes terminated is byte 0 of a message.
 Each tributary has two message buffers and a select bit. The datapath sends
 only the selected buffer. Software writes the 15 characters to the staging
 registers ``J2_MSG`` and then writes ``J2_COMMIT`` with the tributary. The
-commit computes the CRC-7 of the staged message, writes the whole message
-into the buffer that is not selected and marks a swap as pending. The next
+commit computes the CRC-7 of the staged message, reads the select bit of the
+tributary, writes the whole message into the buffer that is not selected and
+marks a swap as pending. From that read until the pending mark can be read
+back, the datapath takes no swap of the same tributary, so the commit never
+writes the buffer being sent. The next
 generated J2 byte that is byte 0 of a message takes the pending swap, so the
 new trace starts at a message boundary and every message sent carries the
 CRC-7 of its own 16 bytes. A second commit before the swap replaces the
@@ -780,8 +783,10 @@ acknowledged and ignored), and the request must be low in the cycle after
 ``ack``. A ``TRIB`` access waits for a cycle in which the lane reads no
 configuration (no V1, TU-3 H3 or V5 byte on that lane), at the latest the
 next idle cycle of the stream. A write is answered 2 cycles after that cycle
-and a read 3 cycles after it. A ``J2_COMMIT`` write never waits and is
-answered 6 cycles after ``req`` is first seen. A commit that names no
+and a read 3 cycles after it. A ``J2_COMMIT`` write is answered 6 cycles
+after ``req`` is first seen when its lane is free. The select read waits
+while a J2 byte of the lane reads J2 state, and the pending mark waits while
+one takes a swap, one cycle each. A commit that names no
 tributary answers with ``err`` and has no effect. The J2 buffers cannot be
 read back. Every access during the sweep is answered with ``err``.
 ``MARK_COUNT`` saturates at 65,535 and any write clears it. A write to
@@ -800,7 +805,8 @@ Memory                              Size per lane                    Kind
 ``TRIB`` configuration              1,536 x 16 bits                  ``fzo_ram_sp``
 Tributary records                   1,344 x 48 bits                  ``fzo_lane_mem``
 J2 message buffers                  5,376 x 64 bits                  ``fzo_ram_1r1w``
-Pending clear, swap and select      48 x 28 x 3 bits                 flops
+J2 swap and select                  1,344 x 2 bits                   ``fzo_ram_1r1w``
+Pending clears                      48 x 28 bits                     flops
 Justification counts                2 banks x 1,536 x 50 bits        ``fzo_cnt_table``
 ==================================  ===============================  ==================
 
@@ -813,10 +819,18 @@ read-modify-write in every valid cycle, and the next byte of the same
 tributary is at least ``W`` words away, so no read meets its own writeback.
 The configuration memory is addressed by ``32*(s div 4) + k``.
 
+The J2 swap and select bits of a tributary share the record address. A J2
+byte reads them in stage 2 and writes them in stage 3 when it takes a swap,
+and the trace read follows in stage 3. The pending clears stay in flops,
+one 28-bit vector per slot, because a clear sets the bits of 4, 28 or 84
+tributaries in one cycle. The decision of a V1 (TU-3 H3) reads and clears
+the bit of its own tributary only.
+
 After a core reset the J2 buffers are written with their reset message in
 ``28*STS_NUM`` cycles, and the configuration memory, the records and the
 count table are swept in the same time. ``init_busy_o`` is high meanwhile.
-The flops reset to 0 and every record to mode ``AIS``, so every tributary
+The pending clears reset to 0, the swap and select bits are swept to 0
+and every record to mode ``AIS``, so every tributary
 sends AIS-V until its first V1 (TU-3 H3).
 
 8.13 Verification
@@ -875,7 +889,8 @@ equality with the source in ``PASS`` and ``UNEQ`` spans, which the source's
 own pointers make legal, and checks the own pointer bytes against the
 values of section 8.3. It runs no far-end pointer interpreter, carries VT1.5
 only (so RFI-V of a VT2 or VT6 and the VT2 and VT6 sizes are not run), and
-makes every host change with the stream paused.
+makes every host change with the stream paused, so a commit that waits for
+its lane or meets a swap of its own tributary is not run.
 
 The stage alone was synthesized for ASAP7 in the 192-slot build
 (``make synth UNIT=fzo_tx_lpg``) and timed before placement at 384 MHz. The
@@ -888,7 +903,9 @@ registered in each lane, the CRC-7 is kept as one share per staging word,
 and the J2 read was moved to stage 2. The second run meets the clock with
 176,576 cells, 21,457 flops and 336 macros of 2,752,512 bits, a worst setup
 slack of 705 ps at the slow corner (count table read to write data) and a
-worst hold slack of 21 ps at the fast corner.
+worst hold slack of 21 ps at the fast corner. The J2 swap and select bits
+have since left the flops for their own memory, with the J2 trace read in
+stage 3, and the stage has not been synthesized again.
 
 8.14 Not built
 --------------

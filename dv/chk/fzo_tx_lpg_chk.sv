@@ -94,9 +94,33 @@ module fzo_tx_lpg_chk #(
       (32'(win_req.wdata[12:5]) < STS_NUM) && (32'(win_req.wdata[4:0]) < TRIB_PER_STS);
   assign reg_start = host_start && (win_req.addr[14:0] < 15'h0008);
 
-  // A J2 commit never waits for the stream
-  a_commit_latency :
-  assert property (commit_start |-> ##6 (win_rsp.ack && !win_rsp.err));
+  // A J2 commit takes 6 cycles and waits only for J2 bytes of its lane, at
+  // most one for each tributary of the lane
+  localparam int unsigned COMMIT_MIN = 6;
+  localparam int unsigned COMMIT_MAX = COMMIT_MIN + 2 * (STS_NUM / LANE_NUM) * TRIB_PER_STS;
+
+  logic        commit_busy_q;
+  int unsigned commit_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_busy_q <= 1'b0;
+      commit_wait_q <= 0;
+    end else if (commit_start) begin
+      commit_busy_q <= 1'b1;
+      commit_wait_q <= 1;
+    end else if (win_rsp.ack) begin
+      commit_busy_q <= 1'b0;
+    end else if (commit_busy_q) begin
+      commit_wait_q <= commit_wait_q + 1;
+    end
+  end
+
+  a_commit_min :
+  assert property (commit_busy_q && win_rsp.ack |-> (commit_wait_q >= COMMIT_MIN) && !win_rsp.err);
+
+  a_commit_max :
+  assert property (commit_busy_q |-> commit_wait_q <= COMMIT_MAX);
 
   a_reg_latency :
   assert property (reg_start |-> ##3 (win_rsp.ack && !win_rsp.err));

@@ -130,7 +130,8 @@ module fzo_tx_lpg
     HOST_DONE = 3'd3,
     HOST_ROW0 = 3'd4,
     HOST_ROW1 = 3'd5,
-    HOST_ARM  = 3'd6
+    HOST_ARM  = 3'd6,
+    HOST_SEL  = 3'd7
   } host_state_e;
 
   host_state_e                host_state_q;
@@ -189,8 +190,11 @@ module fzo_tx_lpg
   logic      [    WORD_AW-1:0] commit_word;
   logic      [     LANE_W-1:0] commit_lane;
   logic                        commit_ok;
-  logic      [   LANE_NUM-1:0] commit_clr;
-  logic      [   LANE_NUM-1:0] commit_set;
+  logic                        commit_exec;
+  logic                        commit_rd;
+  logic                        commit_lock;
+  logic      [   LANE_NUM-1:0] commit_rd_grant;
+  logic      [   LANE_NUM-1:0] commit_wr_grant;
   logic      [   LANE_NUM-1:0] commit_sel;
   logic                        commit_buf_q;
   logic                        trace_wr;
@@ -248,20 +252,18 @@ module fzo_tx_lpg
   // The commit word names the tributary as a TRIB offset, 32 * slot + k
   assign commit_lane = host_wdata_q[5+LANE_W-1:5];
   assign commit_word = WORD_AW'(host_wdata_q[12:5+LANE_W]);
-  assign commit_rec  = REC_AW'(32'(host_wdata_q[4:0]) * WORDS + 32'(commit_word));
-  assign commit_ok   = (32'(host_wdata_q[12:5]) < STS_NUM) && (32'(host_wdata_q[4:0]) < K_NUM);
+  assign commit_rec = REC_AW'(32'(host_wdata_q[4:0]) * WORDS + 32'(commit_word));
+  assign commit_ok = (32'(host_wdata_q[12:5]) < STS_NUM) && (32'(host_wdata_q[4:0]) < K_NUM);
 
-  always_comb begin
-    commit_clr = '0;
-    commit_set = '0;
-    if ((host_state_q == HOST_EXEC) && host_write_q && (host_addr_q == REG_J2_COMMIT) &&
-        commit_ok && !sweep_q) begin
-      commit_clr[commit_lane] = 1'b1;
-    end
-    if (host_state_q == HOST_ARM) begin
-      commit_set[commit_lane] = 1'b1;
-    end
-  end
+  // The commit reads the buffer select of the tributary, writes the other
+  // buffer and marks the swap. The lock holds the datapath swap of that
+  // tributary from the read until the mark can be seen by the next read.
+  assign commit_exec = (host_state_q == HOST_EXEC) && host_write_q &&
+      (host_addr_q == REG_J2_COMMIT) && commit_ok && !sweep_q;
+  assign commit_rd = commit_exec || (host_state_q == HOST_SEL);
+  assign commit_lock = commit_rd || (host_state_q == HOST_ROW0) || (host_state_q == HOST_ROW1) ||
+      (host_state_q == HOST_ARM) ||
+      ((host_state_q == HOST_DONE) && host_write_q && (host_addr_q == REG_J2_COMMIT));
 
   always_comb begin
     trace_wr      = sweep_q || (host_state_q == HOST_ROW0) || (host_state_q == HOST_ROW1);
@@ -293,41 +295,44 @@ module fzo_tx_lpg
         .STS_NUM(STS_NUM),
         .LANE   (l)
     ) u_lane (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .sdh_i          (cfg_glob_i.sdh),
-        .lpi_clr_i      (lpi_clr_i),
-        .hpi_clr_i      (hpi_clr_i),
-        .valid_i        (lpi_lpg_word_i.valid),
-        .word_idx_i     (lpi_lpg_word_i.word_idx),
-        .data_i         (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
-        .mark_i         (lpi_lpg_word_i.mark[l]),
-        .add_v1_i       (lpi_lpg_word_i.tx[l].add_v1),
-        .data_o         (lane_data[l]),
-        .req_o          (tx_dcpm_trib_req_o[l]),
-        .rsp_i          (dcpm_tx_trib_rsp_i[l]),
-        .cfg_busy_o     (lane_cfg_busy[l]),
-        .host_rd_i      (host_rd[l]),
-        .host_addr_i    (trib_addr),
-        .host_rdata_o   (host_rdata[l]),
-        .cfg_wr_i       (cfg_wr[l]),
-        .cfg_wr_addr_i  (trib_addr),
-        .cfg_wr_data_i  (host_wdata_q[CFG_W-1:0] & CFG_MASK),
-        .sweep_i        (sweep_q),
-        .sweep_addr_i   (sweep_addr_q[MEM_AW-1:0]),
-        .commit_clr_i   (commit_clr[l]),
-        .commit_set_i   (commit_set[l]),
-        .commit_word_i  (commit_word),
-        .commit_k_i     (host_wdata_q[4:0]),
-        .commit_sel_o   (commit_sel[l]),
-        .trace_wr_i     (trace_wr_lane[l]),
-        .trace_wr_addr_i(trace_wr_addr),
-        .trace_wr_data_i(trace_wr_data),
-        .rec_busy_o     (rec_busy[l]),
-        .mark_err_o     (lane_mark_err[l]),
-        .pj_valid_o     (pj_valid[l]),
-        .pj_entry_o     (pj_entry[l]),
-        .pj_count_o     (pj_count[l])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .sdh_i            (cfg_glob_i.sdh),
+        .lpi_clr_i        (lpi_clr_i),
+        .hpi_clr_i        (hpi_clr_i),
+        .valid_i          (lpi_lpg_word_i.valid),
+        .word_idx_i       (lpi_lpg_word_i.word_idx),
+        .data_i           (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
+        .mark_i           (lpi_lpg_word_i.mark[l]),
+        .add_v1_i         (lpi_lpg_word_i.tx[l].add_v1),
+        .data_o           (lane_data[l]),
+        .req_o            (tx_dcpm_trib_req_o[l]),
+        .rsp_i            (dcpm_tx_trib_rsp_i[l]),
+        .cfg_busy_o       (lane_cfg_busy[l]),
+        .host_rd_i        (host_rd[l]),
+        .host_addr_i      (trib_addr),
+        .host_rdata_o     (host_rdata[l]),
+        .cfg_wr_i         (cfg_wr[l]),
+        .cfg_wr_addr_i    (trib_addr),
+        .cfg_wr_data_i    (host_wdata_q[CFG_W-1:0] & CFG_MASK),
+        .sweep_i          (sweep_q),
+        .sweep_addr_i     (sweep_addr_q[MEM_AW-1:0]),
+        .commit_lock_i    (commit_lock && (commit_lane == LANE_W'(l))),
+        .commit_rec_i     (commit_rec),
+        .commit_rd_i      (commit_rd && (commit_lane == LANE_W'(l))),
+        .commit_rd_grant_o(commit_rd_grant[l]),
+        .commit_sel_o     (commit_sel[l]),
+        .commit_wr_i      ((host_state_q == HOST_ARM) && (commit_lane == LANE_W'(l))),
+        .commit_wr_sel_i  (!commit_buf_q),
+        .commit_wr_grant_o(commit_wr_grant[l]),
+        .trace_wr_i       (trace_wr_lane[l]),
+        .trace_wr_addr_i  (trace_wr_addr),
+        .trace_wr_data_i  (trace_wr_data),
+        .rec_busy_o       (rec_busy[l]),
+        .mark_err_o       (lane_mark_err[l]),
+        .pj_valid_o       (pj_valid[l]),
+        .pj_entry_o       (pj_entry[l]),
+        .pj_count_o       (pj_count[l])
     );
   end
 
@@ -528,9 +533,15 @@ module fzo_tx_lpg
             rdata_q      <= '0;
             host_state_q <= HOST_DONE;
           end else if (host_write_q && (host_addr_q == REG_J2_COMMIT)) begin
-            err_q        <= !commit_ok;
-            rdata_q      <= '0;
-            host_state_q <= commit_ok ? HOST_ROW0 : HOST_DONE;
+            err_q   <= !commit_ok;
+            rdata_q <= '0;
+            if (!commit_ok) begin
+              host_state_q <= HOST_DONE;
+            end else if (commit_rd_grant[commit_lane]) begin
+              host_state_q <= HOST_ROW0;
+            end else begin
+              host_state_q <= HOST_SEL;
+            end
           end else if (pjc_sel && host_write_q) begin
             err_q        <= 1'b0;
             rdata_q      <= '0;
@@ -545,6 +556,11 @@ module fzo_tx_lpg
             host_state_q <= HOST_READ;
           end
         end
+        HOST_SEL: begin
+          if (commit_rd_grant[commit_lane]) begin
+            host_state_q <= HOST_ROW0;
+          end
+        end
         HOST_ROW0: begin
           commit_buf_q <= !commit_sel[commit_lane];
           host_state_q <= HOST_ROW1;
@@ -553,7 +569,9 @@ module fzo_tx_lpg
           host_state_q <= HOST_ARM;
         end
         HOST_ARM: begin
-          host_state_q <= HOST_DONE;
+          if (commit_wr_grant[commit_lane]) begin
+            host_state_q <= HOST_DONE;
+          end
         end
         HOST_READ: begin
           err_q        <= 1'b0;

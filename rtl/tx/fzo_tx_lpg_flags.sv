@@ -1,5 +1,5 @@
 // =============================================================================
-// fzo_tx_lpg_flags.sv : posted clears and J2 buffer selects
+// fzo_tx_lpg_flags.sv : posted structure clears of one lane
 // =============================================================================
 
 module fzo_tx_lpg_flags
@@ -22,33 +22,19 @@ module fzo_tx_lpg_flags
     output logic               pend_o,
     input  logic               take_i,
     input  logic [WORD_AW-1:0] take_word_i,
-    input  logic [        4:0] take_k_i,
-
-    // J2 select of the cycle-1 tributary and its swap
-    output logic swap_pend_o,
-    output logic sel_o,
-    input  logic swap_i,
-
-    // commit sequence
-    input  logic               commit_clr_i,
-    input  logic               commit_set_i,
-    input  logic [WORD_AW-1:0] commit_word_i,
-    input  logic [        4:0] commit_k_i,
-    output logic               commit_sel_o
+    input  logic [        4:0] take_k_i
 );
 
   localparam int unsigned K_NUM = TRIB_PER_STS;
   localparam int unsigned STS3_WORDS = WORDS / 3;
 
-  logic [K_NUM-1:0]            pend_q  [WORDS];
-  logic [K_NUM-1:0]            swap_q  [WORDS];
-  logic [K_NUM-1:0]            sel_q   [WORDS];
+  // A clear marks up to 84 tributaries in one cycle, so these bits stay in
+  // flops, one vector of a slot's tributaries per word
+  logic [K_NUM-1:0] pend_q[WORDS];
 
   // ===========================================================================
   // Clear decode
   // ===========================================================================
-
-  logic [WORDS-1:0][K_NUM-1:0] clr_hit;
 
   function automatic logic [K_NUM-1:0] clr_mask(fzo_clr_kind_e kind, logic [2:0] group);
     logic [K_NUM-1:0] mask;
@@ -65,60 +51,61 @@ module fzo_tx_lpg_flags
     return mask;
   endfunction
 
+  logic               lpi_hit;
+  logic [WORD_AW-1:0] lpi_word;
+  logic [  K_NUM-1:0] lpi_mask;
+  logic               hpi_hit;
+  logic               hpi_sts3;
+  logic [WORD_AW-1:0] hpi_word;
+  logic [  K_NUM-1:0] hpi_mask;
+  logic [  K_NUM-1:0] take_mask;
+
+  assign lpi_hit   = lpi_clr_i.valid && (32'(lpi_clr_i.slot) % LANE_NUM == LANE);
+  assign lpi_word  = WORD_AW'(32'(lpi_clr_i.slot) / LANE_NUM);
+  assign lpi_mask  = clr_mask(lpi_clr_i.kind, lpi_clr_i.group);
+
+  // CLR_STS3 names the group's first slot and covers its three members
+  assign hpi_sts3  = hpi_clr_i.kind == CLR_STS3;
+  assign hpi_hit   = hpi_clr_i.valid && (32'(hpi_clr_i.slot) % LANE_NUM == LANE);
+  assign hpi_word  = WORD_AW'(32'(hpi_clr_i.slot) / LANE_NUM);
+  assign hpi_mask  = hpi_sts3 ? '1 : clr_mask(hpi_clr_i.kind, hpi_clr_i.group);
+
+  assign take_mask = take_i ? K_NUM'(1) << take_k_i : '0;
+
+  // ===========================================================================
+  // Flag file
+  // ===========================================================================
+
+  logic [WORDS-1:0][K_NUM-1:0] pend_set;
+  logic [WORDS-1:0]            pend_en;
+
   always_comb begin
-    clr_hit = '0;
     for (int w = 0; w < WORDS; w++) begin
-      if (lpi_clr_i.valid && (32'(lpi_clr_i.slot) == 4 * w + LANE)) begin
-        clr_hit[w] = clr_hit[w] | clr_mask(lpi_clr_i.kind, lpi_clr_i.group);
+      pend_set[w] = '0;
+      if (lpi_hit && 32'(lpi_word) == w) begin
+        pend_set[w] = pend_set[w] | lpi_mask;
       end
-      if (hpi_clr_i.valid && (hpi_clr_i.kind == CLR_STS3)) begin
-        for (int r = 0; r < 3; r++) begin
-          if (32'(hpi_clr_i.slot) + r * STS3_WORDS * 4 == 4 * w + LANE) begin
-            clr_hit[w] = '1;
-          end
-        end
-      end else if (hpi_clr_i.valid && (32'(hpi_clr_i.slot) == 4 * w + LANE)) begin
-        clr_hit[w] = clr_hit[w] | clr_mask(hpi_clr_i.kind, hpi_clr_i.group);
+      if (hpi_hit && (32'(hpi_word) == w || (hpi_sts3 && (32'(hpi_word) + STS3_WORDS == w ||
+          32'(hpi_word) + 2 * STS3_WORDS == w)))) begin
+        pend_set[w] = pend_set[w] | hpi_mask;
       end
+      pend_en[w] = (pend_set[w] != '0) || (take_i && 32'(take_word_i) == w);
     end
   end
 
-  // ===========================================================================
-  // Flag files
-  // ===========================================================================
+  assign pend_o = pend_q[rd_word_i][rd_k_i];
 
-  assign pend_o       = pend_q[rd_word_i][rd_k_i];
-  assign swap_pend_o  = swap_q[take_word_i][take_k_i];
-  assign sel_o        = sel_q[take_word_i][take_k_i];
-  assign commit_sel_o = sel_q[commit_word_i][commit_k_i];
-
-  // A datapath swap and a commit clear may meet, and both leave the swap clear
+  // A clear and a take of the same tributary leave the clear pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int w = 0; w < WORDS; w++) begin
         pend_q[w] <= '0;
-        swap_q[w] <= '0;
-        sel_q[w]  <= '0;
       end
     end else begin
       for (int w = 0; w < WORDS; w++) begin
-        for (int i = 0; i < K_NUM; i++) begin
-          if (clr_hit[w][i]) begin
-            pend_q[w][i] <= 1'b1;
-          end else if (take_i && (32'(take_word_i) == w) && (32'(take_k_i) == i)) begin
-            pend_q[w][i] <= 1'b0;
-          end
+        if (pend_en[w]) begin
+          pend_q[w] <= pend_set[w] | (pend_q[w] & ~((32'(take_word_i) == w) ? take_mask : '0));
         end
-      end
-
-      if (swap_i) begin
-        swap_q[take_word_i][take_k_i] <= 1'b0;
-        sel_q[take_word_i][take_k_i]  <= !sel_q[take_word_i][take_k_i];
-      end
-      if (commit_clr_i) begin
-        swap_q[commit_word_i][commit_k_i] <= 1'b0;
-      end else if (commit_set_i) begin
-        swap_q[commit_word_i][commit_k_i] <= 1'b1;
       end
     end
   end

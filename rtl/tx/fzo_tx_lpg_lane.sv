@@ -50,11 +50,14 @@ module fzo_tx_lpg_lane
     input  logic [MEM_AW-1:0] sweep_addr_i,
 
     // J2 message commit
-    input  logic                   commit_clr_i,
-    input  logic                   commit_set_i,
-    input  logic [    WORD_AW-1:0] commit_word_i,
-    input  logic [            4:0] commit_k_i,
+    input  logic                   commit_lock_i,
+    input  logic [     REC_AW-1:0] commit_rec_i,
+    input  logic                   commit_rd_i,
+    output logic                   commit_rd_grant_o,
     output logic                   commit_sel_o,
+    input  logic                   commit_wr_i,
+    input  logic                   commit_wr_sel_i,
+    output logic                   commit_wr_grant_o,
     input  logic                   trace_wr_i,
     input  logic [   TRACE_AW-1:0] trace_wr_addr_i,
     input  logic [TRACE_ROW_W-1:0] trace_wr_data_i,
@@ -127,6 +130,12 @@ module fzo_tx_lpg_lane
   } lpg_rec_t;
 
   localparam int unsigned REC_W = $bits(lpg_rec_t);
+
+  // J2 buffer state of one tributary
+  typedef struct packed {
+    logic swap;
+    logic sel;
+  } lpg_j2_t;
 
   typedef struct packed {
     logic              valid;
@@ -204,8 +213,6 @@ module fzo_tx_lpg_lane
   logic                    dp_rd;
   logic                    lm_busy;
   logic                    pend;
-  logic                    swap_pend;
-  logic                    sel_old;
 
   assign slot      = fzo_slot_t'({word_idx_i, LANE_W'(LANE)});
   assign trib_base = fzo_trib_t'(slot) * fzo_trib_t'(K_NUM);
@@ -316,27 +323,24 @@ module fzo_tx_lpg_lane
   // Stage 1, mode decision, record update and byte substitution
   // ===========================================================================
 
-  lpg_byte_t                byte_q1;
-  lpg_rec_t                 rec_q1;
-  lpg_rec_t                 rec_next;
-  lpg_mode_e                mode_new;
-  lpg_mode_e                mode_q1;
-  logic                     src_ok;
-  logic                     own_v5;
-  logic                     restart;
-  logic                     acc_byte;
-  logic      [         8:0] vc_pos;
-  logic      [         8:0] step;
-  logic                     j2;
-  logic                     k4;
-  logic                     poh_send;
-  logic                     swap;
-  logic                     sel_q1;
-  logic      [TRACE_AW-1:0] trace_rd_addr;
-  fzo_byte_t                data_sub;
-  logic                     gen_v5;
-  logic                     term_v5;
-  logic                     mark_err;
+  lpg_byte_t       byte_q1;
+  lpg_rec_t        rec_q1;
+  lpg_rec_t        rec_next;
+  lpg_mode_e       mode_new;
+  lpg_mode_e       mode_q1;
+  logic            src_ok;
+  logic            own_v5;
+  logic            restart;
+  logic            acc_byte;
+  logic      [8:0] vc_pos;
+  logic      [8:0] step;
+  logic            j2;
+  logic            k4;
+  logic            poh_send;
+  fzo_byte_t       data_sub;
+  logic            gen_v5;
+  logic            term_v5;
+  logic            mark_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,11 +390,6 @@ module fzo_tx_lpg_lane
   assign k4 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) &&
       (vc_pos == 9'(3 * step));
   assign poh_send = rec_q1.poh_gen && (mode_q1 == MODE_PASS) && src_ok;
-
-  // A committed message is taken at the start of the next message sent
-  assign swap = j2 && poh_send && (rec_q1.j2_pos == '0) && swap_pend;
-  assign sel_q1 = sel_old ^ swap;
-  assign trace_rd_addr = {byte_q1.rec, sel_q1, rec_q1.j2_pos[3]};
 
   always_comb begin
     rec_next = rec_q1;
@@ -460,54 +459,174 @@ module fzo_tx_lpg_lane
       src_ok && (byte_q1.add_v1 != byte_q1.v1);
 
   // ===========================================================================
-  // Posted clears and J2 buffer selects
+  // Posted clears
   // ===========================================================================
 
   fzo_tx_lpg_flags #(
       .STS_NUM(STS_NUM),
       .LANE   (LANE)
   ) u_flags (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lpi_clr_i    (lpi_clr_i),
-      .hpi_clr_i    (hpi_clr_i),
-      .rd_word_i    (word),
-      .rd_k_i       (k),
-      .pend_o       (pend),
-      .take_i       (byte_q1.decide),
-      .take_word_i  (byte_q1.entry[MEM_AW-1:5]),
-      .take_k_i     (byte_q1.entry[4:0]),
-      .swap_pend_o  (swap_pend),
-      .sel_o        (sel_old),
-      .swap_i       (swap),
-      .commit_clr_i (commit_clr_i),
-      .commit_set_i (commit_set_i),
-      .commit_word_i(commit_word_i),
-      .commit_k_i   (commit_k_i),
-      .commit_sel_o (commit_sel_o)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lpi_clr_i  (lpi_clr_i),
+      .hpi_clr_i  (hpi_clr_i),
+      .rd_word_i  (word),
+      .rd_k_i     (k),
+      .pend_o     (pend),
+      .take_i     (byte_q1.decide),
+      .take_word_i(byte_q1.entry[MEM_AW-1:5]),
+      .take_k_i   (byte_q1.entry[4:0])
+  );
+
+  // ===========================================================================
+  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
+  // ===========================================================================
+
+  lpg_byte_t [PIPE-1:2] byte_q;
+  lpg_rec_t  [PIPE-1:2] rec_q;
+  logic      [PIPE-1:2] term_q;
+  logic      [PIPE-1:2] gen_q;
+  logic      [PIPE-1:2] restart_q;
+  logic      [PIPE-1:2] acc_q;
+  lpg_cfg_t  [PIPE-1:2] cfg_q;
+  logic                 j2_q2;
+  logic                 j2_first_q2;
+  logic                 j2_half_q2;
+  logic      [     2:0] j2_col_q2;
+  logic                 j2_q3;
+  logic                 j2_first_q3;
+  logic                 j2_half_q3;
+  logic      [     2:0] j2_col_q3;
+  logic                 j2_q4;
+  logic      [     2:0] j2_col_q4;
+  fzo_byte_t            j2_byte;
+  fzo_byte_t            data_q2;
+  fzo_byte_t            data_q3;
+  fzo_byte_t            data_q4;
+  fzo_byte_t            data_out;
+  fzo_byte_t            data_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_q      <= '0;
+      rec_q       <= '0;
+      term_q      <= '0;
+      gen_q       <= '0;
+      restart_q   <= '0;
+      acc_q       <= '0;
+      cfg_q       <= '0;
+      j2_q2       <= 1'b0;
+      j2_first_q2 <= 1'b0;
+      j2_half_q2  <= 1'b0;
+      j2_col_q2   <= '0;
+      j2_q3       <= 1'b0;
+      j2_first_q3 <= 1'b0;
+      j2_half_q3  <= 1'b0;
+      j2_col_q3   <= '0;
+      j2_q4       <= 1'b0;
+      j2_col_q4   <= '0;
+      data_q2     <= '0;
+      data_q3     <= '0;
+      data_q4     <= '0;
+      data_q5     <= '0;
+    end else begin
+      byte_q[2]    <= byte_q1;
+      rec_q[2]     <= rec_next;
+      term_q[2]    <= term_v5;
+      gen_q[2]     <= gen_v5;
+      restart_q[2] <= restart;
+      acc_q[2]     <= acc_byte;
+      cfg_q[2]     <= cfg_q1;
+      j2_q2        <= j2 && poh_send;
+      j2_first_q2  <= rec_q1.j2_pos == '0;
+      j2_half_q2   <= rec_q1.j2_pos[3];
+      j2_col_q2    <= rec_q1.j2_pos[2:0];
+      for (int i = 3; i < PIPE; i++) begin
+        byte_q[i]    <= byte_q[i-1];
+        rec_q[i]     <= rec_q[i-1];
+        term_q[i]    <= term_q[i-1];
+        gen_q[i]     <= gen_q[i-1];
+        restart_q[i] <= restart_q[i-1];
+        acc_q[i]     <= acc_q[i-1];
+        cfg_q[i]     <= cfg_q[i-1];
+      end
+      data_q2     <= data_sub;
+      j2_q3       <= j2_q2;
+      j2_first_q3 <= j2_first_q2;
+      j2_half_q3  <= j2_half_q2;
+      j2_col_q3   <= j2_col_q2;
+      j2_q4       <= j2_q3;
+      j2_col_q4   <= j2_col_q3;
+      data_q3     <= data_q2;
+      data_q4     <= data_q3;
+      data_q5     <= data_out;
+    end
+  end
+
+  // ===========================================================================
+  // J2 buffer state, read in stage 2 and written in stage 3
+  // ===========================================================================
+
+  lpg_j2_t              j2_state_q3;
+  logic                 j2_swap;
+  logic                 j2_sel;
+  logic                 j2_locked;
+  logic                 j2_rd;
+  logic    [REC_AW-1:0] j2_rd_addr;
+  logic                 j2_wr;
+  logic    [REC_AW-1:0] j2_wr_addr;
+  lpg_j2_t              j2_wr_data;
+
+  // The host reads and writes only in cycles the datapath leaves free
+  assign commit_rd_grant_o = commit_rd_i && !j2_q2 && !sweep_i;
+  assign j2_rd             = j2_q2 || commit_rd_grant_o;
+  assign j2_rd_addr        = j2_q2 ? byte_q[2].rec : commit_rec_i;
+  assign commit_sel_o      = j2_state_q3.sel;
+
+  // A committed message is taken at the start of the next message sent. The
+  // swap waits while the host commits to the same tributary, because the
+  // host writes the buffer that it read as not selected.
+  assign j2_locked         = commit_lock_i && (commit_rec_i == byte_q[3].rec);
+  assign j2_swap           = j2_q3 && j2_first_q3 && j2_state_q3.swap && !j2_locked;
+  assign j2_sel            = j2_state_q3.sel ^ j2_swap;
+
+  assign commit_wr_grant_o = commit_wr_i && !j2_swap && !sweep_i;
+
+  always_comb begin
+    j2_wr      = 1'b0;
+    j2_wr_addr = byte_q[3].rec;
+    j2_wr_data = '{swap: 1'b0, sel: j2_sel};
+    if (sweep_i) begin
+      j2_wr      = 32'(sweep_addr_i) < REC_DEPTH;
+      j2_wr_addr = REC_AW'(sweep_addr_i);
+      j2_wr_data = '0;
+    end else if (j2_swap) begin
+      j2_wr = 1'b1;
+    end else if (commit_wr_grant_o) begin
+      j2_wr      = 1'b1;
+      j2_wr_addr = commit_rec_i;
+      j2_wr_data = '{swap: 1'b1, sel: commit_wr_sel_i};
+    end
+  end
+
+  fzo_ram_1r1w #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH($bits(lpg_j2_t))
+  ) u_j2_state_ram (
+      .clk      (clk),
+      .rd_en_i  (j2_rd),
+      .rd_addr_i(j2_rd_addr),
+      .rd_data_o(j2_state_q3),
+      .wr_en_i  (j2_wr),
+      .wr_addr_i(j2_wr_addr),
+      .wr_data_i(j2_wr_data)
   );
 
   // ===========================================================================
   // J2 trace memory
   // ===========================================================================
 
-  logic [TRACE_ROW_W-1:0] trace_row_q3;
-  logic                   trace_rd_q2;
-  logic [   TRACE_AW-1:0] trace_rd_addr_q2;
-
-  // The read is issued from stage 2 to keep the record logic off the
-  // macro address pins
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trace_rd_q2      <= 1'b0;
-      trace_rd_addr_q2 <= '0;
-    end else begin
-      trace_rd_q2 <= j2;
-      if (j2) begin
-        trace_rd_addr_q2 <= trace_rd_addr;
-      end
-    end
-  end
+  logic [TRACE_ROW_W-1:0] trace_row_q4;
 
   logic                   trace_wr_q;
   logic [   TRACE_AW-1:0] trace_wr_addr_q;
@@ -536,83 +655,16 @@ module fzo_tx_lpg_lane
       .WIDTH(TRACE_ROW_W)
   ) u_trace_ram (
       .clk      (clk),
-      .rd_en_i  (trace_rd_q2),
-      .rd_addr_i(trace_rd_addr_q2),
-      .rd_data_o(trace_row_q3),
+      .rd_en_i  (j2_q3),
+      .rd_addr_i({byte_q[3].rec, j2_sel, j2_half_q3}),
+      .rd_data_o(trace_row_q4),
       .wr_en_i  (trace_wr_q),
       .wr_addr_i(trace_wr_addr_q),
       .wr_data_i(trace_wr_data_q)
   );
 
-  // ===========================================================================
-  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
-  // ===========================================================================
-
-  lpg_byte_t [PIPE-1:2] byte_q;
-  lpg_rec_t  [PIPE-1:2] rec_q;
-  logic      [PIPE-1:2] term_q;
-  logic      [PIPE-1:2] gen_q;
-  logic      [PIPE-1:2] restart_q;
-  logic      [PIPE-1:2] acc_q;
-  lpg_cfg_t  [PIPE-1:2] cfg_q;
-  logic                 j2_q2;
-  logic      [     2:0] j2_col_q2;
-  logic                 j2_q3;
-  logic      [     2:0] j2_col_q3;
-  fzo_byte_t            j2_byte;
-  fzo_byte_t            data_q2;
-  fzo_byte_t            data_q3;
-  fzo_byte_t            data_q4;
-  fzo_byte_t            data_out;
-  fzo_byte_t            data_q5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      byte_q    <= '0;
-      rec_q     <= '0;
-      term_q    <= '0;
-      gen_q     <= '0;
-      restart_q <= '0;
-      acc_q     <= '0;
-      cfg_q     <= '0;
-      j2_q2     <= 1'b0;
-      j2_col_q2 <= '0;
-      j2_q3     <= 1'b0;
-      j2_col_q3 <= '0;
-      data_q2   <= '0;
-      data_q3   <= '0;
-      data_q4   <= '0;
-      data_q5   <= '0;
-    end else begin
-      byte_q[2]    <= byte_q1;
-      rec_q[2]     <= rec_next;
-      term_q[2]    <= term_v5;
-      gen_q[2]     <= gen_v5;
-      restart_q[2] <= restart;
-      acc_q[2]     <= acc_byte;
-      cfg_q[2]     <= cfg_q1;
-      j2_q2        <= j2 && poh_send;
-      j2_col_q2    <= rec_q1.j2_pos[2:0];
-      for (int i = 3; i < PIPE; i++) begin
-        byte_q[i]    <= byte_q[i-1];
-        rec_q[i]     <= rec_q[i-1];
-        term_q[i]    <= term_q[i-1];
-        gen_q[i]     <= gen_q[i-1];
-        restart_q[i] <= restart_q[i-1];
-        acc_q[i]     <= acc_q[i-1];
-        cfg_q[i]     <= cfg_q[i-1];
-      end
-      data_q2   <= data_sub;
-      j2_q3     <= j2_q2;
-      j2_col_q3 <= j2_col_q2;
-      data_q3   <= data_q2;
-      data_q4   <= j2_q3 ? j2_byte : data_q3;
-      data_q5   <= data_out;
-    end
-  end
-
   // Row byte b sits in bits 8b+7:8b
-  assign j2_byte = trace_row_q3[8*j2_col_q3+:8];
+  assign j2_byte = trace_row_q4[8*j2_col_q4+:8];
 
   // Request one cycle after the configuration read, answered in stage 4
   assign req_o   = '{valid: term_q[2], take: term_q[2], chan: byte_q[2].trib};
@@ -659,7 +711,7 @@ module fzo_tx_lpg_lane
   assign rfi_out = rsp_i.rfi && (rec_q4.size == SIZE_VT15);
 
   always_comb begin
-    data_out = data_q4;
+    data_out = j2_q4 ? j2_byte : data_q4;
     if (term_q[PIPE-1]) begin
       data_out = {rec_q4.bip, rsp_i.rei != '0, rfi_out, cfg_q[PIPE-1].low.label, rdi_out};
     end else if (gen_q[PIPE-1]) begin
