@@ -515,9 +515,9 @@ Justification count table      4 lanes x 2 banks x 48 x 50 bits (flops)
 ``fzo_tx_lpg`` sits between the low-order interpreter instance and
 ``fzo_tx_hptr`` and is present only with ``LO_EN = 1``. It works on the marks
 that the instance sets on the add stream (``vbyte``, ``vbyte_idx``,
-``vt_spe``, ``lo_start``, ``lopoh``, ``trib``, ``lo_ptr_state``,
-``lo_srv_fail``), so the tributary structure is the instance's ``SLOT``
-provisioning in sub-window 2. A byte belongs to a tributary when its
+``vt_spe``, ``lo_start``, ``lopoh``, ``lo_type``, ``trib``,
+``lo_ptr_state``, ``lo_srv_fail``), so the tributary structure is the
+instance's ``SLOT`` provisioning in sub-window 2. A byte belongs to a tributary when its
 ``lo_ptr_state`` is not ``PTR_INIT``. The latency is 5 cycles for every word,
 valid or not, so the stage adds 5 cycles to the chain of section 3.1.
 
@@ -525,8 +525,8 @@ At the V1 byte of every VT tributary the stage decides the mode of the
 tributary from that V1 to the byte before its next V1, so one decision covers
 V1, V2 and the whole pointer frame that starts at V2. The modes are tried in
 the order of the following table. ``src_ok`` is ``lo_srv_fail`` of the V1 byte
-inverted, ``restruct`` is a clear posted for the tributary since its last
-V1 (section 8.9), and ``size`` is the VC size of section 8.4.
+inverted, and ``restruct`` is a clear posted for the tributary since its
+last V1 (section 8.9).
 
 ====  ========  ==========================================  ==============================
 Ord   Mode      Condition                                   V1 and V2 sent
@@ -534,10 +534,9 @@ Ord   Mode      Condition                                   V1 and V2 sent
 1     ``AIS``   ``restruct``                                All ones
 2     ``AIS``   ``FORCE_AIS``                               All ones
 3     ``UNEQ``  ``FORCE_UNEQ`` and ``src_ok``               Source V1 and V2 unchanged
-4     ``OWN``   ``FORCE_UNEQ`` and ``size`` known           Own pointer (section 8.3)
-5     ``AIS``   ``FORCE_UNEQ``                              All ones
-6     ``AIS``   not ``src_ok``                              All ones
-7     ``PASS``  otherwise                                   Source V1 and V2 unchanged
+4     ``OWN``   ``FORCE_UNEQ``                              Own pointer (section 8.3)
+5     ``AIS``   not ``src_ok``                              All ones
+6     ``PASS``  otherwise                                   Source V1 and V2 unchanged
 ====  ========  ==========================================  ==============================
 
 A source pointer never follows the own pointer directly, for the reason
@@ -590,30 +589,29 @@ byte of the tributary after V2. V1 is ``0110 SS 00`` with the SS bits of the
 size (11 for VT1.5, 10 for VT2, 00 for VT6) and V2 is ``0x00``. V3 and V4 are
 0 and no justification is ever sent. The BIP-2 runs over every tributary
 byte other than V1 to V4, from one own V5 to the next. The first own V5
-covers the bytes sent since the last V5 before the span. A tributary whose
-size is not known yet is sent as AIS-V instead (order 5).
+covers the bytes sent since the last V5 before the span.
 
 8.4 VC size and path overhead positions
 ---------------------------------------
 
-The stage counts the tributary bytes between two V bytes of a VT
-(``vbyte`` in row 0). That count is the same in every frame, whatever the
-pointer does, and gives the size of the tributary at each V byte, as listed
-in the following table. Any other count gives size 0 (unknown). After a
-reset the size is known from the second V byte of the tributary on.
+The size of a tributary comes with every byte in its ``lo_type`` mark, which
+the interpreter instance sets from its provisioning, so it is known from the
+first byte after a reset or a structure change. The sizes and the step N of
+the path overhead places are listed in the following table.
 
-=====  ===============  ============  =========
-Size   Tributary        Bytes         Step N
-=====  ===============  ============  =========
-1      VT1.5 / TU-11    26            26
-2      VT2 / TU-12      35            35
-3      VT6 / TU-2       107           107
-=====  ===============  ============  =========
+=====  ================  ===============  =========
+Size   ``lo_type``       Tributary        Step N
+=====  ================  ===============  =========
+1      ``TRIB_VT15``     VT1.5 / TU-11    26
+2      ``TRIB_VT2``      VT2 / TU-12      35
+3      ``TRIB_VT6``      VT6 / TU-2       107
+=====  ================  ===============  =========
 
 The path overhead bytes are found by their place in the VC, counted in
 ``vt_spe`` bytes from V5 (place 0). J2 is at place N, N2 (Z6) at 2N and
-K4 (Z7) at 3N. A tributary has J2 and K4 bytes only once a V5 has been seen
-and its size is known. N2 always passes from the add bus.
+K4 (Z7) at 3N. A tributary has J2 and K4 bytes only once a V5 has been seen.
+N2 always passes from the add bus. A byte marked ``TRIB_TU3`` belongs to a
+TU-3, whose only V byte is its H3.
 
 8.5 V5 of a terminated tributary
 --------------------------------
@@ -803,7 +801,7 @@ default build. ``W`` is ``STS_NUM/4``, and ``t = 28*s + k`` lives in lane
 Memory                              Size per lane                    Kind
 ==================================  ===============================  ==================
 ``TRIB`` configuration              1,536 x 16 bits                  ``fzo_ram_sp``
-Tributary records                   1,344 x 48 bits                  ``fzo_lane_mem``
+Tributary records                   1,344 x 40 bits                  ``fzo_lane_mem``
 J2 message buffers                  5,376 x 64 bits                  ``fzo_ram_1r1w``
 J2 swap and select                  1,344 x 2 bits                   ``fzo_ram_1r1w``
 Pending clears                      48 x 28 bits                     flops
@@ -812,8 +810,9 @@ Justification counts                2 banks x 1,536 x 50 bits        ``fzo_cnt_t
 
 Every tributary byte reads its record in the cycle it arrives and writes it
 back 4 cycles later. The record holds the mode, the bridge count, the BIP-2
-sum, the byte counts of section 8.4, the hold count and ERDI code, the J2 and
-K4 positions and the K4 choices made at V5. Records of consecutive words of a
+sum, the last V byte index and whether the last byte was a V byte, the VC
+place of section 8.4, the hold count and ERDI code, the J2 and K4 positions
+and the K4 choices made at V5. Records of consecutive words of a
 lane lie in alternate banks because ``W`` is even, so a lane takes one
 read-modify-write in every valid cycle, and the next byte of the same
 tributary is at least ``W`` words away, so no read meets its own writeback.
@@ -841,8 +840,8 @@ The unit testbench (``dv/unit/tx_lpg``) drives ``fzo_tx_lpg`` alone in the
 interpreter instance would set them, for 47 slots of 28 VT1.5 in the column
 order of the standard and one slot carrying a TU-3, with about 19% idle
 words. Its model, written from this section, decides the mode of every
-tributary at its V1 or H3, tracks the VC size and path overhead places, and
-predicts every byte, J2 and K4 included. A correlator model answers each
+tributary at its V1 or H3, takes the VC size from ``lo_type``, tracks the
+path overhead places, and predicts every byte, J2 and K4 included. A correlator model answers each
 request 2 cycles later with its own pending REI, RDI level, ERDI code and
 RFI. The far end recomputes BIP-2 over the bytes that leave the stage and
 checks it in every generated V5, and it collects every J2 message and checks
@@ -877,6 +876,9 @@ Test                  Frames  Time  Content
 ``tx_lpg_poh``        72      36 s  J2 messages committed before traffic, rewritten in the middle of
                                     the first message and committed twice before the swap, far-end
                                     CRC-7 of every message, K4 extended label frame bits 1 to 18
+``tx_lpg_start``      20      8 s   Forced unequipped written before the first V1, on sources in LOP
+                                    for the first three pointer frames (own pointer from the first
+                                    V1, then three bridge superframes) and on valid sources
 ====================  ======  ====  ==================================================================
 
 Every test also ends with a second boundary and compares the three count
@@ -884,7 +886,9 @@ words of every third tributary and of the TU-3 with the model, reads back every 
 ``TRIB`` register and checks that a tributary number of 28 answers with
 ``err``. Every test runs in SDH mode except ``tx_lpg_rdi``, so K4 bits 5 to 7
 are checked to pass in SDH mode while a third of the tributaries have
-``ERDI`` set. All eight tests pass. The bench checks the far end by byte
+``ERDI`` set. All nine tests pass. ``tx_lpg_start`` fails against the stage
+as it was when it learnt the size from the bytes between two V bytes, which
+sent AIS-V at the first V1. The bench checks the far end by byte
 equality with the source in ``PASS`` and ``UNEQ`` spans, which the source's
 own pointers make legal, and checks the own pointer bytes against the
 values of section 8.3. It runs no far-end pointer interpreter, carries VT1.5

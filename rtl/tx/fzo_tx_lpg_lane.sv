@@ -88,7 +88,7 @@ module fzo_tx_lpg_lane
     MODE_OWN  = 2'd3
   } lpg_mode_e;
 
-  // VC size learnt from the tributary bytes between two V bytes
+  // VC size of a tributary, from its provisioned type
   typedef enum logic [1:0] {
     SIZE_NONE = 2'd0,
     SIZE_VT15 = 2'd1,
@@ -114,8 +114,7 @@ module fzo_tx_lpg_lane
     lpg_mode_e  mode;
     logic [1:0] bridge;
     logic [1:0] bip;
-    logic [6:0] sub;
-    lpg_size_e  size;
+    logic       after_v;
     logic [1:0] vidx;
     logic       vc_run;
     logic [8:0] vc;
@@ -155,6 +154,7 @@ module fzo_tx_lpg_lane
     logic              add_v1;
     fzo_byte_t         data;
     fzo_trib_t         trib;
+    lpg_size_e         size;
     logic [MEM_AW-1:0] entry;
     logic [REC_AW-1:0] rec;
     logic              pend;
@@ -164,12 +164,12 @@ module fzo_tx_lpg_lane
     return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
   endfunction
 
-  function automatic lpg_size_e size_of(logic [6:0] sub);
-    unique case (sub)
-      7'd26:   return SIZE_VT15;
-      7'd35:   return SIZE_VT2;
-      7'd107:  return SIZE_VT6;
-      default: return SIZE_NONE;
+  function automatic lpg_size_e size_of(fzo_trib_type_e lo_type);
+    unique case (lo_type)
+      TRIB_VT15: return SIZE_VT15;
+      TRIB_VT2:  return SIZE_VT2;
+      TRIB_VT6:  return SIZE_VT6;
+      default:   return SIZE_NONE;
     endcase
   endfunction
 
@@ -224,7 +224,7 @@ module fzo_tx_lpg_lane
   // row wherever the STS pointer puts it
   logic tu3_byte;
 
-  assign tu3_byte = (mark_i.conc == CONC_3C) && ({1'b0, mark_i.path} < (PATH_W + 1)'(STS_NUM));
+  assign tu3_byte = mark_i.lo_type == TRIB_TU3;
 
   always_comb begin
     byte_in = '0;
@@ -246,6 +246,7 @@ module fzo_tx_lpg_lane
     byte_in.add_v1 = add_v1_i;
     byte_in.data = data_i;
     byte_in.trib = mark_i.trib;
+    byte_in.size = size_of(mark_i.lo_type);
     byte_in.entry = {word, k};
     byte_in.rec = REC_AW'(32'(k) * WORDS + 32'(word));
     byte_in.pend = byte_in.in_trib && pend;
@@ -357,13 +358,7 @@ module fzo_tx_lpg_lane
     if (byte_q1.pend || cfg_q1.low.force_ais) begin
       mode_new = MODE_AIS;
     end else if (cfg_q1.low.force_uneq && !byte_q1.tu3) begin
-      if (src_ok) begin
-        mode_new = MODE_UNEQ;
-      end else if (rec_q1.size != SIZE_NONE) begin
-        mode_new = MODE_OWN;
-      end else begin
-        mode_new = MODE_AIS;
-      end
+      mode_new = src_ok ? MODE_UNEQ : MODE_OWN;
     end else if (!src_ok) begin
       mode_new = MODE_AIS;
     end else begin
@@ -378,13 +373,13 @@ module fzo_tx_lpg_lane
   assign mode_q1 = byte_q1.decide ? mode_new : rec_q1.mode;
 
   // Own V5 is the first tributary byte after V2, offset 0
-  assign own_v5 = (mode_q1 == MODE_OWN) && !byte_q1.vbyte && (rec_q1.sub == '0) &&
+  assign own_v5 = (mode_q1 == MODE_OWN) && !byte_q1.vbyte && rec_q1.after_v &&
       (rec_q1.vidx == 2'd1);
   assign restart = (mode_q1 == MODE_OWN) ? own_v5 : byte_q1.v5;
   assign acc_byte = (mode_q1 == MODE_OWN) ? !byte_q1.vbyte : byte_q1.vt_spe;
 
   // POH positions counted in VC bytes from V5
-  assign step = step_of(rec_q1.size);
+  assign step = step_of(byte_q1.size);
   assign vc_pos = byte_q1.v5 ? '0 : rec_q1.vc + 9'd1;
   assign j2 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) && (vc_pos == step);
   assign k4 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) &&
@@ -402,12 +397,9 @@ module fzo_tx_lpg_lane
       end
     end
 
+    rec_next.after_v = byte_q1.vbyte;
     if (byte_q1.vbyte) begin
-      rec_next.size = size_of(rec_q1.sub);
-      rec_next.sub  = '0;
       rec_next.vidx = byte_q1.vbyte_idx;
-    end else if (rec_q1.sub != '1) begin
-      rec_next.sub = rec_q1.sub + 7'd1;
     end
 
     if (byte_q1.v5) begin
@@ -447,7 +439,7 @@ module fzo_tx_lpg_lane
         end
         MODE_UNEQ: if (byte_q1.vt_spe) data_sub = '0;
         MODE_OWN:
-        data_sub = (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) ? own_v1(rec_q1.size) : '0;
+        data_sub = (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) ? own_v1(byte_q1.size) : '0;
         default: data_sub = '1;
       endcase
     end
@@ -708,7 +700,7 @@ module fzo_tx_lpg_lane
   end
 
   // RFI-V exists in a VT1.5 only, bit 4 is fixed 0 elsewhere
-  assign rfi_out = rsp_i.rfi && (rec_q4.size == SIZE_VT15);
+  assign rfi_out = rsp_i.rfi && (byte_q4.size == SIZE_VT15);
 
   always_comb begin
     data_out = j2_q4 ? j2_byte : data_q4;

@@ -146,16 +146,6 @@ module tb_tx_lpg;
   localparam int M_UNEQ = 2;
   localparam int M_OWN = 3;
 
-  // VT1.5 is the only tributary type of this bench
-  function automatic int size_of(int sub);
-    case (sub)
-      26:      return 1;
-      35:      return 2;
-      107:     return 3;
-      default: return 0;
-    endcase
-  endfunction
-
   function automatic int step_of(int size);
     case (size)
       1:       return 26;
@@ -411,6 +401,7 @@ module tb_tx_lpg;
       s = src[t][p];
     end
     m.trib         = fzo_trib_t'(t);
+    m.lo_type      = TRIB_VT15;
     m.lo_ptr_state = s.st;
     m.lo_srv_fail  = (s.st != PTR_NORM);
     m.mf_phase     = 2'(ph);
@@ -455,6 +446,7 @@ module tb_tx_lpg;
     p              = (r < 2) ? f - 1 : f;
     s              = (p < 0) ? '{st: PTR_LOP, off: 0, just: 0} : src[t][p];
     m.trib         = fzo_trib_t'(t);
+    m.lo_type      = TRIB_TU3;
     m.conc         = CONC_3C;
     m.path         = fzo_path_t'(t / K_NUM);
     m.lo_ptr_state = s.st;
@@ -580,7 +572,6 @@ module tb_tx_lpg;
       vc_m[t] = pos;
     end
     if (vb) begin
-      size_m[t] = size_of(sub_m[t]);
       sub_m[t]  = 0;
       vidx_m[t] = m.vbyte_idx;
     end else if (sub_m[t] < 127) begin
@@ -877,7 +868,7 @@ module tb_tx_lpg;
       erdi_lvl[t]    = 3'b001;
       rfi_lvl[t]     = 1'b0;
       sub_m[t]       = 0;
-      size_m[t]      = 0;
+      size_m[t]      = (t == TU3_SLOT * K_NUM) ? 0 : 1;
       vidx_m[t]      = 0;
       vc_m[t]        = 0;
       vc_run_m[t]    = 1'b0;
@@ -922,6 +913,17 @@ module tb_tx_lpg;
         end
       end
       "rdi":   cfg_glob.sdh = 1'b0;
+      "start": begin
+        // forced unequipped before the first V1, on sources in LOP for the
+        // first three pointer frames and on valid sources
+        for (int s = 0; s < STS_NUM; s += 2) begin
+          if (s == TU3_SLOT) continue;
+          for (int k = 3; k < K_NUM; k += 8) begin
+            funeq[s*K_NUM+k] = 1'b1;
+            if (k != 19) set_state(s * K_NUM + k, 0, 2, PTR_LOP);
+          end
+        end
+      end
       "dense": begin
         // V1 and V5 of every tributary in the phase-0 frame, a read in every
         // valid word of the runs, no idle word inside a frame
@@ -1037,6 +1039,16 @@ module tb_tx_lpg;
           );
       end
       "marks": if (mark_count == 0) $fatal(1, "TEST FAILED: no mark mismatch");
+      "start": begin
+        if (own_bytes == 0 || uneq_bytes == 0 || j2_bytes == 0)
+          $fatal(
+              1,
+              "TEST FAILED: %0d own-pointer bytes, %0d unequipped bytes, %0d J2 bytes",
+              own_bytes,
+              uneq_bytes,
+              j2_bytes
+          );
+      end
       default: ;
     endcase
     if (bip_checked == 0) $fatal(1, "TEST FAILED: no BIP-2 checked");
