@@ -10,15 +10,7 @@ as known failing, without failing the run.
 1. Features not built yet
 =========================
 
-The following parts of the block are not built yet. Their outputs are held at
-the idle values given in the table.
-
-=====================================  ======================================================
-Part                                   Outputs and registers meanwhile
-=====================================  ======================================================
-Transmit TU-3 forced unequipped        ``FORCE_UNEQ`` of the low-order generator has no
-                                       effect on a TU-3, which is sent as it comes or as AIS
-=====================================  ======================================================
+No part of the block is listed as not built.
 
 2. Weaknesses found and left
 ============================
@@ -32,6 +24,12 @@ the design against its specification, or by reasoning, and are not fixed yet.
 
    * - Unit
      - Weakness
+   * - Transmit low-order stage
+     - A TU-3 sent with its own pointer (forced unequipped, source pointer
+       invalid) starts its all-zero VC-3 at offset 0, but the ``lopoh`` marks
+       that ``fzo_tx_hpoh`` follows keep the offset held by the transmit
+       interpreter, so the B3 of that VC-3 is written elsewhere. It is not run
+       at the top level.
    * - Lane memory
      - Only the high-order path monitor runs a scrub so far. The correlator
        ages out paths after four frames without a record, so no stale AIS-P

@@ -96,6 +96,7 @@ module fzo_tx_lpg
 
   fzo_tx_word_t                word_q        [LAT];
   fzo_byte_t    [LANE_NUM-1:0] lane_data;
+  logic         [LANE_NUM-1:0] lane_lo_ais;
   logic         [LANE_NUM-1:0] lane_mark_err;
   logic         [LANE_NUM-1:0] lane_cfg_busy;
 
@@ -116,6 +117,7 @@ module fzo_tx_lpg
     lpg_hptr_word_o = word_q[LAT-1];
     for (int l = 0; l < LANE_NUM; l++) begin
       lpg_hptr_word_o.data[DATA_W-1-8*l-:8] = lane_data[l];
+      lpg_hptr_word_o.tx[l].lo_ais          = lane_lo_ais[l];
     end
   end
 
@@ -301,11 +303,13 @@ module fzo_tx_lpg
         .lpi_clr_i        (lpi_clr_i),
         .hpi_clr_i        (hpi_clr_i),
         .valid_i          (lpi_lpg_word_i.valid),
+        .row_i            (lpi_lpg_word_i.row),
         .word_idx_i       (lpi_lpg_word_i.word_idx),
         .data_i           (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
         .mark_i           (lpi_lpg_word_i.mark[l]),
         .add_v1_i         (lpi_lpg_word_i.tx[l].add_v1),
         .data_o           (lane_data[l]),
+        .lo_ais_o         (lane_lo_ais[l]),
         .req_o            (tx_dcpm_trib_req_o[l]),
         .rsp_i            (dcpm_tx_trib_rsp_i[l]),
         .cfg_busy_o       (lane_cfg_busy[l]),

@@ -27,13 +27,15 @@ module fzo_tx_lpg_lane
 
     // byte of this lane, cycle 0
     input logic           valid_i,
+    input fzo_row_t       row_i,
     input fzo_word_idx_t  word_idx_i,
     input fzo_byte_t      data_i,
     input fzo_lane_mark_t mark_i,
     input logic           add_v1_i,
 
-    // byte out, 5 cycles later
+    // byte out, 5 cycles later, and whether it is a TU-3 byte sent as AIS
     output fzo_byte_t data_o,
+    output logic      lo_ais_o,
 
     output fzo_back_req_t req_o,
     input  fzo_back_rsp_t rsp_i,
@@ -142,6 +144,8 @@ module fzo_tx_lpg_lane
     logic              rec_rd;
     logic              decide;
     logic              tu3;
+    logic              tu3_byte;
+    logic              tu3_h1;
     logic              vbyte;
     logic [1:0]        vbyte_idx;
     logic              v5;
@@ -182,6 +186,9 @@ module fzo_tx_lpg_lane
       default:   return 9'd0;
     endcase
   endfunction
+
+  // Own TU-3 H1: NDF disabled, SS bits 10, offset 0
+  localparam fzo_byte_t OWN_TU3_H1 = 8'b0110_1000;
 
   // Own pointer V1: NDF disabled, SS bits of the size, offset 0
   function automatic fzo_byte_t own_v1(lpg_size_e size);
@@ -234,6 +241,9 @@ module fzo_tx_lpg_lane
     byte_in.rec_rd = byte_in.in_trib && !sweep_i && !lm_busy;
     byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && !tu3_byte;
     byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && tu3_byte;
+    byte_in.tu3_byte = byte_in.in_trib && tu3_byte;
+    byte_in.tu3_h1 = byte_in.in_trib && tu3_byte && !mark_i.vbyte && !mark_i.vt_spe &&
+        (row_i == '0);
     byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && !tu3_byte;
     byte_in.vbyte_idx = mark_i.vbyte_idx;
     byte_in.decide = byte_in.v1 || byte_in.tu3;
@@ -342,6 +352,7 @@ module fzo_tx_lpg_lane
   logic            gen_v5;
   logic            term_v5;
   logic            mark_err;
+  logic            lo_ais;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,7 +368,7 @@ module fzo_tx_lpg_lane
   always_comb begin
     if (byte_q1.pend || cfg_q1.low.force_ais) begin
       mode_new = MODE_AIS;
-    end else if (cfg_q1.low.force_uneq && !byte_q1.tu3) begin
+    end else if (cfg_q1.low.force_uneq) begin
       mode_new = src_ok ? MODE_UNEQ : MODE_OWN;
     end else if (!src_ok) begin
       mode_new = MODE_AIS;
@@ -438,12 +449,23 @@ module fzo_tx_lpg_lane
           end
         end
         MODE_UNEQ: if (byte_q1.vt_spe) data_sub = '0;
-        MODE_OWN:
-        data_sub = (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) ? own_v1(byte_q1.size) : '0;
-        default: data_sub = '1;
+        MODE_OWN: begin
+          if (byte_q1.tu3_h1) begin
+            data_sub = OWN_TU3_H1;
+          end else if (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) begin
+            data_sub = own_v1(byte_q1.size);
+          end else begin
+            data_sub = '0;
+          end
+        end
+        default:   data_sub = '1;
       endcase
     end
   end
+
+  // A TU-3 byte leaves as AIS in mode AIS, and in mode PASS from a failed source
+  assign lo_ais = byte_q1.tu3_byte &&
+      ((mode_q1 == MODE_AIS) || ((mode_q1 == MODE_PASS) && byte_q1.srv_fail));
 
   assign term_v5 = byte_q1.v5 && (mode_q1 == MODE_PASS) && src_ok && cfg_q1.low.term;
   assign gen_v5 = term_v5 || (byte_q1.v5 && (mode_q1 == MODE_UNEQ)) || own_v5;
@@ -497,6 +519,7 @@ module fzo_tx_lpg_lane
   fzo_byte_t            data_q4;
   fzo_byte_t            data_out;
   fzo_byte_t            data_q5;
+  logic      [  PIPE:2] lo_ais_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,6 +544,7 @@ module fzo_tx_lpg_lane
       data_q3     <= '0;
       data_q4     <= '0;
       data_q5     <= '0;
+      lo_ais_q    <= '0;
     end else begin
       byte_q[2]    <= byte_q1;
       rec_q[2]     <= rec_next;
@@ -552,6 +576,7 @@ module fzo_tx_lpg_lane
       data_q3     <= data_q2;
       data_q4     <= data_q3;
       data_q5     <= data_out;
+      lo_ais_q    <= {lo_ais_q[PIPE-1:2], lo_ais};
     end
   end
 
@@ -725,6 +750,7 @@ module fzo_tx_lpg_lane
   assign rec_wb_addr = byte_q4.rec;
 
   assign data_o      = data_q5;
+  assign lo_ais_o    = lo_ais_q[PIPE];
   assign mark_err_o  = mark_err;
 
   // ===========================================================================

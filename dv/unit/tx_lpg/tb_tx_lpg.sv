@@ -74,67 +74,70 @@ module tb_tx_lpg;
     int             just;
   } src_t;
 
-  src_t            src         [TRIBS]                           [PF_MAX];
+  src_t            src            [TRIBS]                           [PF_MAX];
 
   // Host provisioning as the bench wrote it
-  logic            term        [TRIBS];
-  logic            fais        [TRIBS];
-  logic            funeq       [TRIBS];
-  logic      [2:0] label       [TRIBS];
-  logic            erdi_en     [TRIBS];
-  logic      [7:0] ext_label   [TRIBS];
+  logic            term           [TRIBS];
+  logic            fais           [TRIBS];
+  logic            funeq          [TRIBS];
+  logic      [2:0] label          [TRIBS];
+  logic            erdi_en        [TRIBS];
+  logic      [7:0] ext_label      [TRIBS];
 
   // Model state
-  int              mode        [TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
-  logic            pend        [TRIBS];
-  int              hold        [TRIBS];
-  int              rei_pend    [TRIBS];
-  logic            rdi_lvl     [TRIBS];
-  int              rei_sent    [TRIBS];
-  int              rdi_sent    [TRIBS];
-  int              rei_blocks  [TRIBS];
+  int              mode           [TRIBS];  // 0 AIS, 1 PASS, 2 UNEQ
+  logic            pend           [TRIBS];
+  int              hold           [TRIBS];
+  int              rei_pend       [TRIBS];
+  logic            rdi_lvl        [TRIBS];
+  int              rei_sent       [TRIBS];
+  int              rdi_sent       [TRIBS];
+  int              rei_blocks     [TRIBS];
   int              mark_count;
-  logic            bad_v1_trib [TRIBS];
-  int              pjc_gen_inc [TRIBS];
-  int              pjc_gen_dec [TRIBS];
-  int              pjc_add_inc [TRIBS];
-  int              pjc_add_dec [TRIBS];
+  logic            bad_v1_trib    [TRIBS];
+  int              pjc_gen_inc    [TRIBS];
+  int              pjc_gen_dec    [TRIBS];
+  int              pjc_add_inc    [TRIBS];
+  int              pjc_add_dec    [TRIBS];
 
   // Tributary byte positions and path overhead state
-  int              sub_m       [TRIBS];
-  int              size_m      [TRIBS];
-  int              vidx_m      [TRIBS];
-  int              vc_m        [TRIBS];
-  logic            vc_run_m    [TRIBS];
-  logic            poh_gen_m   [TRIBS];
-  logic            k4_ext_m    [TRIBS];
-  logic            k4_bit_m    [TRIBS];
-  logic            z7_m        [TRIBS];
-  logic      [2:0] code_m      [TRIBS];
-  int              bridge_m    [TRIBS];
-  int              j2_pos_m    [TRIBS];
-  int              k4_pos_m    [TRIBS];
-  logic            sel_m       [TRIBS];
-  logic            swap_m      [TRIBS];
-  fzo_byte_t       msg_m       [TRIBS]                           [     2] [16];
-  logic      [2:0] erdi_lvl    [TRIBS];
-  logic            rfi_lvl     [TRIBS];
+  int              sub_m          [TRIBS];
+  int              size_m         [TRIBS];
+  int              vidx_m         [TRIBS];
+  int              vc_m           [TRIBS];
+  logic            vc_run_m       [TRIBS];
+  logic            poh_gen_m      [TRIBS];
+  logic            k4_ext_m       [TRIBS];
+  logic            k4_bit_m       [TRIBS];
+  logic            z7_m           [TRIBS];
+  logic      [2:0] code_m         [TRIBS];
+  int              bridge_m       [TRIBS];
+  int              j2_pos_m       [TRIBS];
+  int              k4_pos_m       [TRIBS];
+  logic            sel_m          [TRIBS];
+  logic            swap_m         [TRIBS];
+  fzo_byte_t       msg_m          [TRIBS]                           [     2] [16];
+  logic      [2:0] erdi_lvl       [TRIBS];
+  logic            rfi_lvl        [TRIBS];
   int              own_bytes;
   int              swaps;
   int              returns;
-  logic            own_seen    [TRIBS];
+  logic            own_seen       [TRIBS];
   int              j2_bytes;
+  int              tu3_ais_bytes;
+  int              tu3_own_bytes;
+  int              tu3_uneq_bytes;
   int              k4_bytes;
   int              z7_bytes;
 
   // Far-end J2 messages
-  fzo_byte_t       far_msg     [TRIBS]                           [    16];
-  int              far_pos     [TRIBS];
+  fzo_byte_t       far_msg        [TRIBS]                           [    16];
+  int              far_pos        [TRIBS];
   int              far_msgs;
 
   // Far-end BIP-2 over the output bytes
-  logic      [1:0] far_bip     [TRIBS];
-  logic            far_ok      [TRIBS];
+  logic      [1:0] far_bip        [TRIBS];
+  logic            far_ok         [TRIBS];
   int              bip_checked;
   int              pjc_checked;
   int              v5_gen;
@@ -207,6 +210,7 @@ module tb_tx_lpg;
     logic      v5_uneq[4];
     logic      v5_any[4];
     logic      vt_spe[4];
+    logic      lo_ais[4];
     logic      j2[4];
     int        trib[4];
   } exp_t;
@@ -308,6 +312,16 @@ module tb_tx_lpg;
           want = {got[7:6], 6'd0};
           v5_gen++;
         end
+        if (out_word.tx[l].lo_ais !== e.lo_ais[l])
+          $fatal(
+              1,
+              "TEST FAILED: cycle %0d lane %0d trib %0d lo_ais %b, expected %b",
+              cycle,
+              l,
+              t,
+              out_word.tx[l].lo_ais,
+              e.lo_ais[l]
+          );
         if (got !== want)
           $fatal(
               1,
@@ -490,7 +504,7 @@ module tb_tx_lpg;
     if (decide) begin
       int nm;
       if (pend[t] || fais[t]) nm = M_AIS;
-      else if (funeq[t] && !tu3) nm = ok ? M_UNEQ : (size_m[t] != 0) ? M_OWN : M_AIS;
+      else if (funeq[t]) nm = ok ? M_UNEQ : M_OWN;
       else nm = ok ? M_PASS : M_AIS;
       if ((nm == M_PASS || nm == M_UNEQ) && bridge_m[t] > 0) nm = M_AIS;
       if ((nm == M_PASS || nm == M_UNEQ) && own_seen[t]) begin
@@ -529,7 +543,11 @@ module tb_tx_lpg;
     case (mode[t])
       M_PASS:  e.data[l] = m.lo_srv_fail ? 8'hFF : d;
       M_UNEQ:  e.data[l] = m.vt_spe ? 8'h00 : d;
-      M_OWN:   e.data[l] = (vb && m.vbyte_idx == 0) ? {4'b0110, 2'b11, 2'b00} : 8'h00;
+      M_OWN: begin
+        // own TU-3 H1 is 0110 10 00, H2 and H3 0
+        if (tu3) e.data[l] = (!m.vbyte && !m.vt_spe && row == 0) ? 8'b0110_1000 : 8'h00;
+        else e.data[l] = (vb && m.vbyte_idx == 0) ? {4'b0110, 2'b11, 2'b00} : 8'h00;
+      end
       default: e.data[l] = 8'hFF;
     endcase
     if (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail)) ais_bytes++;
@@ -537,6 +555,10 @@ module tb_tx_lpg;
     if (mode[t] == M_OWN) own_bytes++;
     e.v5_term[l] = v5 && mode[t] == M_PASS && ok && term[t];
     e.v5_uneq[l] = (v5 && mode[t] == M_UNEQ) || own_v5;
+    e.lo_ais[l]  = tu3 && (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail));
+    if (e.lo_ais[l]) tu3_ais_bytes++;
+    if (tu3 && mode[t] == M_OWN) tu3_own_bytes++;
+    if (tu3 && mode[t] == M_UNEQ && m.vt_spe) tu3_uneq_bytes++;
     if ((mode[t] == M_PASS || mode[t] == M_UNEQ) && ok && (add_v1 != v1)) mark_count++;
 
     // J2 from the selected buffer, swapped at the start of a message
@@ -906,6 +928,8 @@ module tb_tx_lpg;
         set_state(TU3_SLOT * K_NUM, 20, 22, PTR_AIS);
       end
       "uneq": begin
+        // the TU-3 source fails under forced unequipped
+        set_state(TU3_SLOT * K_NUM, 6, 8, PTR_LOP);
         for (int s = 0; s < STS_NUM; s += 3) begin
           set_state(s * K_NUM + 7, 1, 3, PTR_LOP);
           set_state(s * K_NUM + 14, 0, 0, PTR_LOP);
@@ -1017,9 +1041,19 @@ module tb_tx_lpg;
             $fatal(1, "TEST FAILED: tributary %0d sent RDI-V in %0d V5 bytes", t, rdi_sent[t]);
         end
       end
-      "ais":   if (ais_bytes == 0) $fatal(1, "TEST FAILED: no AIS-V byte");
+      "ais": begin
+        if (ais_bytes == 0 || tu3_ais_bytes == 0)
+          $fatal(1, "TEST FAILED: %0d AIS-V bytes, %0d TU-3 AIS bytes", ais_bytes, tu3_ais_bytes);
+      end
       "uneq": begin
         if (uneq_bytes == 0) $fatal(1, "TEST FAILED: no unequipped byte");
+        if (tu3_uneq_bytes == 0 || tu3_own_bytes == 0)
+          $fatal(
+              1,
+              "TEST FAILED: %0d unequipped and %0d own-pointer TU-3 bytes",
+              tu3_uneq_bytes,
+              tu3_own_bytes
+          );
         if (own_bytes == 0 || returns == 0)
           $fatal(
               1,
@@ -1065,23 +1099,26 @@ module tb_tx_lpg;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass";
     if (!$value$plusargs("frames=%d", frames)) frames = 16;
-    cfg_glob     = '0;
-    cfg_glob.sdh = 1'b1;
-    tick         = '0;
-    lpi_clr      = '0;
-    hpi_clr      = '0;
-    in_word      = '0;
-    win_req      = '0;
-    idle_pct     = 19;
-    cycle        = 0;
-    far_msgs     = 0;
-    own_bytes    = 0;
-    swaps        = 0;
-    returns      = 0;
-    j2_bytes     = 0;
-    k4_bytes     = 0;
-    z7_bytes     = 0;
-    rsp_pipe     = '{default: '{default: '0}};
+    cfg_glob       = '0;
+    cfg_glob.sdh   = 1'b1;
+    tick           = '0;
+    lpi_clr        = '0;
+    hpi_clr        = '0;
+    in_word        = '0;
+    win_req        = '0;
+    idle_pct       = 19;
+    cycle          = 0;
+    far_msgs       = 0;
+    own_bytes      = 0;
+    swaps          = 0;
+    returns        = 0;
+    j2_bytes       = 0;
+    tu3_ais_bytes  = 0;
+    tu3_own_bytes  = 0;
+    tu3_uneq_bytes = 0;
+    k4_bytes       = 0;
+    z7_bytes       = 0;
+    rsp_pipe       = '{default: '{default: '0}};
     prepare();
     repeat (4) @(posedge clk);
     #0.1;
