@@ -27,13 +27,15 @@ module fzo_tx_lpg_lane
 
     // byte of this lane, cycle 0
     input logic           valid_i,
+    input fzo_row_t       row_i,
     input fzo_word_idx_t  word_idx_i,
     input fzo_byte_t      data_i,
     input fzo_lane_mark_t mark_i,
     input logic           add_v1_i,
 
-    // byte out, 5 cycles later
+    // byte out, 5 cycles later, and whether it is a TU-3 byte sent as AIS
     output fzo_byte_t data_o,
+    output logic      lo_ais_o,
 
     output fzo_back_req_t req_o,
     input  fzo_back_rsp_t rsp_i,
@@ -50,11 +52,14 @@ module fzo_tx_lpg_lane
     input  logic [MEM_AW-1:0] sweep_addr_i,
 
     // J2 message commit
-    input  logic                   commit_clr_i,
-    input  logic                   commit_set_i,
-    input  logic [    WORD_AW-1:0] commit_word_i,
-    input  logic [            4:0] commit_k_i,
+    input  logic                   commit_lock_i,
+    input  logic [     REC_AW-1:0] commit_rec_i,
+    input  logic                   commit_rd_i,
+    output logic                   commit_rd_grant_o,
     output logic                   commit_sel_o,
+    input  logic                   commit_wr_i,
+    input  logic                   commit_wr_sel_i,
+    output logic                   commit_wr_grant_o,
     input  logic                   trace_wr_i,
     input  logic [   TRACE_AW-1:0] trace_wr_addr_i,
     input  logic [TRACE_ROW_W-1:0] trace_wr_data_i,
@@ -85,7 +90,7 @@ module fzo_tx_lpg_lane
     MODE_OWN  = 2'd3
   } lpg_mode_e;
 
-  // VC size learnt from the tributary bytes between two V bytes
+  // VC size of a tributary, from its provisioned type
   typedef enum logic [1:0] {
     SIZE_NONE = 2'd0,
     SIZE_VT15 = 2'd1,
@@ -111,8 +116,7 @@ module fzo_tx_lpg_lane
     lpg_mode_e  mode;
     logic [1:0] bridge;
     logic [1:0] bip;
-    logic [6:0] sub;
-    lpg_size_e  size;
+    logic       after_v;
     logic [1:0] vidx;
     logic       vc_run;
     logic [8:0] vc;
@@ -128,12 +132,20 @@ module fzo_tx_lpg_lane
 
   localparam int unsigned REC_W = $bits(lpg_rec_t);
 
+  // J2 buffer state of one tributary
+  typedef struct packed {
+    logic swap;
+    logic sel;
+  } lpg_j2_t;
+
   typedef struct packed {
     logic              valid;
     logic              in_trib;
     logic              rec_rd;
     logic              decide;
     logic              tu3;
+    logic              tu3_byte;
+    logic              tu3_h1;
     logic              vbyte;
     logic [1:0]        vbyte_idx;
     logic              v5;
@@ -146,6 +158,7 @@ module fzo_tx_lpg_lane
     logic              add_v1;
     fzo_byte_t         data;
     fzo_trib_t         trib;
+    lpg_size_e         size;
     logic [MEM_AW-1:0] entry;
     logic [REC_AW-1:0] rec;
     logic              pend;
@@ -155,12 +168,12 @@ module fzo_tx_lpg_lane
     return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
   endfunction
 
-  function automatic lpg_size_e size_of(logic [6:0] sub);
-    unique case (sub)
-      7'd26:   return SIZE_VT15;
-      7'd35:   return SIZE_VT2;
-      7'd107:  return SIZE_VT6;
-      default: return SIZE_NONE;
+  function automatic lpg_size_e size_of(fzo_trib_type_e lo_type);
+    unique case (lo_type)
+      TRIB_VT15: return SIZE_VT15;
+      TRIB_VT2:  return SIZE_VT2;
+      TRIB_VT6:  return SIZE_VT6;
+      default:   return SIZE_NONE;
     endcase
   endfunction
 
@@ -173,6 +186,9 @@ module fzo_tx_lpg_lane
       default:   return 9'd0;
     endcase
   endfunction
+
+  // Own TU-3 H1: NDF disabled, SS bits 10, offset 0
+  localparam fzo_byte_t OWN_TU3_H1 = 8'b0110_1000;
 
   // Own pointer V1: NDF disabled, SS bits of the size, offset 0
   function automatic fzo_byte_t own_v1(lpg_size_e size);
@@ -204,8 +220,6 @@ module fzo_tx_lpg_lane
   logic                    dp_rd;
   logic                    lm_busy;
   logic                    pend;
-  logic                    swap_pend;
-  logic                    sel_old;
 
   assign slot      = fzo_slot_t'({word_idx_i, LANE_W'(LANE)});
   assign trib_base = fzo_trib_t'(slot) * fzo_trib_t'(K_NUM);
@@ -217,7 +231,7 @@ module fzo_tx_lpg_lane
   // row wherever the STS pointer puts it
   logic tu3_byte;
 
-  assign tu3_byte = (mark_i.conc == CONC_3C) && ({1'b0, mark_i.path} < (PATH_W + 1)'(STS_NUM));
+  assign tu3_byte = mark_i.lo_type == TRIB_TU3;
 
   always_comb begin
     byte_in = '0;
@@ -227,6 +241,9 @@ module fzo_tx_lpg_lane
     byte_in.rec_rd = byte_in.in_trib && !sweep_i && !lm_busy;
     byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && !tu3_byte;
     byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && tu3_byte;
+    byte_in.tu3_byte = byte_in.in_trib && tu3_byte;
+    byte_in.tu3_h1 = byte_in.in_trib && tu3_byte && !mark_i.vbyte && !mark_i.vt_spe &&
+        (row_i == '0);
     byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && !tu3_byte;
     byte_in.vbyte_idx = mark_i.vbyte_idx;
     byte_in.decide = byte_in.v1 || byte_in.tu3;
@@ -239,6 +256,7 @@ module fzo_tx_lpg_lane
     byte_in.add_v1 = add_v1_i;
     byte_in.data = data_i;
     byte_in.trib = mark_i.trib;
+    byte_in.size = size_of(mark_i.lo_type);
     byte_in.entry = {word, k};
     byte_in.rec = REC_AW'(32'(k) * WORDS + 32'(word));
     byte_in.pend = byte_in.in_trib && pend;
@@ -316,27 +334,25 @@ module fzo_tx_lpg_lane
   // Stage 1, mode decision, record update and byte substitution
   // ===========================================================================
 
-  lpg_byte_t                byte_q1;
-  lpg_rec_t                 rec_q1;
-  lpg_rec_t                 rec_next;
-  lpg_mode_e                mode_new;
-  lpg_mode_e                mode_q1;
-  logic                     src_ok;
-  logic                     own_v5;
-  logic                     restart;
-  logic                     acc_byte;
-  logic      [         8:0] vc_pos;
-  logic      [         8:0] step;
-  logic                     j2;
-  logic                     k4;
-  logic                     poh_send;
-  logic                     swap;
-  logic                     sel_q1;
-  logic      [TRACE_AW-1:0] trace_rd_addr;
-  fzo_byte_t                data_sub;
-  logic                     gen_v5;
-  logic                     term_v5;
-  logic                     mark_err;
+  lpg_byte_t       byte_q1;
+  lpg_rec_t        rec_q1;
+  lpg_rec_t        rec_next;
+  lpg_mode_e       mode_new;
+  lpg_mode_e       mode_q1;
+  logic            src_ok;
+  logic            own_v5;
+  logic            restart;
+  logic            acc_byte;
+  logic      [8:0] vc_pos;
+  logic      [8:0] step;
+  logic            j2;
+  logic            k4;
+  logic            poh_send;
+  fzo_byte_t       data_sub;
+  logic            gen_v5;
+  logic            term_v5;
+  logic            mark_err;
+  logic            lo_ais;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,14 +368,8 @@ module fzo_tx_lpg_lane
   always_comb begin
     if (byte_q1.pend || cfg_q1.low.force_ais) begin
       mode_new = MODE_AIS;
-    end else if (cfg_q1.low.force_uneq && !byte_q1.tu3) begin
-      if (src_ok) begin
-        mode_new = MODE_UNEQ;
-      end else if (rec_q1.size != SIZE_NONE) begin
-        mode_new = MODE_OWN;
-      end else begin
-        mode_new = MODE_AIS;
-      end
+    end else if (cfg_q1.low.force_uneq) begin
+      mode_new = src_ok ? MODE_UNEQ : MODE_OWN;
     end else if (!src_ok) begin
       mode_new = MODE_AIS;
     end else begin
@@ -374,23 +384,18 @@ module fzo_tx_lpg_lane
   assign mode_q1 = byte_q1.decide ? mode_new : rec_q1.mode;
 
   // Own V5 is the first tributary byte after V2, offset 0
-  assign own_v5 = (mode_q1 == MODE_OWN) && !byte_q1.vbyte && (rec_q1.sub == '0) &&
+  assign own_v5 = (mode_q1 == MODE_OWN) && !byte_q1.vbyte && rec_q1.after_v &&
       (rec_q1.vidx == 2'd1);
   assign restart = (mode_q1 == MODE_OWN) ? own_v5 : byte_q1.v5;
   assign acc_byte = (mode_q1 == MODE_OWN) ? !byte_q1.vbyte : byte_q1.vt_spe;
 
   // POH positions counted in VC bytes from V5
-  assign step = step_of(rec_q1.size);
+  assign step = step_of(byte_q1.size);
   assign vc_pos = byte_q1.v5 ? '0 : rec_q1.vc + 9'd1;
   assign j2 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) && (vc_pos == step);
   assign k4 = byte_q1.vt_spe && !byte_q1.v5 && rec_q1.vc_run && (step != '0) &&
       (vc_pos == 9'(3 * step));
   assign poh_send = rec_q1.poh_gen && (mode_q1 == MODE_PASS) && src_ok;
-
-  // A committed message is taken at the start of the next message sent
-  assign swap = j2 && poh_send && (rec_q1.j2_pos == '0) && swap_pend;
-  assign sel_q1 = sel_old ^ swap;
-  assign trace_rd_addr = {byte_q1.rec, sel_q1, rec_q1.j2_pos[3]};
 
   always_comb begin
     rec_next = rec_q1;
@@ -403,12 +408,9 @@ module fzo_tx_lpg_lane
       end
     end
 
+    rec_next.after_v = byte_q1.vbyte;
     if (byte_q1.vbyte) begin
-      rec_next.size = size_of(rec_q1.sub);
-      rec_next.sub  = '0;
       rec_next.vidx = byte_q1.vbyte_idx;
-    end else if (rec_q1.sub != '1) begin
-      rec_next.sub = rec_q1.sub + 7'd1;
     end
 
     if (byte_q1.v5) begin
@@ -447,12 +449,23 @@ module fzo_tx_lpg_lane
           end
         end
         MODE_UNEQ: if (byte_q1.vt_spe) data_sub = '0;
-        MODE_OWN:
-        data_sub = (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) ? own_v1(rec_q1.size) : '0;
-        default: data_sub = '1;
+        MODE_OWN: begin
+          if (byte_q1.tu3_h1) begin
+            data_sub = OWN_TU3_H1;
+          end else if (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) begin
+            data_sub = own_v1(byte_q1.size);
+          end else begin
+            data_sub = '0;
+          end
+        end
+        default:   data_sub = '1;
       endcase
     end
   end
+
+  // A TU-3 byte leaves as AIS in mode AIS, and in mode PASS from a failed source
+  assign lo_ais = byte_q1.tu3_byte &&
+      ((mode_q1 == MODE_AIS) || ((mode_q1 == MODE_PASS) && byte_q1.srv_fail));
 
   assign term_v5 = byte_q1.v5 && (mode_q1 == MODE_PASS) && src_ok && cfg_q1.low.term;
   assign gen_v5 = term_v5 || (byte_q1.v5 && (mode_q1 == MODE_UNEQ)) || own_v5;
@@ -460,54 +473,177 @@ module fzo_tx_lpg_lane
       src_ok && (byte_q1.add_v1 != byte_q1.v1);
 
   // ===========================================================================
-  // Posted clears and J2 buffer selects
+  // Posted clears
   // ===========================================================================
 
   fzo_tx_lpg_flags #(
       .STS_NUM(STS_NUM),
       .LANE   (LANE)
   ) u_flags (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lpi_clr_i    (lpi_clr_i),
-      .hpi_clr_i    (hpi_clr_i),
-      .rd_word_i    (word),
-      .rd_k_i       (k),
-      .pend_o       (pend),
-      .take_i       (byte_q1.decide),
-      .take_word_i  (byte_q1.entry[MEM_AW-1:5]),
-      .take_k_i     (byte_q1.entry[4:0]),
-      .swap_pend_o  (swap_pend),
-      .sel_o        (sel_old),
-      .swap_i       (swap),
-      .commit_clr_i (commit_clr_i),
-      .commit_set_i (commit_set_i),
-      .commit_word_i(commit_word_i),
-      .commit_k_i   (commit_k_i),
-      .commit_sel_o (commit_sel_o)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lpi_clr_i  (lpi_clr_i),
+      .hpi_clr_i  (hpi_clr_i),
+      .rd_word_i  (word),
+      .rd_k_i     (k),
+      .pend_o     (pend),
+      .take_i     (byte_q1.decide),
+      .take_word_i(byte_q1.entry[MEM_AW-1:5]),
+      .take_k_i   (byte_q1.entry[4:0])
+  );
+
+  // ===========================================================================
+  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
+  // ===========================================================================
+
+  lpg_byte_t [PIPE-1:2] byte_q;
+  lpg_rec_t  [PIPE-1:2] rec_q;
+  logic      [PIPE-1:2] term_q;
+  logic      [PIPE-1:2] gen_q;
+  logic      [PIPE-1:2] restart_q;
+  logic      [PIPE-1:2] acc_q;
+  lpg_cfg_t  [PIPE-1:2] cfg_q;
+  logic                 j2_q2;
+  logic                 j2_first_q2;
+  logic                 j2_half_q2;
+  logic      [     2:0] j2_col_q2;
+  logic                 j2_q3;
+  logic                 j2_first_q3;
+  logic                 j2_half_q3;
+  logic      [     2:0] j2_col_q3;
+  logic                 j2_q4;
+  logic      [     2:0] j2_col_q4;
+  fzo_byte_t            j2_byte;
+  fzo_byte_t            data_q2;
+  fzo_byte_t            data_q3;
+  fzo_byte_t            data_q4;
+  fzo_byte_t            data_out;
+  fzo_byte_t            data_q5;
+  logic      [  PIPE:2] lo_ais_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_q      <= '0;
+      rec_q       <= '0;
+      term_q      <= '0;
+      gen_q       <= '0;
+      restart_q   <= '0;
+      acc_q       <= '0;
+      cfg_q       <= '0;
+      j2_q2       <= 1'b0;
+      j2_first_q2 <= 1'b0;
+      j2_half_q2  <= 1'b0;
+      j2_col_q2   <= '0;
+      j2_q3       <= 1'b0;
+      j2_first_q3 <= 1'b0;
+      j2_half_q3  <= 1'b0;
+      j2_col_q3   <= '0;
+      j2_q4       <= 1'b0;
+      j2_col_q4   <= '0;
+      data_q2     <= '0;
+      data_q3     <= '0;
+      data_q4     <= '0;
+      data_q5     <= '0;
+      lo_ais_q    <= '0;
+    end else begin
+      byte_q[2]    <= byte_q1;
+      rec_q[2]     <= rec_next;
+      term_q[2]    <= term_v5;
+      gen_q[2]     <= gen_v5;
+      restart_q[2] <= restart;
+      acc_q[2]     <= acc_byte;
+      cfg_q[2]     <= cfg_q1;
+      j2_q2        <= j2 && poh_send;
+      j2_first_q2  <= rec_q1.j2_pos == '0;
+      j2_half_q2   <= rec_q1.j2_pos[3];
+      j2_col_q2    <= rec_q1.j2_pos[2:0];
+      for (int i = 3; i < PIPE; i++) begin
+        byte_q[i]    <= byte_q[i-1];
+        rec_q[i]     <= rec_q[i-1];
+        term_q[i]    <= term_q[i-1];
+        gen_q[i]     <= gen_q[i-1];
+        restart_q[i] <= restart_q[i-1];
+        acc_q[i]     <= acc_q[i-1];
+        cfg_q[i]     <= cfg_q[i-1];
+      end
+      data_q2     <= data_sub;
+      j2_q3       <= j2_q2;
+      j2_first_q3 <= j2_first_q2;
+      j2_half_q3  <= j2_half_q2;
+      j2_col_q3   <= j2_col_q2;
+      j2_q4       <= j2_q3;
+      j2_col_q4   <= j2_col_q3;
+      data_q3     <= data_q2;
+      data_q4     <= data_q3;
+      data_q5     <= data_out;
+      lo_ais_q    <= {lo_ais_q[PIPE-1:2], lo_ais};
+    end
+  end
+
+  // ===========================================================================
+  // J2 buffer state, read in stage 2 and written in stage 3
+  // ===========================================================================
+
+  lpg_j2_t              j2_state_q3;
+  logic                 j2_swap;
+  logic                 j2_sel;
+  logic                 j2_locked;
+  logic                 j2_rd;
+  logic    [REC_AW-1:0] j2_rd_addr;
+  logic                 j2_wr;
+  logic    [REC_AW-1:0] j2_wr_addr;
+  lpg_j2_t              j2_wr_data;
+
+  // The host reads and writes only in cycles the datapath leaves free
+  assign commit_rd_grant_o = commit_rd_i && !j2_q2 && !sweep_i;
+  assign j2_rd             = j2_q2 || commit_rd_grant_o;
+  assign j2_rd_addr        = j2_q2 ? byte_q[2].rec : commit_rec_i;
+  assign commit_sel_o      = j2_state_q3.sel;
+
+  // A committed message is taken at the start of the next message sent. The
+  // swap waits while the host commits to the same tributary, because the
+  // host writes the buffer that it read as not selected.
+  assign j2_locked         = commit_lock_i && (commit_rec_i == byte_q[3].rec);
+  assign j2_swap           = j2_q3 && j2_first_q3 && j2_state_q3.swap && !j2_locked;
+  assign j2_sel            = j2_state_q3.sel ^ j2_swap;
+
+  assign commit_wr_grant_o = commit_wr_i && !j2_swap && !sweep_i;
+
+  always_comb begin
+    j2_wr      = 1'b0;
+    j2_wr_addr = byte_q[3].rec;
+    j2_wr_data = '{swap: 1'b0, sel: j2_sel};
+    if (sweep_i) begin
+      j2_wr      = 32'(sweep_addr_i) < REC_DEPTH;
+      j2_wr_addr = REC_AW'(sweep_addr_i);
+      j2_wr_data = '0;
+    end else if (j2_swap) begin
+      j2_wr = 1'b1;
+    end else if (commit_wr_grant_o) begin
+      j2_wr      = 1'b1;
+      j2_wr_addr = commit_rec_i;
+      j2_wr_data = '{swap: 1'b1, sel: commit_wr_sel_i};
+    end
+  end
+
+  fzo_ram_1r1w #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH($bits(lpg_j2_t))
+  ) u_j2_state_ram (
+      .clk      (clk),
+      .rd_en_i  (j2_rd),
+      .rd_addr_i(j2_rd_addr),
+      .rd_data_o(j2_state_q3),
+      .wr_en_i  (j2_wr),
+      .wr_addr_i(j2_wr_addr),
+      .wr_data_i(j2_wr_data)
   );
 
   // ===========================================================================
   // J2 trace memory
   // ===========================================================================
 
-  logic [TRACE_ROW_W-1:0] trace_row_q3;
-  logic                   trace_rd_q2;
-  logic [   TRACE_AW-1:0] trace_rd_addr_q2;
-
-  // The read is issued from stage 2 to keep the record logic off the
-  // macro address pins
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trace_rd_q2      <= 1'b0;
-      trace_rd_addr_q2 <= '0;
-    end else begin
-      trace_rd_q2 <= j2;
-      if (j2) begin
-        trace_rd_addr_q2 <= trace_rd_addr;
-      end
-    end
-  end
+  logic [TRACE_ROW_W-1:0] trace_row_q4;
 
   logic                   trace_wr_q;
   logic [   TRACE_AW-1:0] trace_wr_addr_q;
@@ -536,83 +672,16 @@ module fzo_tx_lpg_lane
       .WIDTH(TRACE_ROW_W)
   ) u_trace_ram (
       .clk      (clk),
-      .rd_en_i  (trace_rd_q2),
-      .rd_addr_i(trace_rd_addr_q2),
-      .rd_data_o(trace_row_q3),
+      .rd_en_i  (j2_q3),
+      .rd_addr_i({byte_q[3].rec, j2_sel, j2_half_q3}),
+      .rd_data_o(trace_row_q4),
       .wr_en_i  (trace_wr_q),
       .wr_addr_i(trace_wr_addr_q),
       .wr_data_i(trace_wr_data_q)
   );
 
-  // ===========================================================================
-  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
-  // ===========================================================================
-
-  lpg_byte_t [PIPE-1:2] byte_q;
-  lpg_rec_t  [PIPE-1:2] rec_q;
-  logic      [PIPE-1:2] term_q;
-  logic      [PIPE-1:2] gen_q;
-  logic      [PIPE-1:2] restart_q;
-  logic      [PIPE-1:2] acc_q;
-  lpg_cfg_t  [PIPE-1:2] cfg_q;
-  logic                 j2_q2;
-  logic      [     2:0] j2_col_q2;
-  logic                 j2_q3;
-  logic      [     2:0] j2_col_q3;
-  fzo_byte_t            j2_byte;
-  fzo_byte_t            data_q2;
-  fzo_byte_t            data_q3;
-  fzo_byte_t            data_q4;
-  fzo_byte_t            data_out;
-  fzo_byte_t            data_q5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      byte_q    <= '0;
-      rec_q     <= '0;
-      term_q    <= '0;
-      gen_q     <= '0;
-      restart_q <= '0;
-      acc_q     <= '0;
-      cfg_q     <= '0;
-      j2_q2     <= 1'b0;
-      j2_col_q2 <= '0;
-      j2_q3     <= 1'b0;
-      j2_col_q3 <= '0;
-      data_q2   <= '0;
-      data_q3   <= '0;
-      data_q4   <= '0;
-      data_q5   <= '0;
-    end else begin
-      byte_q[2]    <= byte_q1;
-      rec_q[2]     <= rec_next;
-      term_q[2]    <= term_v5;
-      gen_q[2]     <= gen_v5;
-      restart_q[2] <= restart;
-      acc_q[2]     <= acc_byte;
-      cfg_q[2]     <= cfg_q1;
-      j2_q2        <= j2 && poh_send;
-      j2_col_q2    <= rec_q1.j2_pos[2:0];
-      for (int i = 3; i < PIPE; i++) begin
-        byte_q[i]    <= byte_q[i-1];
-        rec_q[i]     <= rec_q[i-1];
-        term_q[i]    <= term_q[i-1];
-        gen_q[i]     <= gen_q[i-1];
-        restart_q[i] <= restart_q[i-1];
-        acc_q[i]     <= acc_q[i-1];
-        cfg_q[i]     <= cfg_q[i-1];
-      end
-      data_q2   <= data_sub;
-      j2_q3     <= j2_q2;
-      j2_col_q3 <= j2_col_q2;
-      data_q3   <= data_q2;
-      data_q4   <= j2_q3 ? j2_byte : data_q3;
-      data_q5   <= data_out;
-    end
-  end
-
   // Row byte b sits in bits 8b+7:8b
-  assign j2_byte = trace_row_q3[8*j2_col_q3+:8];
+  assign j2_byte = trace_row_q4[8*j2_col_q4+:8];
 
   // Request one cycle after the configuration read, answered in stage 4
   assign req_o   = '{valid: term_q[2], take: term_q[2], chan: byte_q[2].trib};
@@ -656,10 +725,10 @@ module fzo_tx_lpg_lane
   end
 
   // RFI-V exists in a VT1.5 only, bit 4 is fixed 0 elsewhere
-  assign rfi_out = rsp_i.rfi && (rec_q4.size == SIZE_VT15);
+  assign rfi_out = rsp_i.rfi && (byte_q4.size == SIZE_VT15);
 
   always_comb begin
-    data_out = data_q4;
+    data_out = j2_q4 ? j2_byte : data_q4;
     if (term_q[PIPE-1]) begin
       data_out = {rec_q4.bip, rsp_i.rei != '0, rfi_out, cfg_q[PIPE-1].low.label, rdi_out};
     end else if (gen_q[PIPE-1]) begin
@@ -681,6 +750,7 @@ module fzo_tx_lpg_lane
   assign rec_wb_addr = byte_q4.rec;
 
   assign data_o      = data_q5;
+  assign lo_ais_o    = lo_ais_q[PIPE];
   assign mark_err_o  = mark_err;
 
   // ===========================================================================
