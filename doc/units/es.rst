@@ -44,6 +44,7 @@ Port                  Dir  Type                         Description
 ``cfg_glob_i``        in   ``fzo_cfg_glob_t``           Global configuration (``sdh`` is not used, section 6)
 ``tick_i``            in   ``fzo_tick_t``               ``sec`` swaps the justification counter banks
 ``sys_fp_i``          in   logic                        System frame pulse
+``core_busy_i``       in   logic                        Some unit of the block is still sweeping (section 9)
 ``es_sys_frame_o``    out  logic                        One pulse per system frame
 ``hpi_all_clr_i``     in   ``fzo_clr_t``                Channel clears of the pointer interpreter (4.4)
 ``lpm_es_word_i``     in   ``fzo_rx_word_t``            Receive stream after the path monitors
@@ -110,7 +111,7 @@ cycles after the cycle ``t`` in which system cycle ``k`` runs.
 ======================================  =====  ===========================================
 Output                                  Cycle  Note
 ======================================  =====  ===========================================
-``add_req_o`` for word of cycle ``k``   t + 1  Low while ``init_busy_o`` is high
+``add_req_o`` for word of cycle ``k``   t + 1  Low until the buses open (section 9)
 ``add_fs_req_o``                        t + 1  With the request of word 0
 ``es_sys_frame_o``                      t + 1  With ``add_fs_req_o``, also while sweeping
 ``drop_valid_o``, ``drop_fs_o``         t + 4  Drop word is 3 cycles after its add request
@@ -464,8 +465,16 @@ A reset clears the timing, every pointer, flag, counter and register. Every
 read pointer is reset to ``-FILL_CENTRE``, so every group starts at a fill of 8.
 After reset the unit sweeps its FIFO memory to zero for ``DEPTH * STS_NUM / 4``
 cycles (768 and 192) with ``init_busy_o`` high. While sweeping, the write side
-ignores the stream, ``add_req_o`` and ``drop_valid_o`` stay low and the timing
-runs. Each head announces its pointer with NDF after its first received J1, as
+ignores the stream and the timing runs.
+
+At the top level ``core_busy_i`` is the OR of every unit's ``init_busy_o``, and
+the unit registers it once, like the host does for its PSLVERR answer. The
+drop bus and the add requests stay idle until the first system frame that
+starts while neither ``init_busy_o`` nor the registered ``core_busy_i`` is
+high. They open with word 0 of that frame, so the first ``add_req_o`` comes
+with ``add_fs_req_o`` and the first drop word three cycles later carries
+``drop_fs_o``. The read side and its FIFO reads run from the end of the unit's
+own sweep, so the store's fill is unchanged when the buses open. Each head announces its pointer with NDF after its first received J1, as
 in section 5.1.
 
 10 Latency
@@ -501,6 +510,8 @@ Test                       Build   Checks
 ``es_full_mixed_48``       48      STS-1, STS-3c, STS-12c, 60 frames
 ``es_full_48c_48``         48      One STS-48c, 60 frames
 ``es_timing``              48      ``add_fs_req`` one cycle after ``sys_fp``, drop three cycles later
+``es_core_busy``           48      ``core_busy_i`` held past the sweep for more than a frame, no add
+                                   request or drop word meanwhile, both open with the next frame
 ``es_sysfp_*``             48      Spurious pulse, three pulses at a new phase, missing pulses
 ``es_ais``, ``_192``       both    AIS-P within one frame, NDF on recovery, other groups untouched
 ``es_overflow``, ``_192``  both    Forced overflow of a concatenated group, members stay in step

@@ -11,6 +11,8 @@ module fzo_es_chk #(
     input fzo_pkg::fzo_win_req_t       win_req,
     input fzo_pkg::fzo_win_rsp_t       win_rsp,
     input logic                        init_busy,
+    input logic                        core_busy,
+    input logic                        bus_open,
     input logic                        add_req,
     input logic                        add_fs_req,
     input logic                        drop_valid,
@@ -65,6 +67,18 @@ module fzo_es_chk #(
   a_no_add_while_busy :
   assert property (init_busy |-> !add_req && !add_fs_req)
   else $error("add request during the initialization sweep");
+
+  a_no_add_while_core_busy :
+  assert property (core_busy |-> !add_req && !add_fs_req)
+  else $error("add request while another unit sweeps");
+
+  a_open_at_frame :
+  assert property (add_req && !bus_open |-> add_fs_req)
+  else $error("first add request after reset is not word 0 of a frame");
+
+  a_drop_after_add :
+  assert property (drop_valid |-> $past(add_req, 3))
+  else $error("drop word without the add request three cycles earlier");
 
   a_add_fs_is_req :
   assert property (add_fs_req |-> add_req)
@@ -142,6 +156,8 @@ bind fzo_es fzo_es_chk #(
     .win_req(win_req_i),
     .win_rsp(win_rsp_o),
     .init_busy(init_busy_o),
+    .core_busy(u_timing.core_busy_q),
+    .bus_open(u_timing.open_q),
     .add_req(add_req_o),
     .add_fs_req(add_fs_req_o),
     .drop_valid(drop_valid_o),

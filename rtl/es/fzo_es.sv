@@ -12,6 +12,7 @@ module fzo_es #(
     input fzo_pkg::fzo_tick_t     tick_i,
 
     input  logic sys_fp_i,
+    input  logic core_busy_i,
     output logic es_sys_frame_o,
 
     input fzo_pkg::fzo_clr_t                            hpi_all_clr_i,
@@ -96,6 +97,7 @@ module fzo_es #(
       .clk         (clk),
       .rst_n       (rst_n),
       .busy_i      (busy_q),
+      .core_busy_i (core_busy_i),
       .sys_fp_i    (sys_fp_i),
       .pos_o       (timing_rd_pos),
       .add_req_o   (add_req_o),

@@ -89,9 +89,9 @@ module fzo_es_drop (
       drop_j1_o    <= '0;
       drop_v1_o    <= '0;
     end else begin
-      drop_valid_o <= fmt_i.valid;
-      drop_fs_o    <= fmt_i.fs;
-      if (fmt_i.valid) begin
+      drop_valid_o <= fmt_i.valid && fmt_i.open;
+      drop_fs_o    <= fmt_i.fs && fmt_i.open;
+      if (fmt_i.valid && fmt_i.open) begin
         drop_data_o <= data_d;
         drop_spe_o  <= spe_d;
         drop_j1_o   <= j1_d;

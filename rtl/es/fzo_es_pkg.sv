@@ -27,6 +27,7 @@ package fzo_es_pkg;
   typedef struct packed {
     logic          valid;
     logic          fs;
+    logic          open;
     fzo_row_t      row;
     fzo_col_t      col;
     fzo_word_idx_t word_idx;
@@ -74,6 +75,7 @@ package fzo_es_pkg;
   typedef struct packed {
     logic                       valid;
     logic                       fs;
+    logic                       open;
     fzo_es_fmt_t [LANE_NUM-1:0] lane;
   } fzo_es_fmt_word_t;
 

@@ -275,6 +275,7 @@ module fzo_es_rd #(
     end else begin
       fmt_q3.valid <= pos_q2.valid;
       fmt_q3.fs    <= pos_q2.fs;
+      fmt_q3.open  <= pos_q2.open;
       for (int l = 0; l < LANE_NUM; l++) begin
         fmt_q3.lane[l].head   <= map_q2[l].head;
         fmt_q3.lane[l].toh    <= pos_q2.toh;

@@ -8,6 +8,7 @@ module fzo_es_timing #(
     input logic clk,
     input logic rst_n,
     input logic busy_i,
+    input logic core_busy_i,
     input logic sys_fp_i,
 
     output fzo_es_pkg::fzo_es_pos_t pos_o,
@@ -205,9 +206,45 @@ module fzo_es_timing #(
     end
   end
 
-  assign pos_o        = pos_q;
+  // ===========================================================================
+  // Bus opening after reset
+  // ===========================================================================
+
+  // The buses open with word 0 of a system frame, so the first add request
+  // and the first drop word after a reset are both frame starts. The core
+  // busy is registered like the host's own copy, so no word moves while the
+  // host still answers PSLVERR.
+  logic core_busy_q;
+  logic open_q;
+  logic open_start;
+  logic open_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_busy_q <= 1'b1;
+    end else begin
+      core_busy_q <= core_busy_i;
+    end
+  end
+
+  assign open_start = pos_q.fs && !busy_i && !core_busy_q;
+  assign open_now   = (open_q || open_start) && !busy_i && !core_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (open_start) begin
+      open_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    pos_o      = pos_q;
+    pos_o.open = open_now;
+  end
+
   assign sys_frame_o  = sys_frame_q;
-  assign add_req_o    = pos_q.valid && !busy_i;
-  assign add_fs_req_o = pos_q.fs && !busy_i;
+  assign add_req_o    = pos_q.valid && open_now;
+  assign add_fs_req_o = pos_q.fs && open_now;
 
 endmodule

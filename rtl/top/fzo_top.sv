@@ -127,13 +127,7 @@ module fzo_top #(
   fzo_event_t    [LANE_NUM-1:0] hpm_dcpm_event;
   fzo_event_t    [LANE_NUM-1:0] lpm_dcpm_event;
   logic          [ STS_MAX-1:0] dcpm_es_ais;
-  fzo_data_t                    es_drop_data;
-  logic                         es_drop_valid;
-  logic                         es_drop_fs;
-  logic          [LANE_NUM-1:0] es_drop_spe;
-  logic          [LANE_NUM-1:0] es_drop_j1;
-  logic          [LANE_NUM-1:0] es_drop_v1;
-  logic                         core_busy_q;
+  logic                         unit_es_core_busy;
   fzo_trib_t     [LANE_NUM-1:0] lpm_dcpm_ais_trib;
   logic          [LANE_NUM-1:0] dcpm_lpm_ais;
   logic          [ STS_MAX-1:0] dcpm_lpm_tu3_ais;
@@ -146,7 +140,6 @@ module fzo_top #(
   fzo_back_req_t [LANE_NUM-1:0] tx_dcpm_trib_req;
   fzo_back_rsp_t [LANE_NUM-1:0] dcpm_tx_trib_rsp;
   fzo_aps_t                     tx_soh_aps;
-  logic                         tx_es_busy;
   logic                         es_tx_req;
   logic                         es_tx_fs_req;
   fzo_prot_t                    dcpm_prot;
@@ -339,6 +332,8 @@ module fzo_top #(
   // Elastic store and drop bus
   // ===========================================================================
 
+  assign unit_es_core_busy = |unit_host_init_busy[UNIT_NUM-1:1];
+
   fzo_es #(
       .STS_NUM(STS_NUM)
   ) u_es (
@@ -347,16 +342,17 @@ module fzo_top #(
       .cfg_glob_i    (host_all_cfg_glob),
       .tick_i        (host_all_tick),
       .sys_fp_i      (sys_fp),
+      .core_busy_i   (unit_es_core_busy),
       .es_sys_frame_o(es_host_sys_frame),
       .hpi_all_clr_i (hpi_all_clr),
       .lpm_es_word_i (lpm_es_word),
       .dcpm_es_ais_i (dcpm_es_ais),
-      .drop_data_o   (es_drop_data),
-      .drop_valid_o  (es_drop_valid),
-      .drop_fs_o     (es_drop_fs),
-      .drop_spe_o    (es_drop_spe),
-      .drop_j1_o     (es_drop_j1),
-      .drop_v1_o     (es_drop_v1),
+      .drop_data_o   (drop_data),
+      .drop_valid_o  (drop_valid),
+      .drop_fs_o     (drop_fs),
+      .drop_spe_o    (drop_spe),
+      .drop_j1_o     (drop_j1),
+      .drop_v1_o     (drop_v1),
       .add_req_o     (es_tx_req),
       .add_fs_req_o  (es_tx_fs_req),
       .win_req_i     (host_unit_win_req[UNIT_ES]),
@@ -364,30 +360,6 @@ module fzo_top #(
       .init_busy_o   (unit_host_init_busy[UNIT_ES]),
       .irq_o         (unit_host_irq[UNIT_ES])
   );
-
-  // The drop bus starts at the first system frame after every unit has
-  // swept, so it stays idle through the whole time the host answers PSLVERR.
-  logic drop_on_q;
-  logic drop_start;
-  logic drop_open;
-
-  assign drop_start = !core_busy_q && es_drop_valid && es_drop_fs;
-  assign drop_open  = drop_on_q || drop_start;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      drop_on_q <= 1'b0;
-    end else if (drop_start) begin
-      drop_on_q <= 1'b1;
-    end
-  end
-
-  assign drop_data  = drop_open ? es_drop_data : '0;
-  assign drop_valid = drop_open && es_drop_valid;
-  assign drop_fs    = drop_open && es_drop_fs;
-  assign drop_spe   = drop_open ? es_drop_spe : '0;
-  assign drop_j1    = drop_open ? es_drop_j1 : '0;
-  assign drop_v1    = drop_open ? es_drop_v1 : '0;
 
   // ===========================================================================
   // Defect correlator and performance monitor
@@ -452,38 +424,8 @@ module fzo_top #(
   // Transmit direction
   // ===========================================================================
 
-  // Add requests wait for every unit's sweep, with the same registered busy
-  // as the host uses for PSLVERR, and then for the next system frame, so no
-  // word is requested while the host may still refuse a transfer.
-  logic tx_on_q;
-  logic tx_start;
-  logic tx_open;
-  logic tx_req;
-  logic tx_fs_req;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      core_busy_q <= 1'b1;
-    end else begin
-      core_busy_q <= |unit_host_init_busy[UNIT_NUM-1:1];
-    end
-  end
-
-  assign tx_start = !core_busy_q && !tx_es_busy && es_tx_req && es_tx_fs_req;
-  assign tx_open  = (tx_on_q || tx_start) && !core_busy_q && !tx_es_busy;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      tx_on_q <= 1'b0;
-    end else if (tx_start) begin
-      tx_on_q <= 1'b1;
-    end
-  end
-
-  assign tx_req     = es_tx_req && tx_open;
-  assign tx_fs_req  = es_tx_fs_req && tx_open;
-  assign add_req    = tx_req;
-  assign add_fs_req = tx_fs_req;
+  assign add_req         = es_tx_req;
+  assign add_fs_req      = es_tx_fs_req;
 
   fzo_tx #(
       .STS_NUM(STS_NUM),
@@ -494,8 +436,8 @@ module fzo_top #(
       .rst_n                 (core_rst_n),
       .cfg_glob_i            (host_all_cfg_glob),
       .tick_i                (host_all_tick),
-      .es_tx_req_i           (tx_req),
-      .es_tx_fs_req_i        (tx_fs_req),
+      .es_tx_req_i           (es_tx_req),
+      .es_tx_fs_req_i        (es_tx_fs_req),
       .add_data_i            (add_data),
       .add_valid_i           (add_valid),
       .add_spe_i             (add_spe),
@@ -512,7 +454,7 @@ module fzo_top #(
       .tx_soh_aps_o          (tx_soh_aps),
       .line_tx_data_o        (line_tx_data),
       .line_tx_valid_o       (line_tx_valid),
-      .tx_es_busy_o          (tx_es_busy),
+      .tx_es_busy_o          (),
       .dcc_add_req_o         (dcc_add_req),
       .dcc_add_index_o       (dcc_add_index),
       .dcc_add_data_i        (dcc_add_data),

@@ -8,6 +8,7 @@ module fzo_es_timing_formal #(
     input logic clk,
     input logic rst_n,
     input logic busy,
+    input logic core_busy,
     input logic sys_fp
 );
 
@@ -32,6 +33,7 @@ module fzo_es_timing_formal #(
       .clk         (clk),
       .rst_n       (rst_n),
       .busy_i      (busy),
+      .core_busy_i (core_busy),
       .sys_fp_i    (sys_fp),
       .pos_o       (pos),
       .add_req_o   (add_req),

@@ -29,6 +29,7 @@ module tb_es #(
   fzo_cfg_glob_t               cfg_glob;
   fzo_tick_t                   tick;
   logic                        sys_fp;
+  logic                        core_busy = 1'b0;
   logic                        sys_frame;
   fzo_rx_word_t                line_word;
   logic          [STS_MAX-1:0] ais;
@@ -56,6 +57,7 @@ module tb_es #(
       .cfg_glob_i    (cfg_glob),
       .tick_i        (tick),
       .sys_fp_i      (sys_fp),
+      .core_busy_i   (core_busy),
       .es_sys_frame_o(sys_frame),
       .hpi_all_clr_i (clr),
       .lpm_es_word_i (line_word),
@@ -1212,6 +1214,64 @@ module tb_es #(
     settle(4);
   endtask
 
+  // Buses held while another unit sweeps, opened by the next system frame
+  task automatic test_core_busy();
+    longint t_fall;
+    longint t_frame;
+    longint t_req;
+    longint t_fs;
+    int     hold;
+    set_structure("mixed");
+    hold = 3 * CYCLES + ($urandom % CYCLES);
+    t_frame = -1;
+
+    for (
+        int c = 0;
+        c < hold || t_frame < 0 || cycle - t_frame < CYCLES / 4 || cycle - t_frame > CYCLES / 2;
+        c++
+    ) begin
+      @(posedge clk);
+      // The stream runs while the buses are held, as at the top level
+      if (sys_frame && !line_run) begin
+        line_row = $urandom % 9;
+        line_col = $urandom % COL_NUM;
+        line_wi  = $urandom % WORDS;
+        line_run = 1;
+      end
+      if (sys_frame) t_frame = cycle;
+      if (add_req || add_fs_req || drop_valid || drop_fs || (drop_data != '0) || (drop_spe != '0)
+          || (drop_j1 != '0) || (drop_v1 != '0))
+        fail("add request or drop word while core busy is high");
+    end
+    core_busy <= 1'b0;
+    t_fall = cycle;
+    t_frame = -1;
+    t_req = -1;
+    t_fs = -1;
+    while (t_fs < 0) begin
+      @(posedge clk);
+      if (sys_frame && t_frame < 0) t_frame = cycle;
+      if ((add_req || add_fs_req) && t_req < 0) begin
+        t_req = cycle;
+        if (!add_fs_req || !sys_frame) fail("first add request after core busy is not word 0");
+      end
+      if (drop_valid || drop_fs || (drop_spe != '0)) begin
+        t_fs = cycle;
+        if (!drop_fs) fail("first drop word after core busy is not a frame start");
+      end
+      if (cycle - t_fall > 2 * CYCLES) fail("buses still idle two frames after core busy fell");
+    end
+    if (t_req != t_frame)
+      fail($sformatf("add requests open at cycle %0d, first system frame at %0d", t_req, t_frame));
+    if (t_fs - t_req != 3) fail($sformatf("drop opens %0d cycles after add", t_fs - t_req));
+    $display("FIGURE es_core_busy_open_cycles %0d", t_req - t_fall);
+    // The heads announced their pointers while the bus was held, so the sink
+    // checks the word pattern and the frame period here, not the payload.
+    drop_fs_gap_bad = 0;
+    wait_sys_frames(frames);
+    if (drop_fs_gap_bad != 0) fail("drop frame starts off the system frame period");
+  endtask
+
   // Add request pattern matches the drop pattern three cycles later
   bit add_hist[$];
   always @(posedge clk) begin
@@ -1282,6 +1342,7 @@ module tb_es #(
     init_slots();
     // First pulse inside the initialization sweep
     sysfp_next = 20 + ($urandom % 150);
+    core_busy = (test_name == "core_busy");
     reset_dut();
     case (test_name)
       "full_mixed":     test_full_line("mixed");
@@ -1300,6 +1361,7 @@ module tb_es #(
       "reset":          test_reset();
       "ndf_in":         test_ndf_in();
       "timing":         test_timing();
+      "core_busy":      test_core_busy();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST PASSED");
