@@ -259,6 +259,325 @@ package fzo_tb_far_pkg;
   endclass
 
   // ===========================================================================
+  // Far-end TU-3: pointer, VC-3 stream and its checks
+  // ===========================================================================
+
+  localparam int unsigned TU3_POS = 765;
+  localparam int unsigned TU3_COLS = 85;
+  localparam int unsigned TUG3_COLS = 86;
+  localparam int unsigned TU3_REST = 595;
+
+  // TU-3 position P lies in VC-4 row (P/85 + 2) mod 9 and TUG-3 column
+  // 1 + P mod 85, counted from the pointer column
+  function automatic int unsigned tu3_row(int unsigned pos);
+    return (pos / TU3_COLS + 2) % ROWS;
+  endfunction
+
+  class fzo_tb_far_tu3;
+    int unsigned slot;
+
+    // TUG-3 columns of the VC-4 before, whose rows 2 to 8 start a pointer frame
+    byte_t       held         [ROWS] [TUG3_COLS];
+    bit          have_held;
+
+    // pointer interpretation, frames numbered by the VC-4 of their H3
+    far_state_e  state;
+    int unsigned ptr;
+    int          cand;
+    int unsigned cand_cnt;
+    just_e       just;
+    int          last_move;
+
+    // VC-3 stream
+    byte_t       stream       [$];
+    bit          collecting;
+    int          vc_frame;
+    byte_t       prev_vc      [];
+    bit          prev_valid;
+
+    // add-side VC-3s and the windows, in add frames, where they are not
+    // compared (skip) or must be unequipped (zero)
+    fzo_tb_spe   ref_q        [$];
+    bit          ref_synced;
+    int          frame_offset;
+    bit          offset_known;
+    int          skip_from;
+    int          skip_to;
+    int          zero_from;
+    int          zero_to;
+    bit          skip_b3;
+    int          exp_c2;
+
+    // all-ones check of the pointer frames sent as AIS
+    bit          prev_ais;
+    bit          prev_all_ones;
+    string       prev_odd;
+
+    // results
+    int unsigned frames_read;
+    int unsigned vc_count;
+    int unsigned vc_matched;
+    int unsigned b3_checked;
+    int unsigned b3_viol;
+    int unsigned accept_count;
+    int unsigned ais_frames;
+    int unsigned ais_checked;
+    int unsigned ais_not_ones;
+    int unsigned zero_checked;
+    int unsigned zero_bad;
+    int unsigned inc_count;
+    int unsigned dec_count;
+    int unsigned ndf_count;
+    int unsigned illegal;
+    int unsigned payload_errors;
+    byte_t       c2_last;
+    byte_t       g1_last;
+    byte_t       j1_seen      [$];
+
+    function new(int unsigned slot);
+      this.slot = slot;
+      state     = FAR_HUNT;
+      cand      = -1;
+      last_move = -100;
+      skip_from = -1;
+      skip_to   = -1;
+      zero_from = -1;
+      zero_to   = -1;
+      skip_b3   = 1;
+      exp_c2    = -1;
+    endfunction
+
+    function void lose_sync();
+      stream.delete();
+      collecting = 0;
+      prev_valid = 0;
+      ref_synced = 0;
+    endfunction
+
+    function bit in_window(int frame, int from, int upto);
+      int add_frame = frame + frame_offset;
+      return offset_known && from >= 0 && add_frame >= from && add_frame <= upto;
+    endfunction
+
+    // TUG-3 columns of one VC-4 of n members, TUG-3 m in member m
+    function void vc4_in(const ref byte_t spe[], input int unsigned member, input int frame,
+                         ref string fault);
+      byte_t rows[ROWS][TUG3_COLS];
+      for (int unsigned r = 0; r < ROWS; r++)
+      for (int unsigned j = 0; j < TUG3_COLS; j++)
+      rows[r][j] = spe[r*3*SPE_COLS+(j+1)*3+member];
+      if (have_held) pointer_frame(rows, frame - 1, fault);
+      held      = rows;
+      have_held = 1;
+    endfunction
+
+    function void pointer(bit [15:0] word, int frame, ref string fault);
+      bit [9:0] value = word[9:0];
+      just = JUST_NONE;
+      if (word == AIS_WORD) begin
+        state    = FAR_AIS;
+        cand     = -1;
+        cand_cnt = 0;
+        ais_frames++;
+        lose_sync();
+        return;
+      end
+      if (word[11:10] != 2'b10 || (word[15:12] != NDF_ON && word[15:12] != NDF_OFF)) begin
+        illegal++;
+        if (fault == "") fault = $sformatf("TU-3 H1/H2 %04h badly coded", word);
+      end
+      if (state == FAR_NORM) begin
+        if (word[15:12] == NDF_ON && value < TU3_POS) begin
+          if (frame - last_move < 4) begin
+            illegal++;
+            if (fault == "") fault = $sformatf("TU-3 NDF %0d frames after a move", frame - last_move);
+          end
+          ptr       = value;
+          last_move = frame;
+          ndf_count++;
+          lose_sync();
+        end else if (word[15:12] == NDF_OFF && value == 10'(ptr)) begin
+        end else if (word[15:12] == NDF_OFF && (value ^ 10'(ptr)) inside {I_MASK, D_MASK}) begin
+          if (frame - last_move < 4) begin
+            illegal++;
+            if (fault == "")
+              fault = $sformatf("TU-3 justification %0d frames after a move", frame - last_move);
+          end
+          if ((value ^ 10'(ptr)) == I_MASK) begin
+            just = JUST_INC;
+            ptr  = (ptr + 1) % TU3_POS;
+            inc_count++;
+          end else begin
+            just = JUST_DEC;
+            ptr  = (ptr + TU3_POS - 1) % TU3_POS;
+            dec_count++;
+          end
+          last_move = frame;
+        end else begin
+          illegal++;
+          if (fault == "") fault = $sformatf("TU-3 H1/H2 %04h against accepted %0d", word, ptr);
+          state = FAR_HUNT;
+          cand  = -1;
+          lose_sync();
+        end
+        return;
+      end
+      if (word[15:12] == NDF_ON && value < TU3_POS) begin
+        cand_cnt = 3;
+        cand     = value;
+      end else if (word[15:12] == NDF_OFF && value < TU3_POS) begin
+        cand_cnt = (int'(value) == cand) ? cand_cnt + 1 : 1;
+        cand     = value;
+      end else begin
+        cand_cnt = 0;
+        cand     = -1;
+      end
+      if (cand_cnt < 3) return;
+      state     = FAR_NORM;
+      ptr       = cand;
+      last_move = -100;
+      accept_count++;
+      lose_sync();
+    endfunction
+
+    // Pointer frame from the held H3 to the H2 of the next VC-4
+    function void pointer_frame(const ref byte_t next[ROWS][TUG3_COLS], input int frame,
+                                ref string fault);
+      bit    [15:0] word = {held[0][0], held[1][0]};
+      byte_t        pos  [TU3_POS + 1];
+      bit           ones = (held[2][0] == 8'hFF);
+      string        odd = ones ? "" : $sformatf("H3 %02h", held[2][0]);
+      int           first;
+      frames_read++;
+      pos[0] = held[2][0];
+      for (int unsigned k = 0; k < TU3_POS; k++) begin
+        int unsigned r = tu3_row(k);
+        pos[k+1] = (r >= 2) ? held[r][1+k%TU3_COLS] : next[r][1+k%TU3_COLS];
+        if (pos[k+1] != 8'hFF && ones) odd = $sformatf("position %0d %02h", k, pos[k+1]);
+        if (pos[k+1] != 8'hFF) ones = 0;
+      end
+
+      // Every frame sent as AIS but the last must be all ones. The last may
+      // already carry the payload of the source, because the mode that
+      // ends AIS is taken at the H3 after that frame's pointer left.
+      if (word == AIS_WORD && prev_ais) begin
+        ais_checked++;
+        if (!prev_all_ones) begin
+          ais_not_ones++;
+          $display("far-end TU-3 slot %0d: frame %0d sent as AIS has %s", slot, frame - 1, prev_odd);
+          if (fault == "")
+            fault = $sformatf("TU-3 slot %0d frame %0d sent as AIS has %s", slot, frame - 1, prev_odd);
+        end
+      end
+      prev_ais      = (word == AIS_WORD);
+      prev_all_ones = ones;
+      prev_odd      = odd;
+
+      pointer(word, frame, fault);
+      if (state != FAR_NORM) return;
+      first = (just == JUST_DEC) ? -1 : (just == JUST_INC) ? 1 : 0;
+      for (int k = first; k < int'(TU3_POS); k++) begin
+        if (k == int'(ptr)) begin
+          if (collecting && stream.size() != 0 && fault == "")
+            fault = $sformatf("TU-3 J1 after %0d bytes of a VC-3", stream.size());
+          stream.delete();
+          collecting = 1;
+          vc_frame   = frame;
+        end
+        if (!collecting) continue;
+        stream.push_back(pos[k+1]);
+        if (stream.size() == TU3_POS) begin
+          byte_t vc[] = new[TU3_POS];
+          foreach (vc[i]) vc[i] = stream[i];
+          stream.delete();
+          vc_done(vc, vc_frame, fault);
+        end
+      end
+    endfunction
+
+    function void vc_done(const ref byte_t vc[], input int frame, ref string fault);
+      bit skip;
+      vc_count++;
+      j1_seen.push_back(vc[0]);
+      if (j1_seen.size() > 64) void'(j1_seen.pop_front());
+      c2_last = vc[2*TU3_COLS];
+      g1_last = vc[3*TU3_COLS];
+      skip = in_window(frame, skip_from, skip_to);
+      if (prev_valid && !(skip && skip_b3)) begin
+        b3_checked++;
+        if (bip8(prev_vc, 0, TU3_POS) != vc[TU3_COLS]) begin
+          b3_viol++;
+          if (fault == "") fault = $sformatf("TU-3 VC-3 B3 %02h, expected %02h", vc[TU3_COLS],
+                                             bip8(prev_vc, 0, TU3_POS));
+        end
+      end
+      prev_vc    = vc;
+      prev_valid = 1;
+      if (in_window(frame, zero_from, zero_to)) begin
+        zero_checked++;
+        foreach (vc[i])
+        if (i != TU3_COLS && vc[i] != 8'h00) begin
+          zero_bad++;
+          if (fault == "")
+            fault = $sformatf("TU-3 unequipped VC-3 byte %0d is %02h", i, vc[i]);
+          break;
+        end
+      end
+      if (skip) begin
+        ref_synced = 0;
+        return;
+      end
+      if (exp_c2 >= 0 && vc[2*TU3_COLS] != byte_t'(exp_c2) && fault == "")
+        fault = $sformatf("TU-3 C2 %02h, expected %02h", vc[2*TU3_COLS], exp_c2);
+      compare(vc, frame, fault);
+    endfunction
+
+    // First VC-3 after a loss of alignment found among the add side's by its
+    // payload, every later one the next
+    function void compare(const ref byte_t vc[], input int frame, ref string fault);
+      fzo_tb_spe ref_vc;
+      if (!ref_synced) begin
+        int found = -1;
+        foreach (ref_q[q]) begin
+          bit same = 1;
+          for (int unsigned i = 1; i < TU3_POS && same; i += 5)
+          if (i % TU3_COLS != 0 && ref_q[q].data[i] != vc[i]) same = 0;
+          if (same) begin
+            found = q;
+            break;
+          end
+        end
+        if (found < 0) begin
+          payload_errors++;
+          if (fault == "") fault = $sformatf("TU-3 VC-3 %0d matches no add-side VC-3", vc_count);
+          return;
+        end
+        repeat (found) void'(ref_q.pop_front());
+        ref_synced = 1;
+        if (!offset_known) begin
+          frame_offset = int'(ref_q[0].frame) - frame;
+          offset_known = 1;
+        end
+      end
+      if (ref_q.size() == 0) begin
+        payload_errors++;
+        if (fault == "") fault = "TU-3 VC-3 sent before the add side gave it";
+        return;
+      end
+      ref_vc = ref_q.pop_front();
+      foreach (vc[i]) begin
+        if (i % TU3_COLS == 0 || ref_vc.data[i] == vc[i]) continue;
+        payload_errors++;
+        if (fault == "")
+          fault = $sformatf("TU-3 VC-3 %0d byte %0d is %02h, add side sent %02h (add VC-3 %0d)",
+                            vc_count, i, vc[i], ref_vc.data[i], ref_vc.number);
+        return;
+      end
+      vc_matched++;
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Far-end path: pointer interpreter, SPE stream, POH and payload checks
   // ===========================================================================
 
@@ -314,6 +633,14 @@ package fzo_tb_far_pkg;
     int unsigned ais_frames;
     int unsigned payload_errors;
 
+    // TUG-3s of an AU-4: 0 none, 1 TU-3, 2 TUG-2s, per member
+    bit             has_tug3;
+    int unsigned    tug3_kind[3];
+    fzo_tb_far_tu3  tu3[3];
+    int             tug_col_trib[3][SPE_COLS];
+    int unsigned    tug_col_v[3][SPE_COLS];
+    fzo_tb_far_trib tug_trib[3][int unsigned];
+
     // VT structure of an STS-1
     bit             lo_vt;
     int             col_trib[SPE_COLS];
@@ -362,6 +689,54 @@ package fzo_tb_far_pkg;
       col_v    = src.col_v;
       trib.delete();
       foreach (src.trib[k]) trib[k] = new(k, src.trib[k].kind);
+    endfunction
+
+    // TU-3 in TUG-3 m of an AU-4
+    function fzo_tb_far_tu3 set_tu3(int unsigned member);
+      has_tug3          = 1;
+      tug3_kind[member] = 1;
+      tu3[member]       = new(slot[member]);
+      return tu3[member];
+    endfunction
+
+    // TUG-2s in TUG-3 m, columns and tributaries of the add side's
+    function void set_tug2(int unsigned member, int col_map[SPE_COLS], int unsigned v_map[SPE_COLS],
+                           int unsigned kinds[int unsigned]);
+      has_tug3             = 1;
+      tug3_kind[member]    = 2;
+      tug_col_trib[member] = col_map;
+      tug_col_v[member]    = v_map;
+      tug_trib[member].delete();
+      foreach (kinds[k]) tug_trib[member][k] = new(k, kinds[k]);
+    endfunction
+
+    // TUG-3s of one VC-4. Its H4 gives the multiframe phase of the TUG-2s.
+    function void au4_spe(const ref byte_t spe[], input int frame, ref string fault);
+      int unsigned row = 3 * SPE_COLS;
+      int unsigned phase = (spe[5*row][1:0] + 3) % 4;
+      for (int unsigned m = 0; m < 3; m++) begin
+        string where = "";
+        if (tug3_kind[m] == 1) tu3[m].vc4_in(spe, m, frame, where);
+        if (tug3_kind[m] == 2) begin
+          for (int unsigned r = 0; r < ROWS; r++)
+          for (int unsigned c = 0; c < SPE_COLS; c++) begin
+            fzo_tb_far_trib t;
+            int unsigned    v;
+            if (tug_col_trib[m][c] < 0) continue;
+            t = tug_trib[m][tug_col_trib[m][c]];
+            v = tug_col_v[m][c];
+            if (r == 0 && v == 0) t.vbyte[phase] = spe[r*row+c*3+m];
+            else t.body[phase][t.width*r+v-1] = spe[r*row+c*3+m];
+          end
+          foreach (tug_trib[m][k]) begin
+            string here = "";
+            tug_trib[m][k].spe_in(phase, here);
+            if (here != "" && where == "") where = $sformatf("tributary %0d: %s", k, here);
+          end
+        end
+        if (where != "" && fault == "")
+          fault = $sformatf("path %0d TUG-3 %0d: %s", head, m, where);
+      end
     endfunction
 
     // Tributary bytes of one SPE. The H4 of an SPE carries the phase of the
@@ -857,6 +1232,11 @@ package fzo_tb_far_pkg;
       if (p.lo_vt) begin
         string fault = "";
         p.vt_spe(spe, fault);
+        if (fault != "") flag(fault);
+      end
+      if (p.size == 3 && p.has_tug3) begin
+        string fault = "";
+        p.au4_spe(spe, int'(frame), fault);
         if (fault != "") flag(fault);
       end
 
