@@ -127,6 +127,271 @@ package fzo_tb_tx_pkg;
   endclass
 
   // ===========================================================================
+  // TUG-3 structures of an AU-4 on the add bus
+  // ===========================================================================
+
+  // One TU-3: its pointer word in TUG-3 column 1 and its VC-3 laid into the
+  // 765 positions from the byte after H3
+  class fzo_tb_tu3_src;
+    int unsigned   slot;
+    int unsigned   ptr;
+    just_e         just_next;
+    int            ndf_next;
+    bit            ais;
+    byte_t         c2;
+    byte_t         trace     [$];
+    int unsigned   trace_index;
+
+    byte_t         bip_prev;
+    byte_t         tail      [$];
+    byte_t         rest      [];
+    int unsigned   vc_num;
+    fzo_tb_far_tu3 far;
+
+    function new(int unsigned slot, int unsigned ptr, fzo_tb_far_tu3 far);
+      byte_t text[16];
+      this.slot = slot;
+      this.ptr  = ptr;
+      this.far  = far;
+      ndf_next  = -1;
+      just_next = JUST_NONE;
+      c2        = 8'h02;
+      make_trace16($sformatf("TU-3 SLOT %0d", slot), text);
+      foreach (text[i]) trace.push_back(text[i]);
+      rest = new[TU3_POS - TU3_REST];
+    endfunction
+
+    // One VC-3 of 9 rows of 85 columns, POH in column 0
+    function void make_vc(int unsigned frame);
+      fzo_tb_spe vc = new();
+      vc.data = new[TU3_POS];
+      foreach (vc.data[i]) vc.data[i] = byte_t'($urandom);
+      for (int unsigned r = 0; r < ROWS; r++) vc.data[r*TU3_COLS] = 8'h00;
+      vc.data[0]          = trace[trace_index];
+      vc.data[TU3_COLS]   = bip_prev;
+      vc.data[2*TU3_COLS] = c2;
+      trace_index         = (trace_index + 1) % trace.size();
+      bip_prev            = bip8(vc.data, 0, TU3_POS);
+      vc.frame            = frame;
+      vc.number           = vc_num++;
+      foreach (vc.data[i]) tail.push_back(vc.data[i]);
+      if (far != null) begin
+        far.ref_q.push_back(vc);
+        if (far.ref_q.size() > 24) void'(far.ref_q.pop_front());
+      end
+    endfunction
+
+    // TUG-3 columns 0 to 85 of VC-4 number frame. Rows 0 and 1 end the
+    // pointer frame before, and the pointer frame of this H1/H2 starts at H3.
+    function void fill(ref byte_t cols[ROWS][TUG3_COLS], input int unsigned frame);
+      bit    [15:0] word;
+      byte_t        pos  [TU3_POS + 1];
+      int           j1;
+      int           first;
+      if (ais) word = AIS_WORD;
+      else if (ndf_next >= 0) word = {NDF_ON, 2'b10, 10'(ndf_next)};
+      else if (just_next == JUST_INC) word = {NDF_OFF, 2'b10, 10'(ptr) ^ I_MASK};
+      else if (just_next == JUST_DEC) word = {NDF_OFF, 2'b10, 10'(ptr) ^ D_MASK};
+      else word = {NDF_OFF, 2'b10, 10'(ptr)};
+      for (int unsigned r = 0; r < ROWS; r++) cols[r][0] = 8'h00;
+      cols[0][0] = word[15:8];
+      cols[1][0] = word[7:0];
+      for (int unsigned k = TU3_REST; k < TU3_POS; k++)
+      cols[tu3_row(k)][1+k%TU3_COLS] = rest[k-TU3_REST];
+
+      foreach (pos[i]) pos[i] = 8'h00;
+      if (ais) begin
+        foreach (pos[i]) pos[i] = 8'hFF;
+        tail.delete();
+      end else begin
+        if (just_next != JUST_NONE && ndf_next < 0 && (ptr == 0 || ptr >= TU3_POS - 1))
+          $fatal(1, "TEST FAILED: TU-3 justification at pointer edge %0d", ptr);
+        j1 = (ndf_next >= 0) ? ndf_next : (just_next == JUST_INC) ? ptr + 1 :
+             (just_next == JUST_DEC) ? int'(ptr) - 1 : ptr;
+        first = (ndf_next >= 0) ? 0 : (just_next == JUST_DEC) ? -1 : (just_next == JUST_INC) ? 1 : 0;
+        for (int k = first; k < int'(TU3_POS); k++) begin
+          if (k == j1) begin
+            tail.delete();
+            make_vc(frame);
+          end
+          pos[k+1] = (tail.size() > 0) ? tail.pop_front() : 8'h00;
+        end
+        ptr = j1;
+      end
+      cols[2][0] = pos[0];
+      for (int unsigned k = 0; k < TU3_REST; k++) cols[tu3_row(k)][1+k%TU3_COLS] = pos[k+1];
+      for (int unsigned k = TU3_REST; k < TU3_POS; k++) rest[k-TU3_REST] = pos[k+1];
+      just_next = JUST_NONE;
+      ndf_next  = -1;
+    endfunction
+  endclass
+
+  // An AU-4 (STS-3c) of TUG-3s under a fixed pointer below 522, so that each
+  // VC-4 lies in rows 3 to 8 of its own frame and rows 0 to 8 of the next.
+  // The line source keeps the pointer and the marks, and this class writes
+  // every SPE byte over the source's.
+  class fzo_tb_au4_src;
+    int unsigned   sts_num;
+    fzo_tb_path    path;
+    int unsigned   kind      [3];
+    fzo_tb_tu3_src tu3       [3];
+    fzo_tb_trib    trib      [3] [int unsigned];
+    int            col_trib  [3] [SPE_COLS];
+    int unsigned   col_v     [3] [SPE_COLS];
+    int unsigned   vc4_num;
+    byte_t         bip_prev;
+    byte_t         put_now[int unsigned];
+    byte_t         put_next[int unsigned];
+    bit            v1_now[int unsigned];
+    bit            v1_next[int unsigned];
+
+    function new(int unsigned sts_num, fzo_tb_path path);
+      this.sts_num = sts_num;
+      this.path    = path;
+      if (path.size != 3 || path.ptr >= ROW3_POS)
+        $fatal(1, "TEST FAILED: AU-4 of TUG-3s needs three slots and a pointer below 522");
+    endfunction
+
+    function fzo_tb_tu3_src set_tu3(int unsigned member, int unsigned ptr, fzo_tb_far_tu3 far);
+      kind[member] = 1;
+      tu3[member]  = new(path.slot[member], ptr, far);
+      return tu3[member];
+    endfunction
+
+    // Seven TUG-2s of the given types in TUG-3 columns 3 to 86
+    function void set_tug2(int unsigned member, const ref int unsigned types[VT_GROUPS],
+                           input int unsigned ptr_base);
+      kind[member] = 2;
+      trib[member].delete();
+      for (int unsigned g = 0; g < VT_GROUPS; g++)
+      for (int unsigned m = 0; m < trib_members(types[g]); m++) begin
+        int unsigned key = 4 * g + m;
+        fzo_tb_trib  t = new(TRIBS_PER_SLOT * path.slot[member] + key, types[g], 0);
+        t.ptr     = (ptr_base + 3 * key) % t.range;
+        t.ptr_old = t.ptr;
+        trib[member][key] = t;
+      end
+      for (int c = 0; c < int'(SPE_COLS); c++) begin
+        int          k = c - 3;
+        int unsigned g, j;
+        col_trib[member][c] = -1;
+        col_v[member][c]    = 0;
+        if (k < 0) continue;
+        g = k % 7;
+        j = k / 7;
+        case (types[g])
+          0: begin
+            col_trib[member][c] = 4 * g + j % 4;
+            col_v[member][c]    = j / 4;
+          end
+          1: begin
+            col_trib[member][c] = 4 * g + j % 3;
+            col_v[member][c]    = j / 3;
+          end
+          2: begin
+            col_trib[member][c] = 4 * g;
+            col_v[member][c]    = j;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // SLOT word of the low-order interpreter for member m
+    function bit [31:0] slot_word(int unsigned member);
+      bit [31:0] word = '0;
+      word[1:0] = (kind[member] == 1) ? 2'd2 : 2'd3;
+      if (kind[member] == 2)
+        for (int unsigned g = 0; g < VT_GROUPS; g++) begin
+          int unsigned type_code = 3;
+          foreach (trib[member][k]) if (k / 4 == g) type_code = trib[member][k].kind;
+          word[2*g+2+:2] = 2'(type_code);
+        end
+      return word;
+    endfunction
+
+    // Frame index of VC-4 row r, SPE column c and member m, in this frame
+    // (next 0) or the next (next 1)
+    function int unsigned place(int unsigned r, int unsigned c, int unsigned m, output bit next);
+      int unsigned offset = path.ptr + r * SPE_COLS + c;
+      int unsigned slot = path.slot[m];
+      if (offset >= SPE_POS) begin
+        next = 1;
+        offset -= SPE_POS;
+        return (3 + offset / SPE_COLS) * COLS * sts_num + (3 + offset % SPE_COLS) * sts_num + slot;
+      end
+      if (offset < ROW3_POS) begin
+        next = 0;
+        return (3 + offset / SPE_COLS) * COLS * sts_num + (3 + offset % SPE_COLS) * sts_num + slot;
+      end
+      next = 1;
+      offset -= ROW3_POS;
+      return (offset / SPE_COLS) * COLS * sts_num + (3 + offset % SPE_COLS) * sts_num + slot;
+    endfunction
+
+    // VC-4 number frame into this frame and the next, then this frame's
+    // bytes and V1 marks over the line source's
+    function void build(ref byte_t frame[], ref bit v1_mark[], input int unsigned number);
+      byte_t       vc4      [];
+      int unsigned phase = vc4_num % 4;
+      int unsigned row = 3 * SPE_COLS;
+      vc4 = new[SPE_POS * 3];
+      foreach (vc4[i]) vc4[i] = 8'h00;
+
+      for (int unsigned m = 0; m < 3; m++) begin
+        byte_t cols[ROWS][TUG3_COLS];
+        for (int unsigned r = 0; r < ROWS; r++)
+        for (int unsigned j = 0; j < TUG3_COLS; j++) cols[r][j] = 8'h00;
+        if (kind[m] == 1) tu3[m].fill(cols, number);
+        if (kind[m] == 2) begin
+          // null pointer indication
+          cols[0][0] = 8'h9B;
+          cols[1][0] = 8'hE0;
+          for (int unsigned r = 0; r < ROWS; r++)
+          for (int unsigned c = 3; c < SPE_COLS; c++) begin
+            fzo_tb_trib t;
+            if (col_trib[m][c] < 0) continue;
+            t = trib[m][col_trib[m][c]];
+            cols[r][c-1] = t.next_byte(phase, r, col_v[m][c]);
+          end
+        end
+        for (int unsigned r = 0; r < ROWS; r++)
+        for (int unsigned j = 0; j < TUG3_COLS; j++) vc4[r*row+(j+1)*3+m] = cols[r][j];
+      end
+
+      // path overhead, H4 giving the phase of the next VC-4
+      vc4[0]     = 8'h01;
+      vc4[row]   = bip_prev;
+      vc4[2*row] = 8'h02;
+      vc4[5*row] = {6'b111111, 2'((phase + 1) % 4)};
+      bip_prev   = bip8(vc4, 0, vc4.size());
+      vc4_num++;
+
+      for (int unsigned r = 0; r < ROWS; r++)
+      for (int unsigned c = 0; c < SPE_COLS; c++)
+      for (int unsigned m = 0; m < 3; m++) begin
+        bit          next;
+        int unsigned at = place(r, c, m, next);
+        bit          v1 = (phase == 0 && r == 0 && kind[m] == 2 && col_trib[m][c] >= 0 &&
+                           col_v[m][c] == 0);
+        if (next) begin
+          put_next[at] = vc4[r*row+c*3+m];
+          if (v1) v1_next[at] = 1;
+        end else begin
+          put_now[at] = vc4[r*row+c*3+m];
+          if (v1) v1_now[at] = 1;
+        end
+      end
+      foreach (put_now[at]) frame[at] = put_now[at];
+      foreach (v1_now[at]) v1_mark[at] = 1;
+      put_now = put_next;
+      v1_now  = v1_next;
+      put_next.delete();
+      v1_next.delete();
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Add-bus source
   // ===========================================================================
 
@@ -167,6 +432,9 @@ package fzo_tb_tx_pkg;
 
     // pointer words as sent, by add frame and head
     bit                  [15:0] sent_ptr[int unsigned][int unsigned];
+
+    // AU-4s of TUG-3s, by head
+    fzo_tb_au4_src              au4[int unsigned];
 
     // overhead add ports
     int unsigned                dcc_count                            [16];
@@ -266,6 +534,7 @@ package fzo_tb_tx_pkg;
       gen.build(rec);
       frame = rec.plain;
       make_marks(rec);
+      foreach (au4[h]) au4[h].build(frame, v1_mark, frames);
     endfunction
 
     // ---- drop bus capture ----------------------------------------------------------
@@ -778,7 +1047,9 @@ package fzo_tb_tx_pkg;
     string       loop_phase;
 
     // The counts are read at clean_base and must not move until clean_end.
-    // The default build shortens both to keep its run time down.
+    // The default build checks at add frame 11, the first in which a path
+    // that justifies in frame 5 has been accepted and read whole at the far
+    // end.
     function new(fzo_tb_env env);
       super.new(env, "tx_loop");
       loop_phase = "clean";
@@ -1906,6 +2177,446 @@ package fzo_tb_tx_pkg;
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // TU-3s and TUG-2s in AU-4s, and forced TU-3 AIS and unequipped
+  // ---------------------------------------------------------------------------
+
+  class test_tx_tu3 extends fzo_tb_tx_test;
+    localparam int unsigned HEAD_A = 1;
+    localparam int unsigned HEAD_B = 2;
+    localparam int unsigned FORCE_FRAME = 14;
+    localparam int unsigned RELEASE_FRAME = 22;
+    localparam int unsigned NDF_FRAME = 14;
+
+    string         tu3_phase;
+    fzo_tb_au4_src au4_a;
+    fzo_tb_au4_src au4_b;
+    fzo_tb_tu3_src sources[$];
+    fzo_tb_trib     tug2[int unsigned];
+    fzo_tb_far_trib far_tug2[int unsigned];
+    int unsigned   matched_at_release;
+    int unsigned   ais_at_force;
+
+    function new(fzo_tb_env env);
+      super.new(env, "tx_tu3");
+      tu3_phase = "clean";
+      void'($value$plusargs("tu3_phase=%s", tu3_phase));
+    endfunction
+
+    // AU-4 A carries a passed TU-3, a terminated TU-3 and a TUG-3 of
+    // TUG-2s. AU-4 B carries three TU-3s, the first two of which are forced.
+    function void add_provision();
+      int unsigned    types[VT_GROUPS] = '{0, 0, 1, 0, 2, 1, 0};
+      int unsigned    kinds[int unsigned];
+      int unsigned    third = env.sts_num / 3;
+      fzo_tb_path     p;
+      fzo_tb_far_path f;
+      for (int unsigned s = 0; s < env.sts_num; s++)
+      if (s % third != HEAD_A && s % third != HEAD_B) void'(add.add_path(s, 1, 20 + (37 * s) % 740));
+
+      p     = add.add_path(HEAD_A, 3, 100);
+      f     = far_end.path[HEAD_A];
+      au4_a = new(env.sts_num, p);
+      sources.push_back(au4_a.set_tu3(0, 40, f.set_tu3(0)));
+      sources.push_back(au4_a.set_tu3(1, 700, f.set_tu3(1)));
+      au4_a.set_tug2(2, types, 5);
+      tug2 = au4_a.trib[2];
+      foreach (tug2[k]) kinds[k] = tug2[k].kind;
+      f.set_tug2(2, au4_a.col_trib[2], au4_a.col_v[2], kinds);
+      far_tug2 = f.tug_trib[2];
+      foreach (far_tug2[k]) far_tug2[k].exp_label = 3'b010;
+      f.compare_on = 0;
+
+      p     = add.add_path(HEAD_B, 3, 300);
+      f     = far_end.path[HEAD_B];
+      au4_b = new(env.sts_num, p);
+      for (int unsigned m = 0; m < 3; m++) sources.push_back(au4_b.set_tu3(m, 200 + 150 * m, f.set_tu3(m)));
+      f.compare_on = 0;
+
+      add.au4[HEAD_A] = au4_a;
+      add.au4[HEAD_B] = au4_b;
+    endfunction
+
+    // Every TU-3 justifies once in four frames and TU-3 0 takes one NDF. The
+    // forced TU-3s stay still until the force, so that the far end has
+    // matched them, move once during it (the AIS one decrements) and in the
+    // release frame.
+    function void add_plan(fzo_tb_line_src src, int unsigned number);
+      foreach (sources[i]) begin
+        fzo_tb_tu3_src t = sources[i];
+        bit            forced = (tu3_phase != "clean") && (i == 2 || i == 3);
+        if (number < 4) continue;
+        if (i == 0 && number == NDF_FRAME) begin
+          t.ndf_next = (t.ptr + 300) % TU3_POS;
+          continue;
+        end
+        if (i == 0 && number + 4 > NDF_FRAME && number < NDF_FRAME + 4) continue;
+        if (forced) begin
+          if (i == 2 && number == FORCE_FRAME + 3) t.just_next = JUST_DEC;
+          if (number == RELEASE_FRAME) t.just_next = (i == 2) ? JUST_INC : JUST_DEC;
+          if (number < RELEASE_FRAME + 4) continue;
+        end
+        if ((number + i) % 4 != 0) continue;
+        if (t.ptr < 10) t.just_next = JUST_INC;
+        else if (t.ptr > TU3_POS - 10) t.just_next = JUST_DEC;
+        else t.just_next = ((number / 4 + i) % 2) ? JUST_INC : JUST_DEC;
+      end
+      if (number >= 8 && number % 4 == 0)
+        foreach (tug2[k])
+        if ((number / 4 + k) % 4 == 0) tug2[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
+    endfunction
+
+    // Terminated VC-3 of a TU-3 in the path record of its slot
+    task tx_terminate_tu3(fzo_tb_far_tu3 far, byte_t c2);
+      byte_t trace[16];
+      make_trace16($sformatf("FZO VC-3 %0d", far.slot), trace);
+      for (int w = 0; w < 4; w++)
+        tx_write(TX_HPOH + HPOH_TRACE + 16 * far.slot + w, {
+                 trace[4*w], trace[4*w+1], trace[4*w+2], trace[4*w+3]});
+      tx_write(TX_HPOH + HPOH_CFG + far.slot, {16'b0, c2, 8'h01});
+      far.exp_c2 = c2;
+    endtask
+
+    task configure_tu3();
+      tx_conc();
+      foreach (add.au4[h])
+      for (int unsigned m = 0; m < 3; m++)
+      tx_write(TX_LPI + LPI_SLOT + add.au4[h].path.slot[m], add.au4[h].slot_word(m));
+      tx_terminate(HEAD_A, 8'h02, "FZO AU-4 A");
+      tx_terminate(HEAD_B, 8'h02, "FZO AU-4 B");
+      foreach (far_end.path[h])
+      for (int unsigned m = 0; m < 3; m++)
+      if (far_end.path[h].tug3_kind[m] == 1) far_end.path[h].tu3[m].exp_c2 = 8'h02;
+      tx_terminate_tu3(far_end.path[HEAD_A].tu3[1], 8'h04);
+      tx_terminate_tu3(far_end.path[HEAD_B].tu3[0], 8'h04);
+      tx_terminate_tu3(far_end.path[HEAD_B].tu3[1], 8'h04);
+    endtask
+
+    task force_tu3(fzo_tb_far_tu3 far, bit [31:0] bits);
+      tx_write(TX_LPG + LPG_TRIB + 32 * far.slot, bits);
+    endtask
+
+    // Looped receiver: the AU-4s fixed and their TUG-3s provisioned alike
+    task configure_rx_tu3();
+      foreach (add.au4[h]) begin
+        env.apb.write(U_HPI, HPI_CONC + h, {28'b0, 1'b1, 3'd1});
+        for (int unsigned m = 0; m < 3; m++)
+        env.apb.write(U_LPI, LPI_SLOT + add.au4[h].path.slot[m], add.au4[h].slot_word(m));
+      end
+    endtask
+
+    // Every looped TU-3 and TUG-2 tributary in NORM at the receiver, and
+    // every VC-3 with no defect and no B3 count in the last second
+    task check_rx_tu3();
+      bit [31:0] value;
+      foreach (add.au4[h])
+      for (int unsigned m = 0; m < 3; m++) begin
+        int unsigned s = add.au4[h].path.slot[m];
+        if (add.au4[h].kind[m] == 1) begin
+          env.apb.read(U_LPI, LPI_TRIB + 32 * s, value);
+          if (value[12:10] != 3'(P_NORM))
+            check_fail($sformatf("looped TU-3 of slot %0d: pointer record %08h", s, value));
+          env.apb.read(U_HPM, HPM_STATUS + s, value);
+          if (value[31:16] != 0) check_fail($sformatf("looped VC-3 %0d: status %08h", s, value));
+          env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * s, value);
+          if (value[15:0] != 0)
+            check_fail($sformatf("looped VC-3 %0d: B3 count %0d in the last second", s, value[15:0]));
+        end
+        if (add.au4[h].kind[m] == 2)
+          foreach (tug2[k]) begin
+            env.apb.read(U_LPI, LPI_TRIB + 32 * s + k, value);
+            if (value[12:10] != 3'(P_NORM))
+              check_fail($sformatf("looped TUG-2 tributary %0d of slot %0d: pointer record %08h", k,
+                                   s, value));
+          end
+      end
+    endtask
+
+    // A force written in add frame F - 1 acts from the next H3, so the VC-3
+    // that starts in frame F - 2 is the first one cut. The pointer that
+    // announces AIS leaves one frame after its first all-ones bytes.
+    task run();
+      fzo_tb_far_tu3 target;
+      if (line_loop) begin
+        tx_bring_up(0);
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+      end else begin
+        tx_bring_up();
+      end
+      configure_tu3();
+      if (line_loop) configure_rx_tu3();
+      case (tu3_phase)
+        "clean": ;
+        "ais": begin
+          target           = far_end.path[HEAD_B].tu3[0];
+          target.skip_from = FORCE_FRAME - 2;
+          target.skip_to   = RELEASE_FRAME + 1;
+        end
+        "uneq": begin
+          target           = far_end.path[HEAD_B].tu3[1];
+          target.skip_from = FORCE_FRAME - 2;
+          target.skip_to   = RELEASE_FRAME + 1;
+          target.skip_b3   = 0;
+          target.zero_from = FORCE_FRAME;
+          target.zero_to   = RELEASE_FRAME - 4;
+        end
+        default: env.fail($sformatf("unknown +tu3_phase=%s", tu3_phase));
+      endcase
+      if (target != null) begin
+        wait_add_frame(FORCE_FRAME - 1);
+        if (!target.offset_known) check_fail("forced TU-3 not matched before the force");
+        force_tu3(target, (tu3_phase == "ais") ? LPG_FORCE_AIS : LPG_FORCE_UNEQ);
+        ais_at_force = target.ais_frames;
+        wait_add_frame(RELEASE_FRAME - 1);
+        force_tu3(target, '0);
+        matched_at_release = target.vc_matched;
+      end
+      wait_add_frame(frames);
+      check_clean("end");
+      check_tu3s(target);
+      if (target != null) check_target(target);
+      if (line_loop) check_rx_tu3();
+      finish_tx();
+    endtask
+
+    // Every TU-3 read with its VC-3s in order and a clean B3, and every
+    // TUG-2 tributary with no fault
+    function void check_tu3s(fzo_tb_far_tu3 target);
+      int unsigned vcs = 0;
+      int unsigned moves = 0;
+      foreach (far_end.path[h])
+      for (int unsigned m = 0; m < 3; m++) begin
+        fzo_tb_far_tu3 t;
+        if (far_end.path[h].tug3_kind[m] != 1) continue;
+        t = far_end.path[h].tu3[m];
+        vcs += t.vc_matched;
+        moves += t.inc_count + t.dec_count + t.ndf_count;
+        $display("far-end TU-3 slot %0d: state %s, %0d VC-3s, %0d matched, B3 %0d of %0d wrong, accepted %0d times, AIS %0d frames, moves %0d/%0d/%0d",
+                 t.slot, t.state.name(), t.vc_count, t.vc_matched, t.b3_viol, t.b3_checked,
+                 t.accept_count, t.ais_frames, t.inc_count, t.dec_count, t.ndf_count);
+        if (t.b3_viol != 0 || t.payload_errors != 0 || t.illegal != 0)
+          check_fail($sformatf("TU-3 slot %0d: %0d B3 errors, %0d payload errors, %0d illegal pointers",
+                               t.slot, t.b3_viol, t.payload_errors, t.illegal));
+        if (t == target) continue;
+        if (t.vc_matched < 4 || t.b3_checked < 4 || t.accept_count != 1 || t.state != FAR_NORM)
+          check_fail($sformatf("TU-3 slot %0d: %0d VC-3s matched, %0d B3 checked, accepted %0d times",
+                               t.slot, t.vc_matched, t.b3_checked, t.accept_count));
+      end
+      if (tu3_phase == "clean")
+      foreach (far_tug2[k]) begin
+        fzo_tb_far_trib t = far_tug2[k];
+        if (t.vc_count < 1 || t.bip_viol + t.illegal + t.label_errors != 0)
+          check_fail($sformatf("TUG-2 tributary %0d: %0d VCs, %0d BIP-2 errors, %0d illegal pointers, %0d wrong labels",
+                               k, t.vc_count, t.bip_viol, t.illegal, t.label_errors));
+      end
+      $display("FIGURE top_%s_%s_vc3_matched %0d", name, tu3_phase, vcs);
+      $display("FIGURE top_%s_%s_tu3_moves %0d", name, tu3_phase, moves);
+      if (far_end.path[HEAD_A].tu3[0].ndf_count != 1)
+        check_fail($sformatf("TU-3 slot %0d: %0d NDF seen, the add side sent one", HEAD_A,
+                             far_end.path[HEAD_A].tu3[0].ndf_count));
+    endfunction
+
+    // The forced TU-3: AIS all ones or the VC-3 unequipped, and after the
+    // release the source pointer accepted with every byte in place
+    function void check_target(fzo_tb_far_tu3 t);
+      $display("FIGURE top_%s_%s_checked %0d %0d", name, tu3_phase, t.ais_checked, t.zero_checked);
+      if (tu3_phase == "ais") begin
+        if (t.ais_frames < 5 || t.ais_checked < 4 || t.ais_not_ones != 0)
+          check_fail($sformatf("forced AIS: %0d frames sent as AIS, %0d checked, %0d not all ones",
+                               t.ais_frames, t.ais_checked, t.ais_not_ones));
+        if (t.accept_count != 2)
+          check_fail($sformatf("forced AIS: pointer accepted %0d times, expected again after the release",
+                               t.accept_count));
+      end else begin
+        if (t.zero_checked < 4 || t.zero_bad != 0)
+          check_fail($sformatf("forced unequipped: %0d VC-3s checked, %0d not all zeros",
+                               t.zero_checked, t.zero_bad));
+        if (t.accept_count != 1 || t.ais_frames != ais_at_force)
+          check_fail($sformatf("forced unequipped: pointer accepted %0d times, AIS in %0d frames",
+                               t.accept_count, t.ais_frames - ais_at_force));
+        if (t.inc_count + t.dec_count < 2)
+          check_fail("forced unequipped: the release justification was not followed");
+      end
+      if (t.vc_matched < matched_at_release + 2 || t.state != FAR_NORM)
+        check_fail($sformatf("after the release: %0d VC-3s matched, %0d at the release, state %s",
+                             t.vc_matched, matched_at_release, t.state.name()));
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REI-V and RDI-V back-reported from VT1.5s on the receive line
+  // ---------------------------------------------------------------------------
+
+  class test_tx_lo_back extends fzo_tb_tx_test;
+    localparam int unsigned ALL_SLOT = 4;
+    localparam int unsigned HALF_SLOT = 7;
+    localparam int unsigned CLEAR_AT = 24;
+    localparam int unsigned FIRST_ERROR = 28;
+    localparam int unsigned ERROR_SFS = 6;
+    localparam int unsigned TERMINATE_AT = 20;
+    localparam int unsigned AIS_FRAME = 29;
+    localparam int unsigned RDI_KEY = 5;
+
+    string       back;
+    int unsigned flips[int unsigned];
+
+    function new(fzo_tb_env env);
+      super.new(env, "tx_lo_back");
+      back = "rei";
+      void'($value$plusargs("lo_back=%s", back));
+    endfunction
+
+    function bit vt_slot(int unsigned slot);
+      return slot == ALL_SLOT || slot == HALF_SLOT;
+    endfunction
+
+    // Receive line: STS-1s at pointer 100, two of them with 28 VT1.5 that
+    // never move
+    function void provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        fzo_tb_path p = env.src.add_path(s, 1, 100);
+        if (vt_slot(s)) p.set_vt(vt15, s % 8);
+      end
+    endfunction
+
+    task config_paths();
+      foreach (env.src.path[s]) begin
+        if (!vt_slot(s)) continue;
+        env.apb.write(U_LPI, LPI_SLOT + s, env.src.path[s].slot_word());
+        for (int unsigned k = 0; k < TRIBS_PER_SLOT; k++)
+        env.apb.write(U_LPM, LPM_CFG + 32 * s + k, 3'b010 << 4);
+      end
+    endtask
+
+    // Add side: the same two STS-1s with 28 VT1.5 each, terminated
+    function void add_provision();
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      for (int unsigned s = 0; s < env.sts_num; s++) begin
+        fzo_tb_path p = add.add_path(s, 1, 20 + (37 * s) % 740);
+        if (!vt_slot(s)) continue;
+        p.set_vt(vt15, (s + 3) % 8);
+        far_end.path[s].set_vt(p);
+        foreach (far_end.path[s].trib[k]) far_end.path[s].trib[k].exp_label = 3'b010;
+        far_end.path[s].compare_on = 0;
+      end
+    endfunction
+
+    // Errored blocks by a flipped BIP-2 bit, one flip a superframe at most:
+    // every block of the first slot, about half of the second's. One AIS
+    // pointer on the RDI tributary.
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      if (back == "rei" && number >= FIRST_ERROR && number < FIRST_ERROR + 4 * ERROR_SFS &&
+          (number - FIRST_ERROR) % 4 == 0)
+        foreach (src.path[s]) begin
+          if (!vt_slot(s)) continue;
+          foreach (src.path[s].trib[k]) begin
+            if (s == HALF_SLOT && $urandom_range(1, 0) == 0) continue;
+            src.path[s].trib[k].bip_flip = 1;
+            flips[TRIBS_PER_SLOT*s+k]++;
+          end
+        end
+      if (back == "rdi" && src.path.exists(ALL_SLOT))
+        src.path[ALL_SLOT].trib[RDI_KEY].ais = (number == AIS_FRAME);
+    endfunction
+
+    task terminate_all();
+      foreach (add.gen.path[s])
+      if (vt_slot(s))
+        for (int unsigned k = 0; k < TRIBS_PER_SLOT; k++)
+        tx_write(TX_LPG + LPG_TRIB + 32 * s + k, LPG_TERM | (3'b010 << 3));
+    endtask
+
+    function void far_clear();
+      foreach (far_end.path[s])
+      foreach (far_end.path[s].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[s].trib[k];
+        t.rei_sum   = 0;
+        t.rdi_count = 0;
+        t.rdi_run   = 0;
+        t.rdi_runs.delete();
+        t.vc_count  = 0;
+      end
+    endfunction
+
+    task run();
+      tx_bring_up();
+      foreach (add.gen.path[s]) begin
+        if (!vt_slot(s)) continue;
+        tx_write(TX_LPI + LPI_SLOT + s, add.gen.path[s].slot_word());
+        tx_terminate(s, 8'h02, $sformatf("FZO VT %0d", s));
+      end
+      if (back == "rei") begin
+        terminate_all();
+        wait_add_frame(CLEAR_AT);
+      end else begin
+        wait_add_frame(TERMINATE_AT);
+        terminate_all();
+      end
+      far_clear();
+      if (back == "rei") run_rei();
+      else run_rdi();
+      check_clean("end");
+      finish_tx();
+    endtask
+
+    // Every flipped block sent back once, and nothing after the errors stop
+    task run_rei();
+      int unsigned sent[int unsigned];
+      int unsigned total = 0;
+      int unsigned wrong = 0;
+      wait_add_frame(FIRST_ERROR + 4 * ERROR_SFS + 12);
+      foreach (far_end.path[s])
+      foreach (far_end.path[s].trib[k]) begin
+        int unsigned index = TRIBS_PER_SLOT * s + k;
+        int unsigned want = flips.exists(index) ? flips[index] : 0;
+        sent[index] = far_end.path[s].trib[k].rei_sum;
+        total += sent[index];
+        if (sent[index] != want) begin
+          wrong++;
+          check_fail($sformatf("tributary %0d: REI-V sent %0d times for %0d errored blocks",
+                               index, sent[index], want));
+        end
+      end
+      wait_add_frame(FIRST_ERROR + 4 * ERROR_SFS + 20);
+      foreach (far_end.path[s])
+      foreach (far_end.path[s].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[s].trib[k];
+        int unsigned    index = TRIBS_PER_SLOT * s + k;
+        if (t.rei_sum != sent[index])
+          check_fail($sformatf("tributary %0d: %0d REI-V sent after the errors stopped", index,
+                               t.rei_sum - sent[index]));
+        if (t.vc_count < ERROR_SFS + 2 || t.bip_viol + t.illegal + t.label_errors != 0)
+          check_fail($sformatf("tributary %0d: %0d VCs, %0d BIP-2 errors, %0d illegal pointers, %0d wrong labels",
+                               index, t.vc_count, t.bip_viol, t.illegal, t.label_errors));
+      end
+      $display("FIGURE top_%s_rei_v %0d", name, total);
+      $display("FIGURE top_%s_rei_v_wrong %0d", name, wrong);
+      if (total == 0) check_fail("no REI-V sent");
+    endtask
+
+    // One AIS pointer gives one superframe of server failure in SONET, so
+    // exactly one V5 answer has RDI set and RDI-V is sent in exactly 20
+    // V5 bytes. No other tributary sends RDI-V.
+    task run_rdi();
+      fzo_tb_far_trib t = far_end.path[ALL_SLOT].trib[RDI_KEY];
+      wait_add_frame(AIS_FRAME + 96);
+      $display("FIGURE top_%s_rdi_v_runs %p open %0d", name, t.rdi_runs, t.rdi_run);
+      if (t.rdi_runs.size() != 1 || t.rdi_runs[0] != 20 || t.rdi_run != 0)
+        check_fail($sformatf("tributary %0d: RDI-V runs %p and %0d open, expected one run of 20 V5 bytes",
+                             TRIBS_PER_SLOT * ALL_SLOT + RDI_KEY, t.rdi_runs, t.rdi_run));
+      foreach (far_end.path[s])
+      foreach (far_end.path[s].trib[k]) begin
+        fzo_tb_far_trib other = far_end.path[s].trib[k];
+        if (other == t) continue;
+        if (other.rdi_count != 0 || other.vc_count < 20 || other.bip_viol + other.illegal != 0)
+          check_fail($sformatf("tributary %0d: RDI-V in %0d of %0d VCs, %0d BIP-2 errors, %0d illegal pointers",
+                               TRIBS_PER_SLOT * s + k, other.rdi_count, other.vc_count,
+                               other.bip_viol, other.illegal));
+      end
+    endtask
+  endclass
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -1950,6 +2661,14 @@ package fzo_tb_tx_pkg;
       end
       "tx_lo_loop": begin
         test_tx_lo_loop t = new(env);
+        return t;
+      end
+      "tx_tu3": begin
+        test_tx_tu3 t = new(env);
+        return t;
+      end
+      "tx_lo_back": begin
+        test_tx_lo_back t = new(env);
         return t;
       end
       default: return null;
