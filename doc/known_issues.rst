@@ -299,13 +299,16 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - The tributary byte counts and V1 mark checks of the drop-bus sink have
        not been shown to fail on purpose.
    * - Top level, transmit
-     - The add source builds no TU-3, so no top-level test sends a TU-3 or
-       releases a forced TU-3 AIS through the transmitter.
+     - The add source carries TUG-3s only under a fixed AU-4 pointer, and
+       the TU-3 tests run in SDH mode only. The TU-3 AIS and unequipped
+       tests judge the transmitted line at the far end, and only
+       ``top_tx_tu3_loop_sdh`` loops the TU-3s into the receiver.
    * - Top level, transmit
-     - REI-V is looped for one errored block only. REI-V with the receive
-       line 20 ppm fast or slow and at a high error rate, and an RDI-V run
-       of the full 20 V5 bytes in SONET, have no top-level test (the latter
-       is checked by the unit test ``tx_lpg_rdi``).
+     - REI-V at ±20 ppm counts errored blocks made by one flipped BIP-2 bit
+       a superframe, not random line errors, and the RDI-V run of 20 V5
+       bytes is run in SONET only, after a one-superframe server failure.
+       A longer defect, for which the run is the defect's V5 count plus 19,
+       is not run at the top level.
    * - Top level, transmit
      - The far end keeps the J2 and K4 (Z7) bytes of every VC but no test
        compares them, and the transmit model of ``top_tx_model_*`` does not
@@ -327,14 +330,6 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``top_tx_loop_sonet``, ``top_tx_loop_sdh``
-     - Default build, ``line_tx`` looped to ``line_rx``, every path
-       justifying once in four frames, counts read at add frame 3 and
-       checked at add frame 6
-     - Every receive pointer record in NORM at the check, no B3 count
-     - Slot 0 reads 0x0004_0800, a record in AIS. The 48-slot versions of
-       the same test pass. Whether the short default-build run checks too
-       early or the transmit path comes up late is not isolated
    * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
      - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
      - Line AIS declared and cleared at the receiver, the payload equal to

@@ -928,6 +928,21 @@ phase-0 SPE in the VT columns) get ``add_v1``. Their positions are found by
 laying the SPE bytes into the pointer period in the order the line source
 fills it, so they follow every STS justification.
 
+An AU-4 (an STS-3c in SONET mode) can carry three TUG-3s, each a TU-3 or
+seven TUG-2s of VT1.5, VT2 and VT6 groups. Its AU-4 pointer stays fixed
+below 522, so every VC-4 lies in rows 3 to 8 of its own frame and rows 0 to 8
+of the next, and the add source writes every byte of it over the line
+source's SPE. The VC-4 carries its own J1, B3, C2 of 02h and an H4 sequence
+that the TUG-2s follow. A TU-3 has its H1, H2 and H3 in rows 0 to 2 of
+TUG-3 column 1, fixed stuff below them, and its 765 positions in columns 2 to
+86 counted from the byte after H3. Its VC-3 of 85 columns carries a 16-byte
+J1 trace, B3 over the VC-3 before and C2 02h, and its pointer moves by
+increments, decrements and NDF with H3 as data in a decrement and the first
+position as stuff in an increment. A TUG-3 of TUG-2s sends the null pointer
+indication in column 1 and its tributaries in columns 3 to 86, and their V1
+bytes get ``add_v1``. TU-3 pointers are coded with SS = 10 in both
+standards.
+
 In drop-to-add loopback the add word ``w`` of a frame is the drop word ``w``
 of the frame before, with its marks. A drop word follows its request by three
 cycles and an add word must follow by two, so the loopback needs one frame
@@ -989,6 +1004,17 @@ V5                     BIP-2 against the VC before, the label against the expect
                        REI-V and RFI summed, RDI-V counted per V5 and in runs. J2 and K4 of
                        every VC are kept for the tests
 =====================  =======================================================================
+
+The TUG-3s of an AU-4 are read from each VC-4. A TU-3 pointer frame runs
+from H3 to the H2 of the next VC-4 and is interpreted like an AU pointer with
+765 positions (moves at least four frames apart, three equal pointers or NDF
+out of AIS). Its VC-3s are checked for B3 against the VC-3 before and for C2,
+and every byte outside the POH column is compared with the add side's VC-3,
+found once by content and then taken in order. Every pointer frame sent as
+AIS must be all ones, except the last one of a run, whose bytes follow the
+mode chosen at its H3 after its pointer has left. A test can give windows of
+add frames in which VC-3s are not compared, or must be unequipped (zero
+except B3). TUG-2 tributaries are read like those of an STS-1.
 
 The receiver under test takes three equal tributary pointers after AIS, so
 the far end accepting the first one reads the V5 bytes right after a release
@@ -1062,8 +1088,8 @@ the next add frame. The loop tests are listed in the following table.
 =========================  =====  ======  ==================================================================
 Test                       Build  Frames  Purpose
 =========================  =====  ======  ==================================================================
-top_tx_loop_sonet          192    7       Clean loop only, counts read at add frame 3 and checked at 6
-top_tx_loop_sdh            192    7       The same in SDH mode
+top_tx_loop_sonet          192    12      Clean loop only, counts read at add frame 6 and checked at 11
+top_tx_loop_sdh            192    12      The same in SDH mode
 top_tx_loop_sonet_48       48     13      Clean loop only
 top_tx_loop_sdh_48         48     13      The same in SDH mode
 top_tx_loop_error_sonet    48     18      One bit error in slot 5 of one frame, counted once in B1, B2 and
@@ -1101,6 +1127,65 @@ top_tx_lo_reset_host       48     30      VT1.5, host reset over a transmit read
 
 Every low-order loop test also checks that the low-order generator's
 ``MARK_COUNT`` stays 0, because the add source marks every V1.
+
+The clean check of the default build is made at add frame 11, the earliest
+frame at which the specification promises a clean loop. Add frame 0 is the
+first frame after the sweeps, which end within the first system frame, so
+they move the start of the count and nothing else. The transmit interpreter
+instance leaves reset in LOP and accepts the source pointer at the H2 of
+frame 2, its third equal pointer. Because a frame's mode is chosen at its H1
+(transmit specification, section 6.1), frames 0 to 2 leave as AIS-P and the
+source pointer follows from frame 3. The receiver frames on frames 0 and 1
+and then needs three equal pointers. Every path justifies in add frame 4 to
+7 (``(frame + slot) mod 4 = 0``), and a justification word breaks the run of
+equal pointers. A slot of the form 4k + 1 or 4k + 2 is therefore accepted in
+frame 5, a slot 4k in frame 7 and a slot 4k + 3 (39, 91 and 143 among the
+checked slots) in frame 8. The far end accepts in the same frames and
+completes the first SPE of such a path, which starts in frame 8, with frame
+10, so its payload check can pass from add frame 11. The earlier check at
+add frame 6 found slot 0 in AIS, which the specification allows until frame
+7. The counts are read at add frame 6, as in the 48-slot build.
+
+The tests of the following table run in the 48-slot build with the receive
+line as its own source, except ``top_tx_tu3_loop_sdh``. The frame budget
+counts add frames.
+
+=========================  ======  ==================================================================
+Test                       Frames  Purpose
+=========================  ======  ==================================================================
+top_tx_tu3_sdh             40      Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
+                                   justifying once in four frames and one NDF, and a TUG-3 of
+                                   TUG-2s of VT1.5, VT2 and VT6 groups: every VC-3 in order with no
+                                   B3 error and every TUG-2 tributary with no fault
+top_tx_tu3_loop_sdh        40      The same with ``line_tx`` looped to ``line_rx`` and the receiver
+                                   provisioned alike: every TU-3 and TUG-2 tributary in NORM at the
+                                   receiver, every VC-3 with no defect and no B3 count in the last
+                                   second
+top_tx_tu3_ais_sdh         32      The same structure, with forced AIS on a TU-3 whose VC-3 is
+                                   terminated (add frames 14 to 22). The source decrements in frame
+                                   17 and increments in the release frame: every AIS frame all ones,
+                                   the pointer accepted again and every VC-3 in place after
+                                   acceptance. The TUG-2s are not checked
+top_tx_tu3_uneq_sdh        32      The same with forced unequipped: VC-3s inside the window zero
+                                   except B3, the source pointer kept and the release decrement
+                                   followed, every VC-3 in place afterwards
+top_tx_rei_v_fast_sonet    72      Receive line 20 ppm fast, two STS-1s of 28 VT1.5 on both sides,
+                                   every tributary terminated. For six superframes every block of
+                                   one slot and about half of the other's carry a wrong BIP-2: the
+                                   REI-V bits at the far end equal the errored blocks tributary by
+                                   tributary, and none follows in the last eight frames
+top_tx_rei_v_slow_sdh      72      The same with the line 20 ppm slow in SDH mode
+top_tx_rdi_v_sonet         125     The same structure, tributaries terminated at add frame 20. One
+                                   AIS pointer on receive tributary 117 (one superframe of server
+                                   failure in SONET): exactly one run of 20 RDI-V bits on the
+                                   transmitted tributary 117 and none on any other
+=========================  ======  ==================================================================
+
+Two errored blocks of one tributary share one REI-V field only when no
+transmitted V5 falls between them, which needs the receive and transmit
+phases of that tributary to cross. At 20 ppm they drift by about one cycle a
+superframe, so no crossing is expected in six superframes, and a reported
+crossing would show as one REI-V missing.
 
 10.5 Results
 ------------
