@@ -60,23 +60,27 @@ the design against its specification, or by reasoning, and are not fixed yet.
        and the wrapper reset needs a new port on ``fzo_ram_sp``.
    * - Correlator
      - A tributary keeps its last AIS action, class and pending REI until its
-       next record or a clear. Its defect table entry is aged out after a
-       second without records, but these flop arrays are not, so the
-       low-order path monitor's scrub must keep sending them.
+       next record or a clear. Its defect vector is aged out after a second
+       without records, but the action fields are not, so the low-order path
+       monitor's scrub must keep sending them.
    * - Correlator
-     - The tributary AIS and class bits, pending REI, RFI level, pending
-       clear and interrupt leaf bits are five flop arrays per lane (4,032 and
-       4 x 1,344 bits in the default build), each below the 4,096-bit limit,
-       beside the tributary defect table in RAM.
+     - The tributary AIS RAM and the two take-tag RAMs are 1,344 x 1 bits per
+       lane in the default build, which ``fzo_ram_1r1w`` builds from flops
+       (every RAM of up to 4,096 bits is). With the pending clear and leaf
+       bits that makes 5 x 1,344 flop bits per lane, above the 4,096-bit
+       budget. Each RAM has its own read port (AIS lookup, back-reporting
+       lookup, defect table), so they cannot share a wider macro.
    * - Correlator
-     - The tributary defect table update (RAM read, window close, judgement,
-       SF, change bits) is done in one cycle after the read, about three
-       13- to 16-bit adder delays. ``make synth UNIT=fzo_dcpm STS_NUM=192`` was
-       not run on it, so its slack at 384 MHz is not known.
+     - The path defect table (256 paths in the default build, about 50 bits
+       each with the 18 change bits) is held in flops, because every frame
+       pulse ages all paths at once and the path AIS-P, SF and SD vectors are
+       read as a whole by the elastic store and the protection scan. It has
+       not been moved to RAM.
    * - Correlator
-     - The tributary SONET window rules are those of a VT1.5. A VT2 or VT6,
-       whose BIP-2 covers more bits, declares dEXC and dDEG at a lower ratio,
-       because the records carry no tributary size.
+     - The TU-3 pointer records (``lo_type`` ``TRIB_TU3`` on tributary
+       ``28 * p``) are tested in the unit bench only. The low-order path
+       monitor does not send them yet, and no top-level test provisions a
+       TU-3.
    * - Correlator
      - A tributary SF or SD event waits for a visit of its entry in a cycle
        granted to its lane and left free by the path scan. The bound of one

@@ -22,10 +22,11 @@ the unit takes one record per port in every cycle and never stalls or drops a
 record. The provisioning of a path (PT or NIM and the AIS choices) arrives in
 every record, and the unit keeps no provisioning register of its own.
 
-Each tributary keeps its AIS action, its defect class and its pending REI in
-flop arrays (section 4.4), its defect vector, status, change bits and
-detector states in a tributary defect table in RAM (section 3.4), and its
-one-second counts and defect seconds in count tables (section 8).
+Each tributary keeps its defect vector, status, change bits, detector
+states, AIS action, defect class and REI tag in a tributary defect table in
+RAM (section 3.4). Copies of the action and back-reporting fields are held
+in small RAMs read by the two lookups (section 4.4), and the one-second
+counts and defect seconds are in count tables (section 8).
 
 SONET or SDH rules follow the ``sdh`` bit of the global configuration. The
 rules follow the "Regenerator Section", "Multiplex Section", "Administrative
@@ -46,6 +47,7 @@ File                        Contents
 ``fzo_dcpm_back.sv``        Line and path REI counts, back-reporting lookups
 ``fzo_dcpm_trib.sv``        Tributary actions, lookups, timers, host access
 ``fzo_dcpm_trib_lane.sv``   Tributary defect table of one lane
+``fzo_dcpm_trib_back.sv``   Tributary action and back-reporting RAMs of a lane
 ``fzo_dcpm_trib_find.sv``   Lowest tributary with a masked change
 ``fzo_dcpm_pkg.sv``         Window rules and persistence steps, shared
 ==========================  ==================================================
@@ -152,6 +154,14 @@ for such a path, so the ageing drops it four frames later. The ageing also
 covers a path monitor without the scrub, whose records stop under LOS, and
 that is why it is frozen while the RS vector shows LOS or LOF.
 
+The path table (defect vector, provisioning, presence, age, status and
+change bits of ``P`` paths) is held in flops. A frame pulse ages every path
+in one cycle, and the AIS-P, SF and SD of every path are read as vectors by
+the elastic store output (section 4.5) and the protection scan (section 5),
+so the table is not a RAM. The path REI counts of section 11.1 (4 bits by
+``P / 4`` paths per lane, 256 bits in the default build) are flops, since
+no lane's array reaches 1,024 bits.
+
 3.3 Channel clears
 ------------------
 
@@ -204,39 +214,57 @@ One read-modify-write is started in every cycle. A record takes the cycle in
 which it leaves the intake register, a host access to TRIB_STATUS or
 TRIB_CHANGE takes a cycle without a record, and a sweep takes a cycle
 without either, in one cycle of four. The entry is read in the cycle of the
-start and written back one cycle later. The word written last is kept in a
-register and replaces the RAM data when the next start reads the same entry,
-because the RAM returns the old word for a read in the cycle of the write.
-Every lane therefore takes a record in every cycle, and the 1,344 records
-of one lane at four a cycle (all tributaries of a full line with equal V
-pointers) are applied without a stall. The table is sized in the following
-table.
+start (stage 0) and updated in two stages. Stage 1 applies the pending
+clear, the second close, the block close (window sum) and the record.
+Stage 2 judges the closed windows and derives SF, SD, the status, the change
+bits and the protection event, and writes the word back. Each stage holds at
+most about two 16-bit adder delays.
+
+Stage 1 owns every field of the word except the detector states, the status
+bits, the change bits and the values last sent, which stage 2 owns. Visits of
+one entry in consecutive cycles are resolved without a stall by two bypasses.
+A visit in stage 1 takes the stage-1 fields from the stage-2 register when
+the visit ahead of it in stage 2 is of the same entry, and that visit's
+stage-2 fields from the word written by it one cycle later. Otherwise the
+word written in the previous cycle replaces the RAM data when it is of the
+same entry, because the RAM returns the old word for a read in the cycle of
+the write. Every lane therefore takes a record in every cycle, and the 1,344
+records of one lane at four a cycle (all tributaries of a full line with
+equal V pointers) are applied without a stall. The table is sized in the
+following table.
 
 =====================  ==================  ====================
 Item                   48-slot build       Default build
 =====================  ==================  ====================
 Entries per lane       336                 1,344
-Bits per entry         125                 125
-RAM per lane           42,000 bits         168,000 bits
+Bits per entry         127                 127
+RAM per lane           42,672 bits         170,688 bits
 ASAP7 tiles per lane   6 of 128 x 64       22 of 128 x 64
-Flops per lane         3 x 336             3 x 1,344
+Flops per lane         2 x 336             2 x 1,344
 =====================  ==================  ====================
 
 An entry holds the defect vector (``DEF_LP_AIS`` to ``DEF_LP_INIT``), the
-provisioning of the last record, ``present``, the status and change bits of
-section 7.1, the values last sent on ``dcpm_prot_o``, the RFI state, the
-near-end count and dDEG state of the running second and the two window
-detectors of section 6.1. The flops per lane are a pending clear bit, an
-interrupt leaf bit and the RFI level of every entry.
+provisioning and tributary type (``lo_type``) of the last record,
+``present``, the status and change bits of section 7.1, the values last sent
+on ``dcpm_prot_o``, the RFI state, the near-end count and dDEG state of the
+running second, the two window detectors of section 6.1, and the AIS
+action, class and REI tag of section 4.4.
+
+Two per-entry bits per lane stay in flops, because an operation reads or
+writes many entries of them in one cycle. A clear sets the pending clear bit
+of 4, 28 or 84 entries at once, and the interrupt search of section 7.2
+reads every leaf bit in every cycle. Every other per-tributary field is
+read and written one entry at a time and is held in RAM.
 
 A visit applies, in this order: a pending clear, the close of a second that
 has ended since the entry's last visit (section 6.2, RFI of section 11.2 and
 age expiry), the close of a window block that has ended (section 6.1), the
 record, and then derives SF, SD, the status and the change bits. A record on
-the input in cycle *n* is in the table from cycle *n* + 2. A record accepted
-by section 3.1 sets ``present``, replaces the defect vector and the
-provisioning and adds to the running counts. While the tables sweep after
-reset, a record is applied only to the action tables of section 4.4.
+the input in cycle *n* is in the table from cycle *n* + 3. A record accepted
+by section 3.1 sets ``present``, replaces the defect vector, the
+provisioning, the tributary type and the action fields and adds to the
+running counts. While the tables sweep after reset, records are not
+applied.
 
 A channel clear sets the pending bits of every tributary it hits (section
 3.3) in the cycle after it is on the input, and the next visit of each entry
@@ -302,11 +330,24 @@ of a member reaches the group path as SRV, so both give AIS-P.
 4.3 Low-order outputs
 ---------------------
 
-``dcpm_lpm_tu3_ais_o[p]`` is the AIS-P action of path ``p`` (section 4.2)
-for ``p < STS_NUM``. The low-order path monitor uses it while path ``p`` is
-the VC-3 of a TU-3, whose pointer defects arrive in that path's record. Bits
-``STS_NUM`` to 191 are 0. A record or a clear on the input in cycle *n*
-shows in cycle *n* + 3.
+``dcpm_lpm_tu3_ais_o[p]`` is the OR of the AIS-P action of path ``p``
+(section 4.2) and the TU-3 AIS action of member slot ``p``, for
+``p < STS_NUM``. The low-order path monitor uses it while path ``p`` is the
+VC-3 of a TU-3. Bits ``STS_NUM`` to 191 are 0. A record or a clear on the
+input in cycle *n* shows in cycle *n* + 3.
+
+The pointer defects of a TU-3 are low-order defects. They arrive once per
+frame in an LP record of tributary ``28 * p`` with ``lo_type`` ``TRIB_TU3``
+and ``DEF_LP_LOP`` or ``DEF_LP_AIS``. Such a record is a tributary record
+like any other (status, change bits, interrupt leaf, defect seconds, SF and
+SD events), and it also sets the TU-3 AIS action of slot ``p`` to its AIS
+action (section 4.4) and the TU-3 server flag of slot ``p`` when its class
+is the server class. A clear of the slot (``CLR_TUG3`` of ``p``, or
+``CLR_STS3`` of its group) returns both to 0, and a clear wins over a record
+of the same cycle. The server flag gives path ``p`` the server class of
+section 11.2, so a terminated VC-3 sends RDI in its G1 while its TU-3
+pointer is lost or in AIS. The two flags and their output register are
+4 x ``STS_NUM`` flops.
 
 ``dcpm_lpm_ais_o[l]`` answers the lookup of tributary
 ``lpm_dcpm_ais_trib_i[l]`` exactly ``BACK_LAT`` (2) cycles later with the
@@ -314,7 +355,8 @@ AIS action stored for it (section 4.4). A lookup of a tributary that is not
 below ``T`` or not in lane ``l`` answers 0. A record or a clear on the input
 in cycle *m* acts on a lookup made in cycle *m* + 1 or later. A tributary
 with AIS is therefore replaced within a few cycles of its record, far
-inside the 500 us (SONET) and 1 ms (SDH) allowed for low-order paths.
+inside the 500 us (SONET) and 1 ms (SDH) allowed for low-order paths. The
+lookup answers 0 while the tables sweep after reset.
 
 4.4 Tributary table
 -------------------
@@ -329,13 +371,33 @@ and ``DEF_LP_INIT`` in the first row. LOM of the high-order path reaches a
 tributary as SRV. The class is that of the table in section 11.2. A change
 of ``sdh`` acts on a tributary at its next record.
 
-The AIS action and the class (3 bits) and the pending REI (1 bit) are held
-in two flop arrays per lane, of ``T / 4`` entries each (1,344 in the
-default build, 336 in the 48-slot build). Both stay below 4,096 bits per
-lane, so they are flops with their own read ports, and every lane takes one
-record, one AIS lookup and one back-reporting lookup in every cycle. The
-RFI level of section 11.2 is a third flop array of one bit per entry,
-written by every visit of the defect table.
+The AIS action, the class and the REI tag live in the defect table word of
+section 3.4, and stage 1 of every visit writes them, with the RFI level of
+section 11.2, to the lookup RAMs of the lane (``fzo_ram_1r1w``, ``T / 4``
+entries each). The AIS RAM (1 bit) is read by the AIS lookup and the
+back-reporting RAM (class, RFI level and REI tag, 4 bits) by the
+back-reporting lookup, one cycle after the request, and the answer is
+formed from the RAM data in the cycle after the read. A write in the cycle
+of the read is kept in a register and replaces the RAM data. An entry with a
+pending clear, and every entry while the tables sweep after reset, answers
+as a cleared entry (no AIS, no REI, RDI or RFI, ERDI code ``001``). Every
+lane takes one record, one AIS lookup and one back-reporting
+lookup in every cycle.
+
+The pending REI is the difference of two tags, so that each has a single
+writer. The defect table sets its REI tag to the inverse of the take tag to
+raise the REI, and a clear sets it equal to the take tag. A take that finds
+the REI pending copies the REI tag into the take tag. The take tag is held
+in two RAMs written by the take, one read by the back-reporting lookup and
+one by stage 0 of the defect table. The defect table uses the take of the
+cycle of its read (from a register) and of stage 1 (directly), and the
+lookup uses the take of the cycle before (from a register), so an REI
+raised in the cycle of a take is kept for the next take.
+
+In the 48-slot build the one-bit RAMs of 336 entries are built by
+``fzo_ram_1r1w`` from flops, as is every RAM of up to 4,096 bits. In the
+default build the AIS RAM and the two take-tag RAMs (1,344 x 1 bits each)
+are flops for the same reason.
 
 4.5 Elastic store output
 ------------------------
@@ -390,9 +452,9 @@ A tributary sends its SF and SD (``layer`` ``LAYER_LP``, ``chan`` the
 tributary number) from a visit of the defect table that finds them
 different from the values last sent. Lane ``l`` may send in a cycle whose
 number modulo 4 is ``l`` when the scan has no path event in that cycle, and
-its sweep runs in the cycle before, so a sweep visit can always send what
+its sweep starts two cycles before, so a sweep visit can always send what
 it finds unless a path event takes the cycle. The event leaves in the cycle
-after the visit. A tributary change is therefore sent at the first granted
+after stage 2 of the visit. A tributary change is therefore sent at the first granted
 visit after it, within one sweep period (section 3.4) when no path event
 meets the grant.
 
@@ -443,26 +505,36 @@ The detectors also run with ``sdh`` = 1, but their results are used only with
 ``sdh`` = 0. A change of *x* applies from the next block end and keeps ``S``.
 
 Every tributary runs the same two detectors on its V5 BIP-2 violations,
-with the rules of the following table for *x* from BER_LP and block
-lengths of whole multiframes. The rules assume a VT1.5 (416 bits per BIP-2
-parity bit), and a VT2 or VT6 at the same ratio settles at a higher sum and
-declares earlier. The block timers are shared by all tributaries. A block
-is closed for an entry at its first visit after the block end, so dEXC and
-dDEG change at most one sweep period after the end. A record on the input
-in the cycle of the ``tick_i.sys_frame`` pulse or later counts in the new
-block.
+with the rules of the following table for *x* from BER_LP. The block length
+is chosen as for B3, from 2 parity bits per multiframe of four frames, and
+rounded to whole multiframes. Each tributary size has its own rules and its
+own block timers, shared by the tributaries of that size: a VT1.5 (TU-11)
+has 416 bits per BIP-2 parity bit, a VT2 (TU-12) 560 and a VT6 (TU-2)
+1,712. The size is the ``lo_type`` of the tributary's last record. A TU-3
+has no V5, its VC-3 B3 is counted by the path of its slot, and it takes the
+VT1.5 timers. A record that changes the stored size starts an empty block
+on the timers of the new size. BIP-2 over 1,712 bits is near saturation at
+10^-3, where the sum at 10^-4 still settles near 18, so the VT6 rule for
+x = 3 clears below 24. The block count of a tributary saturates at 511 and
+its sum is kept in 12 bits, so the word of section 3.4 fits two 64-bit tile
+columns. A count above 511 only arises far above the declaring ratio, where
+it changes nothing but the time the sum takes to fall below CLR after the
+errors stop. A block is closed for an entry at its first visit
+after the block end, so dEXC and dDEG change at most one sweep period after
+the end. A record on the input in the cycle of the ``tick_i.sys_frame``
+pulse or later counts in the new block.
 
-===  =======================
-x    V5 ``B`` / SET / CLR
-===  =======================
-3    56 / 32 / 16
-4    400 / 32 / 16
-5    3864 / 32 / 16
-6    38476 / 32 / 16
-7    384632 / 32 / 16
-8    3846168 / 32 / 16
-9    38461552 / 32 / 16
-===  =======================
+===  ====================  ====================  ====================
+x    VT1.5 B / SET / CLR   VT2 B / SET / CLR     VT6 B / SET / CLR
+===  ====================  ====================  ====================
+3    56 / 32 / 16          48 / 32 / 16          32 / 32 / 24
+4    400 / 32 / 16         300 / 32 / 16         112 / 32 / 16
+5    3864 / 32 / 16        2872 / 32 / 16        952 / 32 / 16
+6    38476 / 32 / 16       28588 / 32 / 16       9360 / 32 / 16
+7    384632 / 32 / 16      285732 / 32 / 16      93472 / 32 / 16
+8    3846168 / 32 / 16     2857160 / 32 / 16     934596 / 32 / 16
+9    38461552 / 32 / 16    28571444 / 32 / 16    9345812 / 32 / 16
+===  ====================  ====================  ====================
 
 6.2 SDH dDEG
 ------------
@@ -786,8 +858,8 @@ Tributary (REI-V)  LP record of a PT tributary      1 when ``bip_err`` is not 0 
 
 A record of a NIM path or tributary adds nothing. A record dropped by a
 clear adds nothing, and a clear sets the count of every channel it hits
-to 0. The path counts (4 bits) and the tributary counts (1 bit) are flop
-arrays per lane.
+to 0. The path counts (4 bits) are flop arrays per lane, and the tributary
+counts are the tag pair of section 4.4.
 
 ``dcpm_tx_line_rei_o`` shows the line count. A take
 (``tx_dcpm_line_take_i`` high in cycle *n*) sends the value shown in cycle
@@ -859,6 +931,7 @@ MS record                              ``dcpm_tx_line_rei_o`` from cycle *m* + 2
 HP record or clear, REI                Path lookup in cycle *m* + 1
 HP record or clear, RDI and ERDI       Path lookup in cycle *m* + 2
 LP record or clear, every field        Tributary lookup in cycle *m* + 1
+TU-3 LP record or clear, RDI and ERDI  Path lookup in cycle *m* + 2
 =====================================  ==============================================
 
 10 Reset
@@ -878,9 +951,9 @@ every request after reset like any other.
 The tributary count tables and defect tables sweep for ``T / 4`` cycles
 after reset (336 in the 48-slot build, 1,344 in the default build), and
 ``init_busy_o`` stays high until they end, so it is high for ``T / 4``
-cycles in all. Until it ends, tributary records are applied only to the
-action tables of section 4.4, add nothing to the counts and TRIB_PM reads
-return 0. Every defect table word is written to 0, and the second and block
+cycles in all. Until it ends, tributary records are not applied, add
+nothing to the counts, the tributary lookups answer as for a cleared
+entry and TRIB_PM reads return 0. Every defect table word is written to 0, and the second and block
 numbers start at 0, so no word relies on the RAM contents at power-up.
 
 12 Verification
@@ -937,8 +1010,15 @@ trib_state (192)  Every tributary at four records a cycle with a status read
 trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI in each standard
                   over sixteen seconds of AIS, UNEQ and clean seconds with lookups,
                   age expiry
-trib_ber          SONET dEXC and dDEG of four tributaries at 10^-3 then 10^-5,
+trib_ber          SONET dEXC and dDEG of four VT1.5 tributaries at 10^-3 then 10^-5,
                   status after every block
+trib_ber_vt2      As trib_ber for VT2 records, the block length computed in the
+                  bench from 560 bits per BIP-2 parity bit
+trib_ber_vt6      As trib_ber for VT6 records, 1,712 bits per BIP-2 parity bit
+trib_tu3 (192)    TU-3 pointer records (LOP, AIS, none, LOP) on one slot of every
+                  lane with AIS and back-reporting lookups, status, change bits,
+                  SF events, the interrupt walk, defect seconds, TU-3 AIS, RDI and
+                  ERDI of the slot's path, and a TUG-3 clear
 ================  ====================================================================
 
 The tributary tests compare with a model of sections 3.4, 6, 7 and 11.2

@@ -578,9 +578,25 @@ module fzo_dcpm
   // Low-order actions and back-reporting
   // ===========================================================================
 
+  logic [ STS_NUM-1:0]      trib_tu3_ais;
+  logic [ STS_NUM-1:0]      trib_tu3_server;
+  logic [PATH_NUM-1:0][1:0] back_class;
+
   always_comb begin
     dcpm_lpm_tu3_ais_o              = '0;
-    dcpm_lpm_tu3_ais_o[STS_NUM-1:0] = path_ais[STS_NUM-1:0];
+    dcpm_lpm_tu3_ais_o[STS_NUM-1:0] = path_ais[STS_NUM-1:0] | trib_tu3_ais;
+  end
+
+  // A TU-3 pointer defect is a server defect of the VC-3 in its slot's path
+  localparam logic [1:0] CLASS_SERVER = 2'd2;
+
+  always_comb begin
+    back_class = path_class;
+    for (int unsigned p = 0; p < STS_NUM; p++) begin
+      if (trib_tu3_server[p]) begin
+        back_class[p] = CLASS_SERVER;
+      end
+    end
   end
 
   logic unused_group_ais;
@@ -595,7 +611,7 @@ module fzo_dcpm
       .soh_dcpm_event_i      (soh_dcpm_event_i),
       .hpm_dcpm_event_i      (hpm_dcpm_event_i),
       .path_clear_i          (path_clear),
-      .path_class_i          (path_class),
+      .path_class_i          (back_class),
       .line_ais_i            (line_ais),
       .dcpm_tx_line_rei_o    (dcpm_tx_line_rei_o),
       .dcpm_tx_line_rdi_o    (dcpm_tx_line_rdi_o),
@@ -623,6 +639,8 @@ module fzo_dcpm
       .trib_host_count_o   (trib_count),
       .trib_host_ds_o      (trib_ds),
       .init_busy_o         (trib_init),
+      .tu3_ais_o           (trib_tu3_ais),
+      .tu3_server_o        (trib_tu3_server),
       .sys_frame_i         (tick_i.sys_frame),
       .line_live_i         (line_live),
       .ber_lp_i            (ber_lp_q),

@@ -8,6 +8,9 @@ package fzo_dcpm_pkg;
   localparam int unsigned BER_COUNT_W = 10;
   localparam int unsigned BER_SUM_W = 13;
   localparam int unsigned RUN_W = 4;
+  localparam int unsigned SIZE_NUM = 3;
+  localparam int unsigned LO_COUNT_W = 9;
+  localparam int unsigned LO_SUM_W = 12;
 
   typedef enum logic [1:0] {
     BER_B3 = 2'd0,
@@ -27,8 +30,7 @@ package fzo_dcpm_pkg;
 
   // Block length in system frames and window thresholds per x. The window
   // sum settles near 64 at a ratio of 10^-x, so declaring at half and
-  // clearing at a quarter of it separates 10^-x from 10^-(x+1). V5 blocks
-  // are whole multiframes of a VT1.5, 416 bits per BIP-2 parity bit.
+  // clearing at a quarter of it separates 10^-x from 10^-(x+1).
   function automatic ber_rule_t ber_rule(ber_kind_e kind, int unsigned sts_num, logic [3:0] x);
     logic [3:0] xc;
     xc = (x < 4'd3) ? 4'd3 : ((x > 4'd9) ? 4'd9 : x);
@@ -43,15 +45,7 @@ package fzo_dcpm_pkg;
         default: return '{block: 26'd1277140, set: 13'd32, clear: 13'd16};
       endcase
     end else if (kind == BER_V5) begin
-      case (xc)
-        4'd3:    return '{block: 26'd56, set: 13'd32, clear: 13'd16};
-        4'd4:    return '{block: 26'd400, set: 13'd32, clear: 13'd16};
-        4'd5:    return '{block: 26'd3864, set: 13'd32, clear: 13'd16};
-        4'd6:    return '{block: 26'd38476, set: 13'd32, clear: 13'd16};
-        4'd7:    return '{block: 26'd384632, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 26'd3846168, set: 13'd32, clear: 13'd16};
-        default: return '{block: 26'd38461552, set: 13'd32, clear: 13'd16};
-      endcase
+      return ber_rule_v5(2'd0, x);
     end else if (sts_num == 48) begin
       case (xc)
         4'd3:    return '{block: 26'd1, set: 13'd613, clear: 13'd306};
@@ -73,6 +67,45 @@ package fzo_dcpm_pkg;
         default: return '{block: 26'd6502, set: 13'd32, clear: 13'd16};
       endcase
     end
+  endfunction
+
+  // V5 blocks are whole multiframes of the tributary's own size: 416, 560 and
+  // 1,712 bits per BIP-2 parity bit for size 0 (VT1.5), 1 (VT2) and 2 (VT6).
+  // BIP-2 of a VT6 is near saturation at 10^-3, where 10^-4 still settles
+  // near 18, so its clear threshold at x = 3 is 24.
+  function automatic ber_rule_t ber_rule_v5(logic [1:0] size, logic [3:0] x);
+    logic [3:0] xc;
+    xc = (x < 4'd3) ? 4'd3 : ((x > 4'd9) ? 4'd9 : x);
+    if (size == 2'd1) begin
+      case (xc)
+        4'd3:    return '{block: 26'd48, set: 13'd32, clear: 13'd16};
+        4'd4:    return '{block: 26'd300, set: 13'd32, clear: 13'd16};
+        4'd5:    return '{block: 26'd2872, set: 13'd32, clear: 13'd16};
+        4'd6:    return '{block: 26'd28588, set: 13'd32, clear: 13'd16};
+        4'd7:    return '{block: 26'd285732, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd2857160, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd28571444, set: 13'd32, clear: 13'd16};
+      endcase
+    end else if (size == 2'd2) begin
+      case (xc)
+        4'd3:    return '{block: 26'd32, set: 13'd32, clear: 13'd24};
+        4'd4:    return '{block: 26'd112, set: 13'd32, clear: 13'd16};
+        4'd5:    return '{block: 26'd952, set: 13'd32, clear: 13'd16};
+        4'd6:    return '{block: 26'd9360, set: 13'd32, clear: 13'd16};
+        4'd7:    return '{block: 26'd93472, set: 13'd32, clear: 13'd16};
+        4'd8:    return '{block: 26'd934596, set: 13'd32, clear: 13'd16};
+        default: return '{block: 26'd9345812, set: 13'd32, clear: 13'd16};
+      endcase
+    end
+    case (xc)
+      4'd3:    return '{block: 26'd56, set: 13'd32, clear: 13'd16};
+      4'd4:    return '{block: 26'd400, set: 13'd32, clear: 13'd16};
+      4'd5:    return '{block: 26'd3864, set: 13'd32, clear: 13'd16};
+      4'd6:    return '{block: 26'd38476, set: 13'd32, clear: 13'd16};
+      4'd7:    return '{block: 26'd384632, set: 13'd32, clear: 13'd16};
+      4'd8:    return '{block: 26'd3846168, set: 13'd32, clear: 13'd16};
+      default: return '{block: 26'd38461552, set: 13'd32, clear: 13'd16};
+    endcase
   endfunction
 
   // ===========================================================================

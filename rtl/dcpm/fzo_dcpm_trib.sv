@@ -62,6 +62,10 @@ module fzo_dcpm_trib
     output logic      trib_next_valid_o,
     output fzo_trib_t trib_next_o,
 
+    // TU-3 pointer actions of the member slots
+    output logic [STS_NUM-1:0] tu3_ais_o,
+    output logic [STS_NUM-1:0] tu3_server_o,
+
     output logic init_busy_o
 );
 
@@ -205,34 +209,36 @@ module fzo_dcpm_trib
   // Second and block numbers
   // ===========================================================================
 
-  ber_rule_t [      1:0]                  ber_rule_q;
-  logic      [      1:0][BER_BLOCK_W-1:0] frames_q;
-  logic      [      1:0]                  block_end;
-  logic      [      1:0]                  block_tag_q;
-  logic                                   sec_tag_q;
-  logic      [RUN_W-1:0]                  degm;
+  // One block timer per tributary size and detector
+  ber_rule_t [SIZE_NUM-1:0][1:0]                  ber_rule_q;
+  logic      [SIZE_NUM-1:0][1:0][BER_BLOCK_W-1:0] frames_q;
+  logic      [SIZE_NUM-1:0][1:0]                  block_end;
+  logic      [SIZE_NUM-1:0][1:0]                  block_tag_q;
+  logic                                           sec_tag_q;
+  logic      [   RUN_W-1:0]                       degm;
 
   assign degm = degm_clamp(deg_lp_i[19:16]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ber_rule_q <= '0;
-    end else begin
-      ber_rule_q[0] <= ber_rule(BER_V5, STS_NUM, ber_lp_i[3:0]);
-      ber_rule_q[1] <= ber_rule(BER_V5, STS_NUM, ber_lp_i[7:4]);
-    end
-  end
+  for (genvar z = 0; z < SIZE_NUM; z++) begin : g_size
+    for (genvar d = 0; d < 2; d++) begin : g_timer
+      assign block_end[z][d] = sys_frame_i && (frames_q[z][d] + 1'b1 >= ber_rule_q[z][d].block);
 
-  for (genvar d = 0; d < 2; d++) begin : g_timer
-    assign block_end[d] = sys_frame_i && (frames_q[d] + 1'b1 >= ber_rule_q[d].block);
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ber_rule_q[z][d] <= '0;
+        end else begin
+          ber_rule_q[z][d] <= ber_rule_v5(2'(z), ber_lp_i[4*d+:4]);
+        end
+      end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        frames_q[d]    <= '0;
-        block_tag_q[d] <= 1'b0;
-      end else if (sys_frame_i) begin
-        frames_q[d]    <= block_end[d] ? '0 : frames_q[d] + 1'b1;
-        block_tag_q[d] <= block_tag_q[d] ^ block_end[d];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          frames_q[z][d]    <= '0;
+          block_tag_q[z][d] <= 1'b0;
+        end else if (sys_frame_i) begin
+          frames_q[z][d]    <= block_end[z][d] ? '0 : frames_q[z][d] + 1'b1;
+          block_tag_q[z][d] <= block_tag_q[z][d] ^ block_end[z][d];
+        end
       end
     end
   end
@@ -308,45 +314,49 @@ module fzo_dcpm_trib
   // Lane tables
   // ===========================================================================
 
-  logic      [LANE_NUM-1:0]                          inc_valid;
-  logic      [LANE_NUM-1:0][  ENTRY_W-1:0]           inc_entry;
-  logic      [LANE_NUM-1:0][          3:0][PM_W-1:0] inc_count;
-  logic      [LANE_NUM-1:0]                          ds_valid;
-  logic      [LANE_NUM-1:0][          1:0][     0:0] ds_amount;
-  logic      [LANE_NUM-1:0][  ENTRY_W-1:0]           host_entry;
-  logic      [LANE_NUM-1:0][          3:0][PM_W-1:0] lane_count;
-  logic      [LANE_NUM-1:0][          1:0][     0:0] lane_ds;
-  logic      [  LANE_W-1:0]                          host_lane_q1;
-  logic      [ ENTRY_W-1:0]                          host_entry_q1;
-  logic      [  LANE_W-1:0]                          host_lane_q2;
-  logic      [LANE_NUM-1:0][ENTRY_NUM-1:0]           lane_leaf;
-  logic      [LANE_NUM-1:0]                          lane_init;
-  fzo_prot_t [LANE_NUM-1:0]                          lane_event;
+  logic      [LANE_NUM-1:0]                           inc_valid;
+  logic      [LANE_NUM-1:0][   ENTRY_W-1:0]           inc_entry;
+  logic      [LANE_NUM-1:0][           3:0][PM_W-1:0] inc_count;
+  logic      [LANE_NUM-1:0]                           ds_valid;
+  logic      [LANE_NUM-1:0][           1:0][     0:0] ds_amount;
+  logic      [LANE_NUM-1:0][   ENTRY_W-1:0]           host_entry;
+  logic      [LANE_NUM-1:0][           3:0][PM_W-1:0] lane_count;
+  logic      [LANE_NUM-1:0][           1:0][     0:0] lane_ds;
+  logic      [  LANE_W-1:0]                           host_lane_q1;
+  logic      [ ENTRY_W-1:0]                           host_entry_q1;
+  logic      [  LANE_W-1:0]                           host_lane_q2;
+  logic      [LANE_NUM-1:0][ ENTRY_NUM-1:0]           lane_leaf;
+  logic      [LANE_NUM-1:0]                           lane_init;
+  logic      [LANE_NUM-1:0]                           tu3_valid;
+  logic      [LANE_NUM-1:0][SLOT_IDX_W-1:0]           tu3_slot_idx;
+  act_t      [LANE_NUM-1:0]                           tu3_act;
+  fzo_prot_t [LANE_NUM-1:0]                           lane_event;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane
     // verilator lint_off UNUSEDSIGNAL
-    fzo_event_t                                   event_in;
+    fzo_event_t                                       event_in;
     // verilator lint_on UNUSEDSIGNAL
 
-    locate_t                                      rec_where;
-    logic                                         rec_valid_q1;
-    locate_t                                      rec_where_q1;
-    act_t                                         rec_act_q1;
-    logic                                         rec_rei_q1;
-    fzo_trib_t                                    rec_trib_q1;
-    logic       [     KEEP_W-1:0]                 rec_defect_q1;
-    fzo_prov_t                                    rec_prov_q1;
-    logic       [BER_COUNT_W-1:0]                 rec_bip_q1;
-    locate_t                                      ais_where_q1;
-    locate_t                                      req_where;
-    logic                                         req_valid_q1;
-    logic                                         req_take_q1;
-    locate_t                                      req_where_q1;
-    logic       [   SLOT_NUM-1:0]                 slot_clear;
-    logic       [   SLOT_NUM-1:0][VT_GRP_NUM-1:0] group_clear;
+    locate_t                                          rec_where;
+    logic                                             rec_valid_q1;
+    locate_t                                          rec_where_q1;
+    act_t                                             rec_act_q1;
+    logic                                             rec_rei_q1;
+    fzo_trib_t                                        rec_trib_q1;
+    logic           [     KEEP_W-1:0]                 rec_defect_q1;
+    fzo_prov_t                                        rec_prov_q1;
+    logic           [BER_COUNT_W-1:0]                 rec_bip_q1;
+    fzo_trib_type_e                                   rec_type_q1;
+    locate_t                                          ais_where_q1;
+    locate_t                                          req_where;
+    logic                                             req_valid_q1;
+    logic                                             req_take_q1;
+    locate_t                                          req_where_q1;
+    logic           [   SLOT_NUM-1:0]                 slot_clear;
+    logic           [   SLOT_NUM-1:0][VT_GRP_NUM-1:0] group_clear;
 
     // The range check is folded into the valid bits
-    logic                                         unused_where_ok;
+    logic                                             unused_where_ok;
     assign unused_where_ok = rec_where_q1.ok ^ req_where_q1.ok;
 
     assign event_in        = lpm_dcpm_event_i[l];
@@ -364,12 +374,14 @@ module fzo_dcpm_trib
         rec_defect_q1 <= '0;
         rec_prov_q1   <= '0;
         rec_bip_q1    <= '0;
+        rec_type_q1   <= TRIB_VT15;
       end else begin
         rec_valid_q1 <= event_in.valid && (event_in.layer == LAYER_LP) && rec_where.ok;
         rec_where_q1 <= rec_where;
         rec_act_q1 <= action(event_in.defect[KEEP_W-1:0], event_in.prov, sdh_i);
         rec_rei_q1 <= !event_in.prov.nim && event_in.bip_valid && (event_in.bip_err != '0);
         rec_trib_q1 <= event_in.chan;
+        rec_type_q1 <= event_in.lo_type;
         rec_defect_q1 <= event_in.defect[KEEP_W-1:0];
         rec_prov_q1 <= event_in.prov;
         rec_bip_q1   <= !event_in.bip_valid ? '0 :
@@ -398,11 +410,15 @@ module fzo_dcpm_trib
       end
     end
 
-    assign inc_valid[l]  = rec_valid_q1;
-    assign inc_entry[l]  = entry_of(rec_where_q1.slot_idx, rec_where_q1.member);
-    assign inc_count[l]  = count_q1;
-    assign ds_valid[l]   = rec_valid_q1 && (ds_q1 != '0);
-    assign ds_amount[l]  = ds_q1;
+    assign tu3_valid[l] = rec_valid_q1 && (rec_type_q1 == TRIB_TU3) && (rec_where_q1.member == '0);
+    assign tu3_slot_idx[l] = rec_where_q1.slot_idx;
+    assign tu3_act[l] = rec_act_q1;
+
+    assign inc_valid[l] = rec_valid_q1;
+    assign inc_entry[l] = entry_of(rec_where_q1.slot_idx, rec_where_q1.member);
+    assign inc_count[l] = count_q1;
+    assign ds_valid[l] = rec_valid_q1 && (ds_q1 != '0);
+    assign ds_amount[l] = ds_q1;
     assign host_entry[l] = host_entry_q1;
 
     // lookup intake
@@ -462,6 +478,7 @@ module fzo_dcpm_trib
         .rec_ais_i        (rec_act_q1.ais),
         .rec_class_i      (rec_act_q1.class_code),
         .rec_rei_i        (rec_rei_q1),
+        .rec_type_i       (rec_type_q1),
         .slot_clear_i     (slot_clear),
         .group_clear_i    (group_clear),
         .host_req_i       (host_pending_q && (host_op_lane_q == LANE_W'(l))),
@@ -532,6 +549,53 @@ module fzo_dcpm_trib
   );
 
   assign init_busy_o = count_init || ds_init || (|lane_init);
+
+  // ===========================================================================
+  // TU-3 pointer actions
+  // ===========================================================================
+
+  // The record of a TU-3 carries its pointer defects on the first tributary
+  // of its member slot. Its AIS action replaces the TU-3 and its server
+  // class is sent back as RDI of the VC-3 in that slot's own path.
+  logic [STS_NUM-1:0] tu3_ais_q;
+  logic [STS_NUM-1:0] tu3_server_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu3_ais_q    <= '0;
+      tu3_server_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        if (tu3_valid[l]) begin
+          tu3_ais_q[32'(tu3_slot_idx[l])*LANE_NUM+l]    <= tu3_act[l].ais;
+          tu3_server_q[32'(tu3_slot_idx[l])*LANE_NUM+l] <= tu3_act[l].class_code == CLASS_SERVER;
+        end
+      end
+
+      // a clear wins over a record of the same cycle
+      if (tug3_hit) begin
+        tu3_ais_q[32'(lpi_clr_q1.slot)]    <= 1'b0;
+        tu3_server_q[32'(lpi_clr_q1.slot)] <= 1'b0;
+      end
+      if (sts3_hit) begin
+        for (int unsigned m = 0; m < 3; m++) begin
+          tu3_ais_q[32'(hpi_clr_q1.slot)+m*GROUP_NUM]    <= 1'b0;
+          tu3_server_q[32'(hpi_clr_q1.slot)+m*GROUP_NUM] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One more stage, so a TU-3 record acts in the same cycle as a path record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu3_ais_o    <= '0;
+      tu3_server_o <= '0;
+    end else begin
+      tu3_ais_o    <= tu3_ais_q;
+      tu3_server_o <= tu3_server_q;
+    end
+  end
 
   // ===========================================================================
   // Protection events and interrupt search

@@ -85,11 +85,16 @@ module fzo_dcpm_trib_back
   // AIS lookup
   // ===========================================================================
 
+  logic               ais_wb_hit;
   logic               ais_valid_q;
   logic [ENTRY_W-1:0] ais_entry_q;
   logic               ais_masked_q;
   logic               ais_hit_q;
   logic               ram_ais;
+
+  // A write of the entry in the cycle of the read has applied its pending
+  // clear, so the entry answers from that write.
+  assign ais_wb_hit = wb_valid_i && (wb_entry_i == ais_entry_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,8 +105,8 @@ module fzo_dcpm_trib_back
     end else begin
       ais_valid_q  <= ais_valid_i;
       ais_entry_q  <= ais_entry_i;
-      ais_masked_q <= init_busy_i || pending_i[ais_entry_i];
-      ais_hit_q    <= wb_valid_i && (wb_entry_i == ais_entry_i);
+      ais_masked_q <= init_busy_i || (pending_i[ais_entry_i] && !ais_wb_hit);
+      ais_hit_q    <= ais_wb_hit;
     end
   end
 
@@ -130,6 +135,7 @@ module fzo_dcpm_trib_back
   // The pending REI is the difference of two tags. The defect table owns
   // rei_tag and sets it to the inverse of the take tag to raise the REI, and
   // a take copies rei_tag into the take tag, so each tag has one writer.
+  logic               req_wb_hit;
   logic               req_valid_q;
   logic               req_take_q;
   logic [ENTRY_W-1:0] req_entry_q;
@@ -145,6 +151,8 @@ module fzo_dcpm_trib_back
   logic               take_valid;
   logic               take_tag_q;
 
+  assign req_wb_hit = wb_valid_i && (wb_entry_i == req_entry_i);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q    <= 1'b0;
@@ -157,8 +165,8 @@ module fzo_dcpm_trib_back
       req_valid_q    <= req_valid_i;
       req_take_q     <= req_take_i;
       req_entry_q    <= req_entry_i;
-      req_masked_q   <= init_busy_i || pending_i[req_entry_i];
-      req_wb_hit_q   <= wb_valid_i && (wb_entry_i == req_entry_i);
+      req_masked_q   <= init_busy_i || (pending_i[req_entry_i] && !req_wb_hit);
+      req_wb_hit_q   <= req_wb_hit;
       req_take_hit_q <= take_valid && (req_entry_q == req_entry_i);
     end
   end

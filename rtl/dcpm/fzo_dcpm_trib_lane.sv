@@ -23,25 +23,26 @@ module fzo_dcpm_trib_lane
     input logic line_live_i,
 
     // second and block numbers, rules and mask
-    input logic                   sec_tag_i,
-    input logic      [       1:0] block_tag_i,
-    input ber_rule_t [       1:0] ber_rule_i,
-    input logic      [  PM_W-1:0] degthr_i,
-    input logic      [ RUN_W-1:0] degm_i,
-    input logic      [STAT_W-1:0] mask_i,
+    input logic                          sec_tag_i,
+    input logic      [SIZE_NUM-1:0][1:0] block_tag_i,
+    input ber_rule_t [SIZE_NUM-1:0][1:0] ber_rule_i,
+    input logic      [    PM_W-1:0]      degthr_i,
+    input logic      [   RUN_W-1:0]      degm_i,
+    input logic      [  STAT_W-1:0]      mask_i,
 
     // record of this lane, one cycle after the input
-    input logic                        rec_valid_i,
-    input logic      [ SLOT_IDX_W-1:0] rec_slot_i,
-    input logic      [   MEMBER_W-1:0] rec_member_i,
-    input fzo_trib_t                   rec_trib_i,
-    input logic      [     KEEP_W-1:0] rec_defect_i,
-    input fzo_prov_t                   rec_prov_i,
-    input logic      [       PM_W-1:0] rec_ne_i,
-    input logic      [BER_COUNT_W-1:0] rec_bip_i,
-    input logic                        rec_ais_i,
-    input logic      [            1:0] rec_class_i,
-    input logic                        rec_rei_i,
+    input logic                             rec_valid_i,
+    input logic           [ SLOT_IDX_W-1:0] rec_slot_i,
+    input logic           [   MEMBER_W-1:0] rec_member_i,
+    input fzo_trib_t                        rec_trib_i,
+    input logic           [     KEEP_W-1:0] rec_defect_i,
+    input fzo_prov_t                        rec_prov_i,
+    input logic           [       PM_W-1:0] rec_ne_i,
+    input logic           [BER_COUNT_W-1:0] rec_bip_i,
+    input logic                             rec_ais_i,
+    input logic           [            1:0] rec_class_i,
+    input logic                             rec_rei_i,
+    input fzo_trib_type_e                   rec_type_i,
 
     // channel clears of this lane's slots
     input logic [SLOT_NUM-1:0]                 slot_clear_i,
@@ -81,31 +82,32 @@ module fzo_dcpm_trib_lane
   localparam int unsigned SLOT_STRIDE = LANE_NUM * TRIB_PER_STS;
 
   typedef struct packed {
-    logic [KEEP_W-1:0]           defect;
-    fzo_prov_t                   prov;
-    logic                        present;
-    logic                        seen;
-    logic                        rdi_seen;
-    logic                        sf;
-    logic                        sd;
-    logic                        exc;
-    logic                        deg;
-    logic [STAT_W-1:0]           change;
-    logic                        sent_sf;
-    logic                        sent_sd;
-    logic                        rfi;
-    logic [RUN_W-1:0]            rfi_run;
-    logic                        sdh_deg;
-    logic [RUN_W-1:0]            deg_run;
-    logic [PM_W-1:0]             ne_sec;
-    logic                        sec_tag;
-    logic [1:0]                  block_tag;
-    logic [1:0][BER_COUNT_W-1:0] ber_count;
-    logic [1:0][BER_SUM_W-1:0]   ber_sum;
-    logic [1:0]                  ber_state;
-    logic                        act_ais;
-    logic [1:0]                  act_class;
-    logic                        rei_tag;
+    logic [KEEP_W-1:0]          defect;
+    fzo_prov_t                  prov;
+    logic                       present;
+    logic                       seen;
+    logic                       rdi_seen;
+    logic                       sf;
+    logic                       sd;
+    logic                       exc;
+    logic                       deg;
+    logic [STAT_W-1:0]          change;
+    logic                       sent_sf;
+    logic                       sent_sd;
+    logic                       rfi;
+    logic [RUN_W-1:0]           rfi_run;
+    logic                       sdh_deg;
+    logic [RUN_W-1:0]           deg_run;
+    logic [PM_W-1:0]            ne_sec;
+    logic                       sec_tag;
+    logic [1:0]                 block_tag;
+    logic [1:0][LO_COUNT_W-1:0] ber_count;
+    logic [1:0][LO_SUM_W-1:0]   ber_sum;
+    logic [1:0]                 ber_state;
+    logic                       act_ais;
+    logic [1:0]                 act_class;
+    logic                       rei_tag;
+    fzo_trib_type_e             lo_type;
   } tstate_t;
 
   localparam int unsigned STATE_W = $bits(tstate_t);
@@ -134,6 +136,31 @@ module fzo_dcpm_trib_lane
   // RDI-V level of a PT tributary, as sent back
   function automatic logic rdi_level(logic [KEEP_W-1:0] defect, logic nim, logic sdh);
     return !nim && (server_defect(defect) || (sdh && (defect[DEF_LP_UNEQ] || defect[DEF_LP_TIM])));
+  endfunction
+
+  // Window steps on the narrower count and sum of a tributary entry. The sum
+  // settles at eight counts, so a count of 511 still fits 12 bits.
+  function automatic logic [LO_SUM_W-1:0] lo_close(logic [LO_SUM_W-1:0] sum,
+                                                   logic [LO_COUNT_W-1:0] count);
+    return sum - (sum >> 3) + LO_SUM_W'(count);
+  endfunction
+
+  function automatic logic lo_judge(logic [LO_SUM_W-1:0] sum, logic state,
+                                    logic [BER_SUM_W-1:0] set, logic [BER_SUM_W-1:0] clear);
+    return ber_judge(BER_SUM_W'(sum), state, set, clear);
+  endfunction
+
+  function automatic logic [LO_COUNT_W-1:0] lo_add(logic [LO_COUNT_W-1:0] count,
+                                                   logic [BER_COUNT_W-1:0] amount);
+    logic [BER_COUNT_W:0] sum;
+    sum = (BER_COUNT_W + 1)'(count) + (BER_COUNT_W + 1)'(amount);
+    return (sum > (BER_COUNT_W + 1)'({LO_COUNT_W{1'b1}})) ? '1 : LO_COUNT_W'(sum);
+  endfunction
+
+  // Block timer of a tributary type. A TU-3 has no V5 and takes the VT1.5
+  // timer.
+  function automatic logic [1:0] size_of(fzo_trib_type_e lo_type);
+    return (lo_type == TRIB_TU3) ? 2'd0 : 2'(lo_type);
   endfunction
 
   function automatic logic [PM_W-1:0] add_sat(logic [PM_W-1:0] base, logic [PM_W-1:0] amount);
@@ -228,24 +255,25 @@ module fzo_dcpm_trib_lane
     end
   end
 
-  logic                        op_valid_q1;
-  logic                        op_rec_q1;
-  logic                        op_drop_q1;
-  logic                        op_host_q1;
-  logic                        op_write_q1;
-  logic                        op_change_q1;
-  logic      [     STAT_W-1:0] op_clear_mask_q1;
-  logic      [    ENTRY_W-1:0] op_entry_q1;
-  fzo_trib_t                   op_trib_q1;
-  logic                        op_sec_q1;
-  logic      [            1:0] op_block_q1;
-  logic      [     KEEP_W-1:0] rec_defect_q1;
-  fzo_prov_t                   rec_prov_q1;
-  logic      [       PM_W-1:0] rec_ne_q1;
-  logic      [BER_COUNT_W-1:0] rec_bip_q1;
-  logic                        rec_ais_q1;
-  logic      [            1:0] rec_class_q1;
-  logic                        rec_rei_q1;
+  logic                                  op_valid_q1;
+  logic                                  op_rec_q1;
+  logic                                  op_drop_q1;
+  logic                                  op_host_q1;
+  logic                                  op_write_q1;
+  logic                                  op_change_q1;
+  logic           [     STAT_W-1:0]      op_clear_mask_q1;
+  logic           [    ENTRY_W-1:0]      op_entry_q1;
+  fzo_trib_t                             op_trib_q1;
+  logic                                  op_sec_q1;
+  logic           [   SIZE_NUM-1:0][1:0] op_block_q1;
+  logic           [     KEEP_W-1:0]      rec_defect_q1;
+  fzo_prov_t                             rec_prov_q1;
+  logic           [       PM_W-1:0]      rec_ne_q1;
+  logic           [BER_COUNT_W-1:0]      rec_bip_q1;
+  logic                                  rec_ais_q1;
+  logic           [            1:0]      rec_class_q1;
+  logic                                  rec_rei_q1;
+  fzo_trib_type_e                        rec_type_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +304,7 @@ module fzo_dcpm_trib_lane
       rec_ais_q1       <= 1'b0;
       rec_class_q1     <= '0;
       rec_rei_q1       <= 1'b0;
+      rec_type_q1      <= TRIB_VT15;
     end else if (op_take) begin
       op_drop_q1       <= rec_drop;
       op_write_q1      <= host_write_i;
@@ -292,6 +321,7 @@ module fzo_dcpm_trib_lane
       rec_ais_q1       <= rec_ais_i;
       rec_class_q1     <= rec_class_i;
       rec_rei_q1       <= rec_rei_i;
+      rec_type_q1      <= rec_type_i;
     end
   end
 
@@ -345,6 +375,7 @@ module fzo_dcpm_trib_lane
   logic                    cleared1;
   logic                    dropped1;
   logic      [        1:0] closed1;
+  logic      [        1:0] size1;
   logic                    pipe_hit1;
   logic                    last_valid_q;
   logic      [ENTRY_W-1:0] last_entry_q;
@@ -364,6 +395,7 @@ module fzo_dcpm_trib_lane
   logic                    cleared_q2;
   logic                    dropped_q2;
   logic      [        1:0] closed_q2;
+  logic      [        1:0] size_q2;
   logic                    pipe_hit_q2;
 
   always_comb begin
@@ -385,6 +417,7 @@ module fzo_dcpm_trib_lane
     cleared1 = pending_q[op_entry_q1];
     dropped1 = 1'b0;
     closed1  = '0;
+    size1    = size_of(base1.lo_type);
 
     // channel clear
     if (cleared1) begin
@@ -402,6 +435,8 @@ module fzo_dcpm_trib_lane
       word1.act_ais   = 1'b0;
       word1.act_class = '0;
       word1.rei_tag   = tag1;
+      word1.lo_type   = TRIB_VT15;
+      size1           = size_of(TRIB_VT15);
     end
 
     // second close
@@ -433,16 +468,22 @@ module fzo_dcpm_trib_lane
 
     // block close, dEXC in detector 0 and dDEG in detector 1, judged next
     for (int d = 0; d < 2; d++) begin
-      if (word1.block_tag[d] != op_block_q1[d]) begin
+      if (word1.block_tag[d] != op_block_q1[size1][d]) begin
         closed1[d]         = 1'b1;
-        word1.ber_sum[d]   = ber_close(word1.ber_sum[d], word1.ber_count[d]);
+        word1.ber_sum[d]   = lo_close(word1.ber_sum[d], word1.ber_count[d]);
         word1.ber_count[d] = '0;
-        word1.block_tag[d] = op_block_q1[d];
+        word1.block_tag[d] = op_block_q1[size1][d];
       end
     end
 
     // record
     if (op_rec_q1 && !op_drop_q1) begin
+      // A new size starts with an empty block on its own timer
+      if (rec_type_q1 != word1.lo_type) begin
+        word1.lo_type   = rec_type_q1;
+        word1.block_tag = op_block_q1[size_of(rec_type_q1)];
+        word1.ber_count = '0;
+      end
       word1.defect   = rec_defect_q1;
       word1.prov     = rec_prov_q1;
       word1.present  = 1'b1;
@@ -450,7 +491,7 @@ module fzo_dcpm_trib_lane
       word1.rdi_seen = word1.rdi_seen || rdi_level(rec_defect_q1, rec_prov_q1.nim, sdh_i);
       word1.ne_sec   = add_sat(word1.ne_sec, rec_ne_q1);
       for (int d = 0; d < 2; d++) begin
-        word1.ber_count[d] = ber_add(word1.ber_count[d], rec_bip_q1);
+        word1.ber_count[d] = lo_add(word1.ber_count[d], rec_bip_q1);
       end
       word1.act_ais   = rec_ais_q1;
       word1.act_class = rec_class_q1;
@@ -481,6 +522,7 @@ module fzo_dcpm_trib_lane
       cleared_q2       <= 1'b0;
       dropped_q2       <= 1'b0;
       closed_q2        <= '0;
+      size_q2          <= '0;
       pipe_hit_q2      <= 1'b0;
     end else if (op_valid_q1) begin
       op_host_q2       <= op_host_q1;
@@ -494,6 +536,7 @@ module fzo_dcpm_trib_lane
       cleared_q2       <= cleared1;
       dropped_q2       <= dropped1;
       closed_q2        <= closed1;
+      size_q2          <= size1;
       pipe_hit_q2      <= pipe_hit1;
     end
   end
@@ -538,8 +581,12 @@ module fzo_dcpm_trib_lane
 
     for (int d = 0; d < 2; d++) begin
       if (closed_q2[d]) begin
-        update.ber_state[d] = ber_judge(update.ber_sum[d], update.ber_state[d], ber_rule_i[d].set,
-                                        ber_rule_i[d].clear);
+        update.ber_state[d] = lo_judge(
+          update.ber_sum[d],
+          update.ber_state[d],
+          ber_rule_i[size_q2][d].set,
+          ber_rule_i[size_q2][d].clear
+        );
       end
     end
 

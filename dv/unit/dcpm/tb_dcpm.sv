@@ -1395,6 +1395,9 @@ module tb_dcpm;
   int unsigned       m_t_last_cnt  [TRIB_NUM] [4];
   logic        [1:0] m_t_last_ds   [TRIB_NUM];
   int unsigned       m_p_class_seen[PATH_NUM];
+  // TU-3 pointer actions of the member slots
+  logic              m_tu3_ais     [STS_NUM];
+  logic              m_tu3_server  [STS_NUM];
 
   localparam int unsigned STAT_W = 18;
   localparam int unsigned RFI_SET = 3;
@@ -1509,6 +1512,10 @@ module tb_dcpm;
       m_p_rei[p]        = 0;
       m_p_class_seen[p] = CLS_NONE;
     end
+    for (int unsigned p = 0; p < STS_NUM; p++) begin
+      m_tu3_ais[p]    = 1'b0;
+      m_tu3_server[p] = 1'b0;
+    end
     for (int unsigned l = 0; l < LANE_NUM; l++) begin
       exp_path_q[l] = '0;
       exp_trib_q[l] = '0;
@@ -1543,6 +1550,10 @@ module tb_dcpm;
   endtask
 
   task automatic model_path_clear(int unsigned p);
+    if (p < STS_NUM) begin
+      m_tu3_ais[p]    = 1'b0;
+      m_tu3_server[p] = 1'b0;
+    end
     m_present[p] = 1'b0;
     m_def[p]     = '0;
     m_prov[p]    = '0;
@@ -1574,7 +1585,11 @@ module tb_dcpm;
     end
 
     // path levels reach a lookup one cycle later than the counts
-    for (int unsigned q = 0; q < PATH_NUM; q++) m_p_class_seen[q] = m_path_class(q);
+    // a TU-3 pointer defect is a server defect of the VC-3 in its slot's path
+    for (int unsigned q = 0; q < PATH_NUM; q++) begin
+      m_p_class_seen[q] = m_path_class(q);
+      if (q < STS_NUM && m_tu3_server[q]) m_p_class_seen[q] = CLS_SERVER;
+    end
 
     // takes
     for (int unsigned l = 0; l < LANE_NUM; l++) begin
@@ -1600,6 +1615,10 @@ module tb_dcpm;
       if (lpm_ev[l].valid && lpm_ev[l].layer == LAYER_LP && t < TRIB_NUM && trib_lane(t) == l) begin
         m_t_ais[t]   = m_trib_ais_of(lpm_ev[l].defect[KEEP_W-1:0], 7'(lpm_ev[l].prov));
         m_t_class[t] = m_class(lpm_ev[l].defect[KEEP_W-1:0], lpm_ev[l].prov.nim, 1'b0);
+        if (lpm_ev[l].lo_type == TRIB_TU3 && t % 28 == 0) begin
+          m_tu3_ais[t/28]    = m_t_ais[t];
+          m_tu3_server[t/28] = m_t_class[t] == CLS_SERVER;
+        end
         if (!lpm_ev[l].prov.nim && lpm_ev[l].bip_valid && lpm_ev[l].bip_err != 0) m_t_rei[t] = 1'b1;
         model_trib_counts(lpm_ev[l]);
         if (!m_trib_clear_hit(hpi_clr, lpi_clr, t)) model_trib_record(lpm_ev[l]);
@@ -2207,7 +2226,7 @@ module tb_dcpm;
     if (e.bip_valid) begin
       m_s_ne[t] = sat16(m_s_ne[t] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
       for (int d = 0; d < 2; d++)
-      m_s_ber[t][d].count = (m_s_ber[t][d].count + int'(e.bip_err) > 1023) ? 1023 :
+      m_s_ber[t][d].count = (m_s_ber[t][d].count + int'(e.bip_err) > 511) ? 511 :
           m_s_ber[t][d].count + int'(e.bip_err);
     end
     m_s_change[t] |= old ^ m_s_status(t);
@@ -2544,6 +2563,139 @@ module tb_dcpm;
     check_trib_events("window");
   endtask
 
+  // Frames of a V5 window block of a tributary with the given bits per BIP-2
+  // parity bit: eight expected violations, whole multiframes of four frames
+  function automatic int unsigned v5_block(int unsigned covered, int unsigned x);
+    real ratio;
+    real per_frame;
+    ratio = 1.0;
+    for (int unsigned k = 0; k < x; k++) ratio = ratio / 10.0;
+    per_frame = (1.0 - ((1.0 - 2.0 * ratio) ** covered)) / 4.0;
+    return 4 * int'(8.0 / per_frame / 4.0);
+  endfunction
+
+  // SONET dEXC and dDEG of VT2 and VT6 tributaries, 10^-3 then 10^-5
+  task automatic test_trib_ber_size(fzo_trib_type_e lo_type);
+    localparam int unsigned FRAME_CYCLES = 40;
+    int unsigned              covered;
+    int unsigned              block;
+    int unsigned              clear;
+    int unsigned              frames;
+    int unsigned              blocks;
+    logic        [STAT_W-1:0] old_status;
+    covered = (lo_type == TRIB_VT2) ? 560 : 1712;
+    block   = v5_block(covered, 3);
+    clear   = (lo_type == TRIB_VT6) ? 24 : 16;
+    $display("FIGURE dcpm_trib_ber_block %0d", block);
+    model_back_reset();
+    m_sdh        = 1'b0;
+    cfg_glob.sdh = 1'b0;
+    host_write(A_BER_LP, 32'h33);
+    host_write(A_MASK_LP, 32'h3ffff);
+    frames = 0;
+    blocks = 0;
+    for (int unsigned n = 0; n < 34 * block; n++) begin
+      for (int unsigned c = 0; c < FRAME_CYCLES; c++) begin
+        clear_inputs();
+        lpm_ev = '0;
+        if (c == 10 && n % 4 == 0) begin
+          for (int unsigned l = 0; l < LANE_NUM; l++) begin
+            lpm_ev[l] = make_lp(probe_trib(l), '0, bip_draw(2, covered, (blocks < 12) ? 3 : 5));
+            lpm_ev[l].lo_type = lo_type;
+          end
+        end
+        if (c == FRAME_CYCLES - 1) tick.sys_frame = 1'b1;
+        back_step();
+      end
+      clear_inputs();
+      frames++;
+      if (frames == block) begin
+        frames = 0;
+        blocks++;
+        for (int unsigned l = 0; l < LANE_NUM; l++) begin
+          old_status = m_s_status(probe_trib(l));
+          for (int d = 0; d < 2; d++) ber_close(m_s_ber[probe_trib(l)][d], 32, clear);
+          m_s_change[probe_trib(l)] |= old_status ^ m_s_status(probe_trib(l));
+          check_trib_state(probe_trib(l), $sformatf("block %0d", blocks));
+        end
+        if (blocks == 12) begin
+          for (int unsigned l = 0; l < LANE_NUM; l++) begin
+            if (!m_s_ber[probe_trib(l)][0].state) fail("dEXC not declared at 10^-3");
+          end
+        end
+      end
+    end
+    for (int unsigned l = 0; l < LANE_NUM; l++) begin
+      if (m_s_ber[probe_trib(l)][0].state) fail("dEXC not cleared at 10^-5");
+    end
+    check_trib_events("window");
+  endtask
+
+  // TU-3 pointer defects on the first tributary of a member slot: status,
+  // change bits and interrupt, SF event, defect seconds, TU-3 AIS and RDI of
+  // the VC-3 in the slot's own path
+  task automatic test_trib_tu3();
+    int unsigned       slot [LANE_NUM];
+    logic [KEEP_W-1:0] d;
+    logic [KEEP_W-1:0] defects[4];
+    defects = '{KEEP_W'(1) << DEF_LP_LOP, KEEP_W'(1) << DEF_LP_AIS, '0, KEEP_W'(1) << DEF_LP_LOP};
+    model_back_reset();
+    m_sdh        = 1'b0;
+    cfg_glob.sdh = 1'b0;
+    host_write(A_MASK_LP, 32'h3ffff);
+    for (int unsigned l = 0; l < LANE_NUM; l++) slot[l] = 4 * $urandom_range(STS_NUM / 4 - 1) + l;
+    for (int unsigned round = 0; round < 4; round++) begin
+      d = defects[round];
+      for (int unsigned frame = 0; frame < 8; frame++) begin
+        for (int unsigned c = 0; c < 40; c++) begin
+          clear_inputs();
+          lpm_ev = '0;
+          for (int unsigned l = 0; l < LANE_NUM; l++) begin
+            if (c == 5) begin
+              lpm_ev[l]           = make_lp(28 * slot[l], d, 0);
+              lpm_ev[l].lo_type   = TRIB_TU3;
+              lpm_ev[l].bip_valid = 1'b0;
+            end
+            path_req[l]     = random_req(slot[l]);
+            trib_req[l]     = random_req(28 * slot[l]);
+            lpm_ais_trib[l] = TRIB_W'(28 * slot[l]);
+          end
+          back_step();
+        end
+      end
+      // a full sweep sends the events the records could not
+      back_idle(4 * LANE_TRIBS + 16);
+      for (int unsigned l = 0; l < LANE_NUM; l++) begin
+        if (tu3_ais[slot[l]] !== (m_tu3_ais[slot[l]] | m_path_ais(slot[l])))
+          fail($sformatf("round %0d: TU-3 AIS of slot %0d is %b", round, slot[l], tu3_ais[slot[l]]));
+        if (m_tu3_ais[slot[l]] !== (d != '0)) fail("model TU-3 AIS");
+        check_trib_state(28 * slot[l], $sformatf("round %0d", round));
+      end
+
+      // a TUG-3 clear of one slot returns its TU-3 to the initial state
+      if (round == 3) begin
+        clear_inputs();
+        lpi_clr.valid = 1'b1;
+        lpi_clr.kind  = CLR_TUG3;
+        lpi_clr.slot  = SLOT_W'(slot[0]);
+        back_step();
+        back_idle(4 * LANE_TRIBS + 16);
+        if (tu3_ais[slot[0]] !== 1'b0) fail("TU-3 AIS kept over a clear");
+        check_trib_state(28 * slot[0], "clear");
+      end
+      check_trib_events($sformatf("round %0d", round));
+      trib_irq_walk(18'h3ffff, LANE_NUM + 1);
+
+      // near-end defect seconds of the pointer defects
+      clear_inputs();
+      tick.sec = 1'b1;
+      back_step();
+      back_idle(2 * TRIB_NUM + 64);
+      for (int unsigned l = 0; l < LANE_NUM; l++) check_trib_pm(28 * slot[l]);
+    end
+    $display("FIGURE dcpm_trib_tu3_checks %0d", back_checks);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2588,6 +2740,9 @@ module tb_dcpm;
       "trib_state":   test_trib_state();
       "trib_seconds": test_trib_seconds();
       "trib_ber":     test_trib_ber();
+      "trib_ber_vt2": test_trib_ber_size(TRIB_VT2);
+      "trib_ber_vt6": test_trib_ber_size(TRIB_VT6);
+      "trib_tu3":     test_trib_tu3();
       default:        fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");
