@@ -77,6 +77,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        read as a whole by the elastic store and the protection scan. It has
        not been moved to RAM.
    * - Correlator
+     - Only the 48-slot build of the unit was synthesized after the tributary
+       defect table update was split into two stages (worst setup slack
+       +882 ps). ``make synth UNIT=fzo_dcpm STS_NUM=192`` has not been run.
+   * - Correlator
      - The TU-3 pointer records (``lo_type`` ``TRIB_TU3`` on tributary
        ``28 * p``) are tested in the unit bench only. The low-order path
        monitor does not send them yet, and no top-level test provisions a

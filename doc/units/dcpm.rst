@@ -230,8 +230,13 @@ word written in the previous cycle replaces the RAM data when it is of the
 same entry, because the RAM returns the old word for a read in the cycle of
 the write. Every lane therefore takes a record in every cycle, and the 1,344
 records of one lane at four a cycle (all tributaries of a full line with
-equal V pointers) are applied without a stall. The table is sized in the
-following table.
+equal V pointers) are applied without a stall. ``make synth UNIT=fzo_dcpm
+STS_NUM=48`` gives a worst setup slack of +882 ps at the slow corner and a
+worst hold slack of +27 ps at the fast corner at 384 MHz. The worst paths
+run from the record, lookup and host ports into the intake registers, and
+the defect table stages keep about 1.3 ns of slack. The default build of
+the unit has not been synthesized. The table is sized in the following
+table.
 
 =====================  ==================  ====================
 Item                   48-slot build       Default build
