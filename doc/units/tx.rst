@@ -908,6 +908,12 @@ only (so RFI-V of a VT2 or VT6 and the VT2 and VT6 sizes are not run), and
 makes every host change with the stream paused, so a commit that waits for
 its lane or meets a swap of its own tributary is not run.
 
+The move of the J2 swap and select bits from flops into their memory was
+timed on the 48-slot top-level loop ``top_tx_lo_loop_sonet`` with
+``+lo_clean=68``, which simulates 1,059,327 cycles. Run side by side on the
+shared machine, it took 616 s before the move and 523 s after it (1,719 and
+2,024 cycles per second), and both runs ended with the same result.
+
 The stage alone was synthesized for ASAP7 in the 192-slot build
 (``make synth UNIT=fzo_tx_lpg``) and timed before placement at 384 MHz. The
 first run missed by 16,360 ps from the sweep flag to the J2 memory write
