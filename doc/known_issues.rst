@@ -367,7 +367,17 @@ and result seen.
        BIP-2 error, illegal pointer, label error or payload mismatch, the
        error phase counts 1 errored block, 1 REI-V received and 1 sent,
        and only the 111 checked tributaries accepted last still read
-       status 0x0004_0000 (no label accepted yet)
+       status 0x0004_0000 (no label accepted yet). At add frame 68
+       (``+lo_clean=68``) 16 of the 192 checked tributaries, all terminated,
+       read 0x0186_000A, with RFI-V from the generator's V5, which carries
+       the ``rfi`` answer of the correlator. In ``top_tx_lo_loop_mixed_sdh``
+       with ``+lo_clean=68`` the far end sees every tributary in NORM and no
+       fault through the forced AIS and unequipped spans and their release,
+       43 checked terminated tributaries read RFI-V (0x0084_000A), and the
+       forced unequipped tributaries 2 and 117 show no UNEQ 15 frames after
+       the force, fewer than the 5 V5 bytes (20 frames) that the receiver's
+       label filter needs. Whether the correlator should still answer RFI
+       is not isolated
    * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
      - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
        tributary 2 from the start, BIP-2 and REI-V errors on every
