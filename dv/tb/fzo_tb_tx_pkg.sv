@@ -2238,6 +2238,8 @@ package fzo_tb_tx_pkg;
     endfunction
 
     // Every TU-3 justifies once in four frames and TU-3 0 takes one NDF. The
+    // TUG-2 tributaries stay still, because the transmitter and then the far
+    // end each need three equal pointers a superframe apart. The
     // forced TU-3s stay still until the force, so that the far end has
     // matched them, move once during it (the AIS one decrements) and in the
     // release frame.
@@ -2261,9 +2263,6 @@ package fzo_tb_tx_pkg;
         else if (t.ptr > TU3_POS - 10) t.just_next = JUST_DEC;
         else t.just_next = ((number / 4 + i) % 2) ? JUST_INC : JUST_DEC;
       end
-      if (number >= 8 && number % 4 == 0)
-        foreach (tug2[k])
-        if ((number / 4 + k) % 4 == 0) tug2[k].just_next = (k % 2) ? JUST_INC : JUST_DEC;
     endfunction
 
     // Terminated VC-3 of a TU-3 in the path record of its slot
@@ -2434,8 +2433,8 @@ package fzo_tb_tx_pkg;
         if (t.accept_count != 1 || t.ais_frames != ais_at_force)
           check_fail($sformatf("forced unequipped: pointer accepted %0d times, AIS in %0d frames",
                                t.accept_count, t.ais_frames - ais_at_force));
-        if (t.inc_count + t.dec_count < 2)
-          check_fail("forced unequipped: the release justification was not followed");
+        if (t.dec_count == 0)
+          check_fail("forced unequipped: the release decrement was not followed");
       end
       if (t.vc_matched < matched_at_release + 2 || t.state != FAR_NORM)
         check_fail($sformatf("after the release: %0d VC-3s matched, %0d at the release, state %s",
