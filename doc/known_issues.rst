@@ -330,6 +330,33 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
+   * - ``top_tx_tu3_ais_sdh``
+     - 48-slot build, SDH, AU-4 in slots 2, 18 and 34 of three TU-3s. The
+       TU-3 of slot 2 (pointer 200) has its VC-3 terminated in path record
+       2 and is forced to AIS (``TRIB`` of tributary 56) from add frame 14
+       to 22. Its source decrements in add frame 17
+     - Every TU-3 byte from H3 to the next H2 all ones while the TU-3 is
+       sent as AIS (transmit specification, section 8.2), so no VC-3 path
+       overhead is written into it
+     - The pointer frame of add frame 17 is sent as AIS with 20h at
+       position 199, the J1 of the decremented offset. Section 9.8 loads
+       the TU-3 AIS bit of the path overhead stage from the H3 byte, as 1
+       only for 0xFF with ``lo_dec`` clear, and ``lo_dec`` marks the
+       source's decrement, so the stage writes the VC-3 overhead into the
+       AIS. The rule of section 9.8 disagrees with section 8.2 and needs the
+       low-order stage to mark a TU-3 sent as AIS. Before and after the
+       decrement every AIS frame is all ones, and after the release the
+       pointer is accepted again with every VC-3 in place
+   * - ``top_tx_tu3_uneq_sdh``
+     - The AU-4 above, forced unequipped on the TU-3 of slot 18 (VC-3
+       terminated) from add frame 14 to 22, the source decrementing in the
+       release frame
+     - Every VC-3 inside the window all zeros except B3, the source pointer
+       kept, the release decrement followed
+     - The VC-3s are sent as they come (byte 0 reads 31h, the J1 of the
+       terminated VC-3), because forced unequipped of a TU-3 is not built
+       (section 1). The pointer is kept and the VC-3s after the release
+       are in place
    * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
      - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
      - Line AIS declared and cleared at the receiver, the payload equal to
