@@ -376,14 +376,22 @@ and result seen.
        generator sends the source V1 and V2 (mode ``PASS``, transmit
        specification, section 8.1), and the looped receiver reaches NORM
        on every tributary
-     - At the clean check (add frame 28) the receiver's record of
-       tributary 14 is in AIS (0x0000_0800) and tributaries 0 and 7 read
-       status 0x0004_0000, and the far end finds an SPE of path 1 that
-       matches no add-side SPE. In the reset tests 832 or more tributaries
-       stay silent at the far end. The generator first found V1 and the
-       TU-3 H3 by the frame row, so only tributaries with V1 in frame row 0
-       passed. It now finds them by their marks, and these tests still fail
-       as described. The cause is not isolated
+     - At the clean check (add frame 36) of ``top_tx_lo_loop_sonet``,
+       1,005 of the 1,344 far-end tributaries are still in AIS, the
+       receiver's records of tributaries 14 and 21 are in AIS
+       (0x0000_0800) and tributaries 0 and 7 have accepted no label
+       (status 0x0004_0000). By add frame 55 every far-end tributary is in
+       NORM and the one bit error is counted once (one errored block, one
+       far-end block, one REI-V). Run by hand with the clean check at add
+       frame 52, every far-end tributary and every sampled receive record
+       is in NORM and the error phase passes, and only 110 sampled
+       tributaries have accepted no label yet. Each tributary justifies
+       every fourth superframe, and the transmit interpreter instance, the
+       receiver's pointer and then its label each need several equal
+       superframes in turn, so the test may check before the specification
+       promises a clean tributary. The window has not been derived from the
+       specification yet. The other tests of this row were not run again;
+       their earlier runs left 832 or more tributaries silent at the far end
    * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
      - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
        tributary 2 from the start, BIP-2 and REI-V errors on every

@@ -890,7 +890,6 @@ Test                         Case                                               
                              error is sent once in the transmitted G1 REI, none lost
 ``top_rei_ppm_slow``         Line 20 ppm slow, the same: no error reported twice            64
 ``top_rdi_v_short_sdh``      A one-frame server failure of a VT: at least one RDI-V sent    16
-``top_rdi_v_short_sonet``    The same in SONET: RDI-V in 20 consecutive transmitted V5      96
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
 ``top_lo_tim``               J2 TIM-V declared and cleared in the model's frame, both       280
@@ -1155,8 +1154,8 @@ Test                       Frames  Purpose
 =========================  ======  ==================================================================
 top_tx_tu3_sdh             40      Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
                                    justifying once in four frames and one NDF, and a TUG-3 of
-                                   TUG-2s of VT1.5, VT2 and VT6 groups: every VC-3 in order with no
-                                   B3 error and every TUG-2 tributary with no fault
+                                   TUG-2s of VT1.5, VT2 and VT6 groups at rest: every VC-3 in order
+                                   with no B3 error and every TUG-2 tributary read with no fault
 top_tx_tu3_loop_sdh        40      The same with ``line_tx`` looped to ``line_rx`` and the receiver
                                    provisioned alike: every TU-3 and TUG-2 tributary in NORM at the
                                    receiver, every VC-3 with no defect and no B3 count in the last
@@ -1180,6 +1179,11 @@ top_tx_rdi_v_sonet         125     The same structure, tributaries terminated at
                                    failure in SONET): exactly one run of 20 RDI-V bits on the
                                    transmitted tributary 117 and none on any other
 =========================  ======  ==================================================================
+
+The TUG-2 tributaries do not justify, because the transmit interpreter
+instance and then the far end each need three equal pointers, one a
+superframe, and a justification every fourth superframe pushes the far end's
+acceptance past the 40 frames of the test.
 
 Two errored blocks of one tributary share one REI-V field only when no
 transmitted V5 falls between them, which needs the receive and transmit
@@ -1267,4 +1271,48 @@ top_tx_lo_reset_host       fail    240 s     Tributaries sent as AIS-V. The tran
                                              in flight is aborted, PREADY stays low, and
                                              the read in the first cycle after the host
                                              reset returns the written value
+=========================  ======  ========  ==============================================
+
+The TU-3, REI-V and RDI-V tests, the default-build loop tests with the new
+window and a set of earlier transmit tests were run on this tree (seed 1)
+with the simulator binaries started by hand on a machine loaded by other
+builds, so the run times are upper bounds. The results are given in the
+following table. ``top_tx_tu3_sdh``, ``top_tx_tu3_loop_sdh`` and
+``top_tx_rei_v_slow_sdh`` ran on the tree as committed. The other tests ran
+on binaries built before the last changes to the TU-3 test (TUG-2s at rest,
+the release check of the unequipped test), which they do not use, and the
+default-build loop tests on a binary built before any change to the TU-3
+test.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_loop_sonet          pass    1,246 s   Clean at add frame 11, 521 SPEs matched
+top_tx_loop_sdh            pass    780 s     The same in SDH mode
+top_tx_tu3_sdh             pass    171 s     130 VC-3s matched with no B3 error, 34 TU-3
+                                             moves and one NDF followed, every TUG-2
+                                             tributary read
+top_tx_tu3_loop_sdh        pass    197 s     The same, and every looped TU-3 and TUG-2
+                                             tributary in NORM at the receiver with no
+                                             VC-3 defect or B3 count
+top_tx_rei_v_fast_sonet    pass    236 s     254 REI-V bits, each tributary's count equal
+                                             to its errored blocks, none after the errors
+top_tx_rdi_v_sonet         pass    433 s     One run of exactly 20 RDI-V bits, no RDI-V on
+                                             any other tributary
+top_tx_tu3_ais_sdh         fail    153 s     J1 written into the AIS frame of the source
+                                             decrement (known issues, section 3). Every
+                                             other AIS frame all ones, pointer accepted
+                                             again and VC-3s in place after the release
+top_tx_tu3_uneq_sdh        fail    121 s     Forced unequipped of a TU-3 is not built
+                                             (known issues, section 1). Run before its
+                                             release check was corrected to the single
+                                             decrement of the release frame
+top_tx_selfcheck_sonet     pass    2 s       901 SPEs matched, the flipped byte reported
+top_tx_model_sdh           pass    220 s     1,644 SPEs matched
+top_tx_loop_sonet_48       pass    50 s      170 SPEs matched
+top_tx_release_sdh         pass    115 s     784 SPEs matched
+top_tx_lo_loop_sonet       fail    233 s     1,005 far-end tributaries still in AIS at the
+                                             clean check of add frame 36, all 1,344 in
+                                             NORM by frame 55 and the bit error counted
+                                             once (known issues, section 3)
 =========================  ======  ========  ==============================================
