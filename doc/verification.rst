@@ -1297,6 +1297,8 @@ top_tx_tu3_loop_sdh        pass    197 s     The same, and every looped TU-3 and
                                              VC-3 defect or B3 count
 top_tx_rei_v_fast_sonet    pass    236 s     254 REI-V bits, each tributary's count equal
                                              to its errored blocks, none after the errors
+top_tx_rei_v_slow_sdh      pass    285 s     250 REI-V bits, each tributary's count equal
+                                             to its errored blocks, none after the errors
 top_tx_rdi_v_sonet         pass    433 s     One run of exactly 20 RDI-V bits, no RDI-V on
                                              any other tributary
 top_tx_tu3_ais_sdh         fail    153 s     J1 written into the AIS frame of the source
