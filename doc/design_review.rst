@@ -214,8 +214,8 @@ table says.
      - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` for the line and
        the high-order paths. For tributaries, ``top_tx_lo_loop_sonet`` sends
        one errored block round the loop and requires exactly one REI-V sent
-       and counted. REI-V with the line 20 ppm off is not covered at the top
-       level.
+       and counted. ``top_tx_rei_v_fast_sonet`` and ``top_tx_rei_v_slow_sdh``
+       send one REI-V per errored block with the line 20 ppm fast and slow.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
@@ -226,7 +226,9 @@ table says.
        ``top_tx_lo_loop_mixed_sdh`` (a tributary back from forced AIS sends
        RDI-V in at least one V5 for the receiver's AIS-V) and
        ``top_tx_lo_force_sonet`` (the same run still open after 6 V5 bytes,
-       because the whole 20-byte run needs about 90 frames).
+       because the whole 20-byte run needs about 90 frames), and
+       ``top_tx_rdi_v_sonet`` (one superframe of server failure gives one
+       run of exactly 20 RDI-V bits at the far end).
 
 3. Review of the changes for traces, count tables and back-reporting
 ====================================================================
@@ -303,8 +305,10 @@ requirements in the same way. The findings are given in the following table.
        ``dcpm_back_path`` and ``dcpm_trib_actions`` (increments, takes, a take
        meeting an increment, saturation). At the top level
        ``top_tx_lo_loop_sonet`` loops one errored VT1.5 block and requires one
-       REI-V sent and one counted. REI-V with the line 20 ppm off and at a
-       high error rate is not covered.
+       REI-V sent and one counted, and ``top_tx_rei_v_fast_sonet`` and
+       ``top_tx_rei_v_slow_sdh`` make every block of 28 tributaries and about
+       half of another 28 errored for six superframes with the line 20 ppm
+       fast and slow: one REI-V per errored block and none after.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -340,7 +344,11 @@ requirements in the same way. The findings are given in the following table.
        pointer accepted again with no BIP-2 error at the far end and the
        looped receiver back in NORM), and at unit level ``tx_ais``,
        ``tx_uneq``, ``tx_lpg_ais`` and ``tx_lpg_uneq`` (tributary and TU-3
-       releases). The TU-3 release is not covered at the top level, because
-       the add source builds no TU-3. A
+       releases). ``top_tx_tu3_ais_sdh`` releases a forced TU-3 AIS while
+       the source increments: the pointer is accepted again and every VC-3
+       is in place, but the test fails on the VC-3 J1 written into the AIS
+       of the frame in which the source decrements (known issues).
+       ``top_tx_tu3_uneq_sdh`` fails because forced unequipped of a TU-3 is
+       not built. A
        return from the own pointer is bridged by three AIS-P frames, because a
        far end in NORM can read the new offset as a justification.
