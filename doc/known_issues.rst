@@ -385,12 +385,17 @@ and result seen.
        far-end block, one REI-V). Run by hand with the clean check at add
        frame 52, every far-end tributary and every sampled receive record
        is in NORM and the error phase passes, and only 110 sampled
-       tributaries have accepted no label yet. Each tributary justifies
-       every fourth superframe, and the transmit interpreter instance, the
-       receiver's pointer and then its label each need several equal
-       superframes in turn, so the test may check before the specification
-       promises a clean tributary. The window has not been derived from the
-       specification yet. The other tests of this row were not run again;
+       tributaries have accepted no label yet. With the check at add frame
+       68 every sampled tributary has its label, and 16 terminated ones read
+       0x0186_000A, RFI-V from the far end's start-up RDI-V, which lasts 20
+       V5 bytes in SONET and so outlasts three of the test's four-frame
+       seconds. Each tributary justifies every fourth superframe, and the
+       transmit interpreter instance, the receiver's pointer and then its
+       label each need several equal superframes in turn, so the test checks
+       before the specification promises a clean tributary, and its RFI check
+       does not allow for the start-up RDI-V. Neither run shows a fault of
+       the design. The window has not been derived from the specification
+       yet. The other tests of this row were not run again;
        their earlier runs left 832 or more tributaries silent at the far end
    * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
      - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on

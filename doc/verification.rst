@@ -1316,5 +1316,6 @@ top_tx_release_sdh         pass    115 s     784 SPEs matched
 top_tx_lo_loop_sonet       fail    233 s     1,005 far-end tributaries still in AIS at the
                                              clean check of add frame 36, all 1,344 in
                                              NORM by frame 55 and the bit error counted
-                                             once (known issues, section 3)
+                                             once (known issues, section 3). Run by hand
+                                             with the check at frame 52 and 68 as well
 =========================  ======  ========  ==============================================
