@@ -1122,6 +1122,8 @@ package fzo_tb_model_pkg;
     byte_t       v1;
     bit          v1_im;
     bit          pend;
+    // a TU-3 is interpreted at every H2 and sees no LOM
+    bit          tu3;
 
     function new(int unsigned range);
       super.new();
@@ -1147,6 +1149,7 @@ package fzo_tb_model_pkg;
       p.lo_log_on  = 1;
       foreach (p.trib[k]) begin
         fzo_tb_trib_model t = new(p.trib[k].range);
+        t.tu3 = (p.trib[k].kind == KIND_TU3);
         trib[p.trib[k].index] = t;
       end
     endfunction
@@ -1318,8 +1321,16 @@ package fzo_tb_model_pkg;
         m.im_row0   = m.im;
       end else if (e.key == LO_EV_H4) begin
         if (m.run) h4(m, e.value);
+      end else if (e.vbyte && trib.exists(e.index) && trib[e.index].tu3) begin
+        // TU-3 H1 and H2 of every frame, logged with their row as phase
+        t           = trib[e.index];
+        prior_state = t.state;
+        if (e.phase == 0) t.v1 = e.value;
+        else if (t.pend) clear_record(t);
+        else step(t, t.v1, e.value);
+        if (t.state != prior_state) changed_at[e.index] = number;
       end else if (m.run && e.vbyte) begin
-        t           = trib[TRIBS_PER_SLOT*h+e.key];
+        t           = trib[e.index];
         prior_state = t.state;
         if (m.cur_phase == 0) begin
           t.v1    = e.value;
@@ -1328,13 +1339,28 @@ package fzo_tb_model_pkg;
           if (t.pend) clear_record(t);
           else if (m.im && t.v1_im) step(t, t.v1, e.value);
         end
-        if (t.state != prior_state) changed_at[TRIBS_PER_SLOT*h+e.key] = number;
+        if (t.state != prior_state) changed_at[e.index] = number;
       end
     endfunction
 
     // Tributaries of a VT group that changed type start again with a
     // pending clear, and a member that left the group is dropped.
     function void restructure(int unsigned h, int unsigned g);
+      // a TUG-3 of an AU-4 changed content: all its tributaries start again
+      if (g >= 'h80) begin
+        int unsigned k = g % 4;
+        int unsigned base = TRIBS_PER_SLOT * path[h].slot[k];
+        for (int unsigned key = 0; key < TRIBS_PER_SLOT; key++) begin
+          trib.delete(base + key);
+          changed_at.delete(base + key);
+          if (path[h].trib.exists(TRIBS_PER_SLOT * k + key)) begin
+            fzo_tb_trib_model t = new(path[h].trib[TRIBS_PER_SLOT*k+key].range);
+            t.tu3 = (path[h].trib[TRIBS_PER_SLOT*k+key].kind == KIND_TU3);
+            trib[base+key] = t;
+          end
+        end
+        return;
+      end
       for (int unsigned m = 0; m < 4; m++) begin
         int unsigned index = TRIBS_PER_SLOT * h + 4 * g + m;
         trib.delete(index);

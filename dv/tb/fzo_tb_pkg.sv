@@ -99,6 +99,15 @@ package fzo_tb_pkg;
   localparam int unsigned VT_GROUPS = 7;
   localparam int unsigned TRIBS_PER_SLOT = 28;
 
+  // Tributary kind of a TU-3, beside the VT group types 0 to 2 (3 is unused)
+  localparam int unsigned KIND_TU3 = 4;
+  localparam int unsigned TU3_COLS = 85;
+  localparam int unsigned TU3_POS = 765;
+
+  // Content of one TUG-3 of an AU-4
+  localparam int unsigned TUG3_TU3 = 0;
+  localparam int unsigned TUG3_TUG2 = 1;
+
   // Columns W and bytes N per frame of each tributary type (VT1.5, VT2, VT6)
   function automatic int unsigned trib_width(int unsigned kind);
     return (kind == 0) ? 3 : (kind == 1) ? 4 : 12;
@@ -109,7 +118,7 @@ package fzo_tb_pkg;
   endfunction
 
   function automatic bit [1:0] trib_ss(int unsigned kind);
-    return (kind == 0) ? 2'b11 : (kind == 1) ? 2'b10 : 2'b00;
+    return (kind == 0) ? 2'b11 : (kind == 1 || kind == KIND_TU3) ? 2'b10 : 2'b00;
   endfunction
 
   // Odd bits and even bits of a BIP-8 folded into BIP-2
@@ -125,6 +134,8 @@ package fzo_tb_pkg;
 
   class fzo_tb_lo_event;
     int          frame;
+    // tributary index of a tributary byte
+    int unsigned index;
     // byte index in that frame, exact while no STS justification falls
     // inside the SPE
     int unsigned pos;
@@ -172,6 +183,8 @@ package fzo_tb_pkg;
     int unsigned j2_index;
     bit          bip_flip;
     bit          unequipped;
+    // VC-3 path overhead of a TU-3 by row (J1, B3 and H4 are made)
+    byte_t       vc3_poh  [ROWS];
 
     byte_t       bip_prev;
     byte_t       tail     [$];
@@ -193,6 +206,11 @@ package fzo_tb_pkg;
       width         = trib_width(kind);
       size          = 9 * width - 1;
       range         = 4 * size;
+      if (kind == KIND_TU3) begin
+        width = TU3_COLS;
+        size  = TU3_POS;
+        range = TU3_POS;
+      end
       this.ptr      = ptr;
       ptr_old       = ptr;
       just_cur      = JUST_NONE;
@@ -201,6 +219,8 @@ package fzo_tb_pkg;
       word_override = -1;
       label         = 3'b010;
       j2_trace.push_back(8'h00);
+      vc3_poh       = '{default: 8'h00};
+      vc3_poh[2]    = 8'h04;
     endfunction
 
     // V1 and V2 of the next pointer frame, decided at the phase-0 SPE
@@ -254,6 +274,10 @@ package fzo_tb_pkg;
 
     function void make_spe();
       byte_t spe[];
+      if (kind == KIND_TU3) begin
+        make_vc3();
+        return;
+      end
       spe = new[range];
       foreach (spe[i]) spe[i] = unequipped ? 8'h00 : byte_t'($urandom);
       spe[0] = v5_byte();
@@ -272,6 +296,50 @@ package fzo_tb_pkg;
       foreach (spe[i]) tail.push_back(spe[i]);
       if (keep_bytes) spe_start.push_back(sent_base + sent.size());
       spe_num++;
+    endfunction
+
+    // VC-3 of a TU-3, 85 columns with the path overhead in the first
+    function void make_vc3();
+      byte_t spe[];
+      spe = new[TU3_POS];
+      foreach (spe[i]) spe[i] = unequipped ? 8'h00 : byte_t'($urandom);
+      for (int unsigned r = 0; r < ROWS; r++) spe[r*TU3_COLS] = vc3_poh[r];
+      spe[0]          = j2_trace[j2_index];
+      j2_index        = (j2_index + 1 == j2_trace.size()) ? 0 : j2_index + 1;
+      spe[TU3_COLS]   = bip_prev ^ {7'b0, bip_flip};
+      spe[5*TU3_COLS] = {6'b111111, 2'(spe_num)};
+      bip_prev        = bip8(spe, 0, spe.size());
+      bip_flip        = 0;
+      tail.delete();
+      foreach (spe[i]) tail.push_back(spe[i]);
+      if (keep_bytes) spe_start.push_back(sent_base + sent.size());
+      spe_num++;
+    endfunction
+
+    // Byte of TUG-3 column c (1 to 86 of the member slot) in VC-4 row r.
+    // The pointer frame starts at H3, so rows 0 and 1 end the previous one.
+    function byte_t tu3_byte(int unsigned r, int unsigned c);
+      int unsigned pos;
+      last_spe   = 0;
+      last_start = 0;
+      if (c == 1) begin
+        case (r)
+          0: begin
+            plan_word();
+            return word_cur[15:8];
+          end
+          1: return word_cur[7:0];
+          2: begin
+            start_frame();
+            if (ais_cur) return 8'hFF;
+            return (just_cur == JUST_DEC) ? data(TU3_POS - 1, ptr) : 8'h00;
+          end
+          default: return 8'h00;
+        endcase
+      end
+      pos = TU3_COLS * ((r + 7) % 9) + c - 2;
+      if (r == 2 && c == 2 && just_cur == JUST_INC && !ais_cur) return 8'h00;
+      return data(pos, ptr);
     endfunction
 
     // Next data byte at pointer-frame position pos under offset off
@@ -372,6 +440,14 @@ package fzo_tb_pkg;
     int unsigned spe_frame;
     int unsigned spe_j1;
 
+    // TUG-3 structure of an AU-4, TUG-3 k in member slot k. Tributary keys
+    // are 28*k plus the key within the TUG-3.
+    bit          lo_au4;
+    int unsigned tug3_mode                      [3];
+    int unsigned tug3_type                      [3][VT_GROUPS];
+    int          tug_col_trib                   [3][SPE_COLS];
+    int unsigned tug_col_v                      [3][SPE_COLS];
+
     int unsigned sts_num;
 
     function new(int unsigned head, int unsigned size, int unsigned sts_num, int unsigned ptr);
@@ -452,6 +528,89 @@ package fzo_tb_pkg;
       end
     endfunction
 
+    // Three TUG-3s of an AU-4, each a TU-3 or seven TUG-2s of the given
+    // types. Offsets start at ptr_base as for an STS-1.
+    function void set_au4(const ref int unsigned modes[3], const ref int unsigned types[3][VT_GROUPS],
+                          input int unsigned ptr_base);
+      byte_t trace[16];
+      if (size != 3) $fatal(1, "TEST FAILED: TUG-3 structure on a path of size %0d", size);
+      lo_au4 = 1;
+      trib.delete();
+      make_trace16("AU4 TUG3 PATH", trace);
+      j1_trace.delete();
+      foreach (trace[i]) j1_trace.push_back(trace[i]);
+      j1_index = 0;
+      for (int unsigned k = 0; k < 3; k++) add_tug3(k, modes[k], types[k], ptr_base + 50 * k);
+    endfunction
+
+    function void add_tug3(int unsigned k, int unsigned mode, const ref int unsigned types[VT_GROUPS],
+                           input int unsigned ptr_base);
+      for (int unsigned key = 0; key < TRIBS_PER_SLOT; key++) trib.delete(TRIBS_PER_SLOT * k + key);
+      tug3_mode[k] = mode;
+      tug3_type[k] = types;
+      if (mode == TUG3_TU3) begin
+        fzo_tb_trib t = new(TRIBS_PER_SLOT * slot[k], KIND_TU3, ptr_base % TU3_POS);
+        trib[TRIBS_PER_SLOT*k] = t;
+      end else begin
+        for (int unsigned g = 0; g < VT_GROUPS; g++)
+        for (int unsigned m = 0; m < trib_members(types[g]); m++) begin
+          int unsigned key = 4 * g + m;
+          fzo_tb_trib  t = new(TRIBS_PER_SLOT * slot[k] + key, types[g], 0);
+          t.ptr     = (ptr_base + 3 * key) % t.range;
+          t.ptr_old = t.ptr;
+          trib[TRIBS_PER_SLOT*k+key] = t;
+        end
+      end
+      map_tug3(k);
+    endfunction
+
+    // A new content for TUG-3 k from the next SPE on, which must be of
+    // multiframe phase 0. The model restarts every tributary of the TUG-3.
+    function void set_tug3(int unsigned k, int unsigned mode, const ref int unsigned types[VT_GROUPS],
+                           input int unsigned ptr_base);
+      add_tug3(k, mode, types, ptr_base);
+      if (lo_log_on) begin
+        fzo_tb_lo_event e = new();
+        e.frame = spe_frame + 1;
+        e.key   = LO_EV_GROUP;
+        e.value = byte_t'(8'h80 | k);
+        lo_log.push_back(e);
+      end
+    endfunction
+
+    // Tributary and own column of every slot column of TUG-3 k. Slot column
+    // 1 is TUG-3 column 0 (TU-3 pointer or null pointer indication).
+    function void map_tug3(int unsigned k);
+      for (int unsigned c = 0; c < SPE_COLS; c++) begin
+        int          n = int'(c) - 3;
+        int unsigned g, j;
+        tug_col_trib[k][c] = -1;
+        tug_col_v[k][c]    = 0;
+        if (tug3_mode[k] == TUG3_TU3) begin
+          if (c >= 1) tug_col_trib[k][c] = TRIBS_PER_SLOT * k;
+          continue;
+        end
+        if (n < 0) continue;
+        g = n % 7;
+        j = n / 7;
+        case (tug3_type[k][g])
+          0: begin
+            tug_col_trib[k][c] = TRIBS_PER_SLOT * k + 4 * g + j % 4;
+            tug_col_v[k][c]    = j / 4;
+          end
+          1: begin
+            tug_col_trib[k][c] = TRIBS_PER_SLOT * k + 4 * g + j % 3;
+            tug_col_v[k][c]    = j / 3;
+          end
+          2: begin
+            tug_col_trib[k][c] = TRIBS_PER_SLOT * k + 4 * g;
+            tug_col_v[k][c]    = j;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
     // Tributary and V column of every SPE column under vt_type
     function void map_columns();
       foreach (col_trib[c]) begin
@@ -481,23 +640,37 @@ package fzo_tb_pkg;
       end
     endfunction
 
+    // SLOT register word of the low-order pointer interpreter for member k
+    function bit [31:0] member_slot_word(int unsigned k);
+      bit [31:0] word = '0;
+      if (!lo_au4) return (k == 0) ? slot_word() : word;
+      word[1:0] = (tug3_mode[k] == TUG3_TU3) ? 2'd2 : 2'd3;
+      if (tug3_mode[k] == TUG3_TUG2)
+        for (int unsigned g = 0; g < VT_GROUPS; g++) word[2*g+2+:2] = 2'(tug3_type[k][g]);
+      return word;
+    endfunction
+
     // SLOT register word of the low-order pointer interpreter
     function bit [31:0] slot_word();
       bit [31:0] word = '0;
+      if (lo_au4) return member_slot_word(0);
       if (!lo_vt) return word;
       word[1:0] = 2'd1;
       for (int unsigned g = 0; g < VT_GROUPS; g++) word[2*g+2+:2] = 2'(vt_type[g]);
       return word;
     endfunction
 
-    function fzo_tb_lo_event log_lo(int key, byte_t value, int unsigned spe_byte);
+    function fzo_tb_lo_event log_lo(int key, byte_t value, int unsigned spe_byte,
+                                    int unsigned member = 0);
       int unsigned    k = spe_j1 + spe_byte;
       int unsigned    place = k % SPE_POS;
       int unsigned    row = (place < ROW3_POS) ? 3 + place / SPE_COLS : (place - ROW3_POS) / SPE_COLS;
       fzo_tb_lo_event e = new();
       e.frame = spe_frame + (k >= ROW3_POS) + (k >= SPE_POS + ROW3_POS);
-      e.pos   = (row * COLS + TOH_COLS + place % SPE_COLS) * sts_num + head;
+      e.pos   = (row * COLS + TOH_COLS + place % SPE_COLS) * sts_num + slot[member];
       e.key   = key;
+      e.index = (key >= 0) ? TRIBS_PER_SLOT * head + key : 0;
+      if (lo_au4 && key >= 0) e.index = TRIBS_PER_SLOT * slot[key/TRIBS_PER_SLOT] + key % TRIBS_PER_SLOT;
       e.value = value;
       lo_log.push_back(e);
       return e;
@@ -677,7 +850,7 @@ package fzo_tb_pkg;
       int unsigned stuff_members = (n >= 3) ? n / 3 : 1;
       // the H4 of the SPE before gives the multiframe phase
       int unsigned phase = (p.h4_count + 3) % 4;
-      bit log = p.lo_vt && p.lo_log_on;
+      bit log = (p.lo_vt || p.lo_au4) && p.lo_log_on;
       spe = new[SPE_POS * n];
       if (log) void'(p.log_lo(LO_EV_SPE, 8'h00, 0));
       for (int unsigned r = 0; r < ROWS; r++) begin
@@ -703,6 +876,8 @@ package fzo_tb_pkg;
                 e.dec   = v_byte && phase == 2 && t.just_cur == JUST_DEC;
               end
             end
+            else if (p.lo_au4 && c == 0) spe[i] = 8'h00;
+            else if (p.lo_au4) spe[i] = tug3_byte(p, m, r, c, phase, log);
             else if (n > 3 && c == 0 && m < stuff_members) spe[i] = 8'h00;
             else spe[i] = byte_t'($urandom);
           end
@@ -710,6 +885,49 @@ package fzo_tb_pkg;
       end
       p.bip_prev = bip8(spe, 0, spe.size());
       p.spe_num++;
+    endfunction
+
+    // Byte of TUG-3 m in SPE row r and slot column c (1 to 86) of an AU-4
+    function byte_t tug3_byte(fzo_tb_path p, int unsigned m, int unsigned r, int unsigned c,
+                              int unsigned phase, bit log);
+      int          key = p.tug_col_trib[m][c];
+      int unsigned v = p.tug_col_v[m][c];
+      fzo_tb_trib  t;
+      byte_t       value;
+      bit          v_byte;
+      if (key < 0) begin
+        // null pointer indication and fixed stuff of a TUG-3 of TUG-2s
+        if (c == 1 && r == 0) return {NDF_ON, ss_bits(), 2'b11};
+        if (c == 1 && r == 1) return 8'hFF;
+        return 8'h00;
+      end
+      t = p.trib[key];
+      if (p.tug3_mode[m] == TUG3_TU3) begin
+        v_byte = (c == 1 && r < 2);
+        value  = t.tu3_byte(r, c);
+        if (log && (v_byte || p.lo_log_all)) begin
+          fzo_tb_lo_event e = p.log_lo(key, value, r * SPE_COLS + c, m);
+          e.vbyte = v_byte;
+          e.phase = r;
+          e.spe   = t.last_spe;
+          e.start = t.last_start;
+          e.inc   = (c == 1 && r == 2 && t.just_cur == JUST_INC && !t.ais_cur);
+          e.dec   = (c == 1 && r == 2 && t.just_cur == JUST_DEC && !t.ais_cur);
+        end
+        return value;
+      end
+      v_byte = (r == 0 && v == 0);
+      value  = t.next_byte(phase, r, v);
+      if (log && (v_byte || p.lo_log_all)) begin
+        fzo_tb_lo_event e = p.log_lo(key, value, r * SPE_COLS + c, m);
+        e.vbyte = v_byte;
+        e.phase = phase;
+        e.spe   = t.last_spe;
+        e.start = t.last_start;
+        e.inc   = v_byte && phase == 2 && t.just_cur == JUST_INC;
+        e.dec   = v_byte && phase == 2 && t.just_cur == JUST_DEC;
+      end
+      return value;
     endfunction
 
     // Fill one pointer period of a path: H3 bytes, then offsets 0..782.
