@@ -268,9 +268,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        VT tributaries through the whole transmit chain and interpret them at
        the far end.
    * - Top level
-     - The line source builds VT1.5, VT2 and VT6 (TU-11, TU-12 and TU-2 of an
-       AU-3) only. A TU-3, and TUG-2s in a TUG-3 of an AU-4, have no top-level
-       test, so TU-3 AIS on the drop bus is not checked there.
+     - The VC-3 of a TU-3 is built with its path overhead, but the top-level
+       model does not monitor it, so its B3, C2, J1 and G1 in the path
+       monitor's record of the member slot are not compared at the top level.
+       In an AU-4 the drop-bus sink checks V1 marks only for their position
+       on a TUG-2 V byte in row 0, not for the multiframe phase, and it
+       follows no TUG-2 tributary by its own pointer. Their bytes are checked
+       as VC-4 bytes, all ones accepted.
    * - Top level
      - The model's AIS-V action of a tributary is taken from the pointer
        defects, server fail and INIT of its records. The tests that check it
@@ -285,8 +289,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - J2 is not returned to an earlier trace, and the tributary SF and SD,
        dDEG and dEXC are not tested at the top level. The tributary interrupt
-       walk is (``top_lo_irq_sdh``). Defect seconds are compared only in seconds in which every
-       record agreed, because scrub records carry the state at times the model
+       walk is (``top_lo_irq_sdh``). A near-end defect second is compared only
+       in seconds in which every record agreed, and a far-end defect second
+       only where the records and the stored state agree (verification plan,
+       section 1.7), because scrub records carry the state at times the model
        does not know.
    * - Top level
      - In SDH, a NIM tributary of an STS-1 that goes to AIS-P counted one
@@ -296,8 +302,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
        tests no longer compare the counts of such seconds. Whether a record
        should carry it that late is not settled.
    * - Top level
-     - The tributary byte counts and V1 mark checks of the drop-bus sink have
-       not been shown to fail on purpose.
+     - The drop-bus sink places a tributary's V5 by the drop pointer, so its
+       lost and duplicated counts stay at zero and a tributary byte lost or
+       repeated shows only as wrong bytes (``top_lo_sink_selfcheck``). The
+       no-loss checks of the tributaries therefore rest on the byte compare,
+       which cannot tell a lost byte from a corrupted one.
    * - Top level, transmit
      - The add source builds no TU-3, so no top-level test sends a TU-3 or
        releases a forced TU-3 AIS through the transmitter.

@@ -166,8 +166,17 @@ fifth frame after its own settling time it checks that a V1 mark lies on
 every V1 byte of a phase-0 SPE and on no other byte, decodes each tributary's
 V1 and V2 as the drop bus carries them (a legal increment, decrement or NDF
 only), follows the justification opportunities at V3 and compares every VT
-SPE byte with the bytes the source sent for that tributary. A V5 away from
-the start of a VT SPE sent counts lost or duplicated bytes, as for a J1.
+SPE byte with the bytes the source sent for that tributary. Because the sink
+places each V5 by the drop pointer and not by a mark, a tributary byte lost
+or repeated on the drop bus shows as wrong bytes from that byte until the
+tributary is aligned again, and the lost and duplicated counts of a
+tributary stay at zero. The tributary checks of the sink are shown to fail
+on purpose by ``top_lo_sink_selfcheck``, which changes the drop words
+between the design and the sink: one tributary's data bytes are delayed by
+one byte for two frames (a byte repeated, then one lost), one byte is
+written in place of the same row's byte of the next member, and V1 marks
+are moved onto fixed stuff, removed and added on a V2. Each fault must be
+reported on its own tributary or STS-1 and nowhere else.
 
 A tributary under the correlator's AIS action is all ones on the drop bus,
 its V bytes included, from the byte after the V3 of the record that set the
@@ -182,6 +191,24 @@ AIS-V. A pointer word with a wrong NDF or size field ends the following of
 the tributary in the same way, because such words pass from the line until
 the pointer is lost. The sink records every pointer word with its cycle for
 the tests that compare AIS-V with the model.
+
+An AU-4 (STS-3c in SONET mode) of the line source can carry in each TUG-3
+either a TU-3 or seven TUG-2s of TU-11, TU-12 or TU-2, in any mix. TUG-3
+``k`` travels in member slot ``k``, as the low-order pointer specification
+lays it out. A TU-3 builds its own VC-3 (J1, B3 of the previous VC-3, C2,
+H4 and the other path overhead bytes, random payload), places it by its own
+H1/H2 pointer in TUG-3 column 0 and carries data in H3 in a decrement frame
+and stuff in the byte after H3 in an increment frame. Per frame a test can
+justify a TU-3 pointer, send NDF or a new pointer without NDF, send TU-3 AIS
+or replace the pointer word. A TUG-3 of TUG-2s carries the null pointer
+indication and fixed stuff in its first two columns and its tributaries as
+in an STS-1. The TU-3 H1 and H2 are logged with the V bytes, and the
+low-order pointer model runs a TU-3 machine at every H2 with the offset
+range 0 to 764 and no multiframe. The drop-bus sink compares every byte of
+the VC-4 with the bytes sent, TU-3 and TUG-2 bytes included, and accepts all
+ones in place of any tributary byte. On request it records the TU-3 pointer
+words of the drop bus with their cycle, for the tests that compare TU-3 AIS
+with the model.
 
 A test can change the type of one VT group in service at an SPE of phase 0.
 The source then builds the new tributaries with new pointers, and the
@@ -212,9 +239,14 @@ justification marks. NDS is set by AIS, LOP and SRV, and in SDH also by UNEQ
 and TIM, and FDS by RDI-V and ERDI-V. A record leaves at the V3 of its
 tributary, which the tests place in row 3, before the mid-frame system tick,
 so it counts in the second that the tick of its own frame ends. Scrub
-records repeat a tributary's state at times the model does not know, so a
-defect second is only compared when its condition held, or was absent, in
-every record of the second and of the one before.
+records carry the state stored in the monitor at times the model does not
+know, and that state takes a V5 or K4 before the next V3 reports it. FDS
+must therefore be set in a second in which a record carried RDI-V or ERDI-V,
+and must be clear in a second in which the model's stored RDI state never
+met the condition, at the start of the second or after any byte of it. A
+second between the two is not compared. NDS is compared only when its
+condition held, or was absent, in every record of the second and of the one
+before.
 
 2 Reference model
 =================
@@ -429,6 +461,11 @@ top_lo_fullline_48           48     44      Every STS-1 with 28 VT1.5 justifying
                                             acquisition, which may happen once per tributary
 top_lo_fullline_noloss       192    40      The same on the full line (5,376 VT1.5): no tributary byte lost
                                             or duplicated
+top_lo_sink_selfcheck        48     36      Every STS-1 with 28 VT1.5, no VT moves, drop words changed between
+                                            the design and the sink from frame 28: a tributary delayed by one
+                                            byte for two frames, a byte put into the next member's place, V1
+                                            marks moved, removed and added. The sink reports each fault on
+                                            its own tributary or STS-1 and nothing else
 top_lo_ptr_sonet             48     100     Three STS-1s of VT1.5, mixed groups and VT2: increments,
                                             decrements, NDF, a new pointer without NDF, AIS-V for 5
                                             multiframes, invalid pointers for 9 multiframes (LOP-V), H4 held
@@ -474,6 +511,27 @@ top_lo_irq_sdh               48     64      Interrupt walk: IRQ_MASK_LP set and 
                                             each change is found in four reads (global IRQ_SUMMARY, correlator
                                             IRQ_SUMMARY, TRIB_NEXT, TRIB_CHANGE) and irq falls after the
                                             write-back
+top_lo_tu3_sonet             48     60      Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
+                                            mixed): TU-3 increments, decrements, NDF and a new pointer without
+                                            NDF, TU-3 AIS for 8 frames left by NDF, invalid TU-3 pointers for
+                                            12 frames (LOP) and back, TUG-2 tributaries moving. The pointer
+                                            record of every TU-3 and of five TUG-2 tributaries and the H4
+                                            machines against the model in every frame from frame 28, every
+                                            VC-4 byte on the drop bus against the bytes sent
+top_lo_tu3_sdh               48     60      The same with AU-4s in SDH mode
+top_lo_tu3_defects_sonet     48     60      The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
+                                            every frame in which the model has held its state for two frames,
+                                            the change bits, NDS in every second of 4 frames in which the
+                                            TU-3 was in one state throughout, and TU-3 AIS on the drop bus
+                                            while the model's action holds, at most three frames after its
+                                            change
+top_lo_tu3_defects_sdh       48     60      The same in SDH mode
+top_lo_tu3_reprov_sonet      48     56      TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
+                                            from a TU-3 to seven TUG-2s of TU-12 at one multiframe boundary
+                                            in service: the new tributaries come up with the model, the
+                                            removed ones read as cleared, other tributaries undisturbed and
+                                            every VC-4 byte on the drop bus as sent
+top_lo_tu3_reprov_sdh        48     56      The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -537,6 +595,11 @@ C48   Tributary NDS and FDS, NDS of every tributary under AIS-P    top_lo_pm_*
 C49   VT group type changed in service, member in LOP-V cleared    top_lo_reprov_*
 C50   Every lane's records together at a BER of 1e-3               top_lo_ber_*
 C51   Tributary interrupt found from irq in four reads             top_lo_irq_sdh
+C52   Tributary byte repeated, lost and misplaced, V1 mark faults  top_lo_sink_selfcheck
+C53   TU-3 increment, decrement, NDF and new pointer               top_lo_tu3_*
+C54   TU-3 AIS left by NDF, TU-3 LOP left by three new pointers    top_lo_tu3_*
+C55   TU-3 and TUG-2s in one AU-4, and a TUG-3 changed in service  top_lo_tu3_*, top_lo_tu3_reprov_*
+C56   TU-3 AIS and LOP as tributary defects, TU-3 AIS on drop      top_lo_tu3_defects_*
 ====  ===========================================================  =======================================
 
 5 Measured figures

@@ -252,6 +252,18 @@ package fzo_tb_env_pkg;
     int unsigned mismatched;
     // tributaries of a VT-structured STS-1
     fzo_tb_drop_lo lo;
+    // TU-3 H1 of each TUG-3 of an AU-4 in the current drop SPE, the VC-4
+    // byte count from the J1 mark and the V1 marks seen
+    byte_t       tu3_h1           [3];
+    int          au4_byte;
+    int unsigned v1_marks;
+  endclass
+
+  // One VT or TU-3 pointer word seen on the drop bus
+  class fzo_tb_lo_word;
+    int unsigned trib;
+    longint      cycle;
+    bit          ais;
   endclass
 
   class fzo_tb_drop_sink;
@@ -271,6 +283,9 @@ package fzo_tb_env_pkg;
     bit              tally;
     // latency probes: time a byte left, keyed by SPE byte index of slot 0's path
     longint          out_time[longint];
+    // TU-3 pointer words of every AU-4, for the tests that compare TU-3 AIS
+    bit              keep_tu3;
+    fzo_tb_lo_word   tu3_words          [$];
 
     function new(int unsigned sts_num, fzo_tb_line_src src);
       this.sts_num  = sts_num;
@@ -286,6 +301,7 @@ package fzo_tb_env_pkg;
         d.path                 = src.path[h];
         d.head                 = h;
         d.expect_ndf           = -1;
+        d.au4_byte             = -1;
         d.spe_len              = SPE_POS * src.path[h].size;
         d.frames_since_adj     = 4;
         src.path[h].keep_bytes = 1;
@@ -303,13 +319,17 @@ package fzo_tb_env_pkg;
       return (a > b) ? a - b : b - a;
     endfunction
 
-    // A tributary byte of a VT-structured STS-1 may read all ones (AIS-V)
-    // instead of the byte sent. The tributary sink checks it against its own
-    // pointer and AIS state.
+    // A tributary byte of a VT-structured STS-1 or of a TUG-3 may read all
+    // ones (AIS-V, TU-3 AIS) instead of the byte sent. The tributary sink and
+    // the TU-3 pointer check look at it against their own AIS state.
     static function bit same_byte(fzo_tb_path p, longint offset, byte_t sent, byte_t value);
+      int unsigned i;
       if (sent == value) return 1;
-      if (value != 8'hFF || !p.lo_vt || p.size != 1 || offset < 0) return 0;
-      return p.col_trib[offset%SPE_COLS] >= 0;
+      if (value != 8'hFF || offset < 0) return 0;
+      if (p.lo_vt && p.size == 1) return p.col_trib[offset%SPE_COLS] >= 0;
+      if (!p.lo_au4) return 0;
+      i = offset % (3 * SPE_COLS);
+      return i >= 3 && p.tug_col_trib[i%3][i/3] >= 0;
     endfunction
 
     // Pointer word of a head at H2, checked against the announced pointer
@@ -453,9 +473,56 @@ package fzo_tb_env_pkg;
                p.sent[at]
                ));
         if (d.head == 0) out_time[d.pos] = now;
+        if (keep_tu3 && p.lo_au4) tu3_pointer(d, d.pos - d.spe_base, value, now);
         d.pos++;
         d.bytes_checked++;
       end
+    endfunction
+
+    // TU-3 H1 and H2 lie in slot column 1 of SPE rows 0 and 1 of the member
+    // that carries the TUG-3.
+    function void tu3_pointer(fzo_tb_drop_head d, longint offset, byte_t value, longint now);
+      int unsigned   i;
+      int unsigned   r;
+      int unsigned   c;
+      int unsigned   m;
+      fzo_tb_lo_word w;
+      if (offset < 0 || offset >= 2 * 3 * SPE_COLS) return;
+      i = offset % (3 * SPE_COLS);
+      r = offset / (3 * SPE_COLS);
+      c = i / 3;
+      m = i % 3;
+      if (c != 1 || d.path.tug3_mode[m] != TUG3_TU3) return;
+      if (r == 0) begin
+        d.tu3_h1[m] = value;
+        return;
+      end
+      w       = new();
+      w.trib  = TRIBS_PER_SLOT * d.path.slot[m];
+      w.cycle = now;
+      w.ais   = ({d.tu3_h1[m], value} == AIS_WORD);
+      tu3_words.push_back(w);
+    endfunction
+
+    // A V1 mark in an AU-4 must lie on the V byte in row 0 of a TUG-2
+    // tributary. The multiframe phase is not followed here.
+    function void au4_v1(fzo_tb_drop_head d, bit j1, bit v1);
+      int unsigned i, r, c, m;
+      int          key;
+      if (j1) d.au4_byte = 0;
+      if (d.au4_byte < 0) return;
+      i = d.au4_byte;
+      d.au4_byte++;
+      if (d.au4_byte >= int'(3 * SPE_POS)) d.au4_byte = -1;
+      if (!v1) return;
+      r   = i / (3 * SPE_COLS);
+      c   = (i % (3 * SPE_COLS)) / 3;
+      m   = i % 3;
+      key = d.path.tug_col_trib[m][c];
+      d.v1_marks++;
+      if (r != 0 || key < 0 || d.path.tug3_mode[m] != TUG3_TUG2 || d.path.tug_col_v[m][c] != 0)
+        flag($sformatf("AU-4 %0d V1 mark on VC-4 byte %0d (row %0d, TUG-3 %0d column %0d)", d.head, i,
+                       r, m, c));
     endfunction
 
     // One drop word
@@ -530,6 +597,8 @@ package fzo_tb_env_pkg;
           if (is_j1) d.lo.j1_seen();
           d.lo.spe_in(value, is_v1);
           if (d.lo.error != "") flag(d.lo.error);
+        end else if (d.path.lo_au4) begin
+          au4_v1(d, is_j1 && slot == h, is_v1);
         end else if (is_v1) begin
           flag($sformatf("slot %0d V1 mark on an STS without VT structure", slot));
         end
@@ -576,12 +645,6 @@ package fzo_tb_env_pkg;
       ptr            = -1;
       src.keep_bytes = 1;
     endfunction
-  endclass
-
-  class fzo_tb_lo_word;
-    int unsigned trib;
-    longint      cycle;
-    bit          ais;
   endclass
 
   class fzo_tb_drop_lo;
@@ -828,6 +891,18 @@ package fzo_tb_env_pkg;
   endclass
 
   // ===========================================================================
+  // Drop-bus fault hook
+  // ===========================================================================
+
+  // Changes a drop word between the design and the sink, for the tests that
+  // show the sink's checks failing on purpose
+  class fzo_tb_drop_fault;
+    virtual function void apply(bit fs, ref bit [31:0] data, ref bit [3:0] spe, ref bit [3:0] j1,
+                                ref bit [3:0] v1);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // AIS-P expected per slot
   // ===========================================================================
 
@@ -880,6 +955,7 @@ package fzo_tb_env_pkg;
     fzo_tb_hpi_model         hpi;
     fzo_tb_hpm_model         hpm;
     fzo_tb_drop_sink         sink;
+    fzo_tb_drop_fault        drop_fault;
 
     // line control
     bit                      line_on;
@@ -1223,8 +1299,13 @@ package fzo_tb_env_pkg;
     endfunction
 
     function void drop_sample();
+      bit [31:0] data = vif.drop_data;
+      bit [ 3:0] spe = vif.drop_spe;
+      bit [ 3:0] j1 = vif.drop_j1;
+      bit [ 3:0] v1 = vif.drop_v1;
       if (vif.drop_valid !== 1'b1) return;
-      sink.sample(vif.drop_fs, vif.drop_data, vif.drop_spe, vif.drop_j1, vif.cycle, vif.drop_v1);
+      if (drop_fault != null) drop_fault.apply(vif.drop_fs, data, spe, j1, v1);
+      sink.sample(vif.drop_fs, data, spe, j1, vif.cycle, v1);
       if (sink.error != "") fail({"drop bus: ", sink.error});
     endfunction
 

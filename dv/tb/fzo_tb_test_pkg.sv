@@ -1162,6 +1162,218 @@ package fzo_tb_test_pkg;
     endfunction
   endclass
 
+  // Faults on the tributary bytes and V1 marks of the drop bus, made between
+  // the design and the sink. SPE bytes are counted from each J1 mark as the
+  // sink counts them.
+  class lo_drop_fault extends fzo_tb_drop_fault;
+    fzo_tb_line_src src;
+    int unsigned    sts_num;
+    int unsigned    frames;
+    bit             framed;
+    longint         word;
+    int             spe_byte      [int unsigned];
+
+    // one-byte delay of the data bytes of one tributary: its start repeats
+    // a byte and its end loses one
+    int unsigned    delay_head;
+    int unsigned    delay_key;
+    int unsigned    delay_from;
+    int unsigned    delay_to;
+    byte_t          held;
+    int unsigned    delayed;
+    int unsigned    delay_differ;
+
+    // one byte of one tributary written in place of the same row's byte
+    // of the next member
+    int unsigned    move_head;
+    int unsigned    move_key;
+    int unsigned    move_frame;
+    int unsigned    move_row;
+    int             move_state;
+    byte_t          moved;
+    bit             move_differs;
+
+    // V1 marks: one moved to the next byte, one removed, one added on a V2
+    int unsigned    mark_frame;
+    int unsigned    shift_head;
+    int unsigned    drop_head;
+    int unsigned    add_head;
+    bit             shift_pending;
+    int unsigned    marks_shifted;
+    int unsigned    marks_dropped;
+    int unsigned    marks_added;
+
+    function new(fzo_tb_line_src src, int unsigned sts_num);
+      this.src     = src;
+      this.sts_num = sts_num;
+      move_state   = -1;
+    endfunction
+
+    function void apply(bit fs, ref bit [31:0] data, ref bit [3:0] spe, ref bit [3:0] j1,
+                        ref bit [3:0] v1);
+      int unsigned wi;
+      if (fs) begin
+        framed = 1;
+        word   = 0;
+        frames++;
+      end
+      if (!framed) return;
+      wi = word % (sts_num / 4);
+      word++;
+      for (int b = 0; b < 4; b++) begin
+        int unsigned slot = 4 * wi + b;
+        int unsigned n, r, c;
+        int          key;
+        bit          v_byte;
+        fzo_tb_path  p;
+        byte_t       value = data[31-8*b-:8];
+        if (!src.path.exists(slot) || !src.path[slot].lo_vt || src.path[slot].size != 1) continue;
+        p = src.path[slot];
+        if (j1[3-b]) spe_byte[slot] = 0;
+        if (shift_pending && slot == shift_head && spe[3-b]) begin
+          v1[3-b]       = 1;
+          shift_pending = 0;
+          marks_shifted++;
+          spe_byte[slot]++;
+          continue;
+        end
+        if (!spe[3-b] || !spe_byte.exists(slot) || spe_byte[slot] < 0) continue;
+        n = spe_byte[slot];
+        spe_byte[slot]++;
+        if (spe_byte[slot] >= int'(SPE_POS)) spe_byte[slot] = -1;
+        r      = n / SPE_COLS;
+        c      = n % SPE_COLS;
+        key    = p.col_trib[c];
+        v_byte = (key >= 0 && r == 0 && p.col_v[c] == 0);
+
+        // V1 marks
+        if (frames >= mark_frame && v1[3-b]) begin
+          // the last V1 of the row, so the mark moves onto fixed stuff
+          if (slot == shift_head && c == 28 && marks_shifted == 0 && !shift_pending) begin
+            v1[3-b]       = 0;
+            shift_pending = 1;
+          end else if (slot == drop_head && marks_dropped == 0) begin
+            v1[3-b] = 0;
+            marks_dropped++;
+          end
+        end
+        if (frames >= mark_frame + 1 && slot == add_head && marks_added == 0 && v_byte && !v1[3-b]) begin
+          v1[3-b] = 1;
+          marks_added++;
+        end
+
+        // tributary data bytes
+        if (key < 0 || v_byte) continue;
+        if (slot == delay_head && key == int'(delay_key)) begin
+          byte_t in = value;
+          if (frames >= delay_from && frames < delay_to) begin
+            value = held;
+            delayed++;
+            if (value != in) delay_differ++;
+          end
+          held = in;
+        end
+        if (slot == move_head && frames >= move_frame && r == move_row) begin
+          if (key == int'(move_key) && move_state < 0 && p.col_v[c] == 1) begin
+            moved      = value;
+            move_state = c;
+          end else if (key == int'(move_key) + 1 && move_state >= 0 && move_state < 1000 &&
+                       p.col_v[c] == 1) begin
+            move_differs = (value != moved);
+            value        = moved;
+            move_state   = 1000;
+          end
+        end
+        data[31-8*b-:8] = value;
+      end
+    endfunction
+  endclass
+
+  // The tributary checks of the drop sink against faults made on purpose:
+  // a tributary byte repeated and later one lost, a byte misplaced into the
+  // next tributary, and V1 marks moved, removed and added. Each must be
+  // reported on its own tributary or STS-1 and nowhere else.
+  class test_lo_sink_selfcheck extends test_lo_fullline;
+    lo_drop_fault fault;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name     = "lo_sink_selfcheck";
+      vt_every = 1000;
+    endfunction
+
+    task run();
+      start(1, 0);
+      env.sink.tally = 1;
+      hpi_slots      = '{0};
+      fault          = new(env.src, env.sts_num);
+      fault.delay_head = 3;
+      fault.delay_key  = 5;
+      fault.delay_from = 28;
+      fault.delay_to   = 30;
+      fault.move_head  = 5;
+      fault.move_key   = 8;
+      fault.move_frame = 29;
+      fault.move_row   = 4;
+      fault.mark_frame = 30;
+      fault.shift_head = 7;
+      fault.drop_head  = 9;
+      fault.add_head   = 11;
+      env.drop_fault   = fault;
+      poll_frames(0, frames);
+      check_reports();
+      end_deferred();
+    endtask
+
+    function void expect_count(string what, int unsigned seen, int unsigned low, int unsigned high);
+      $display("FIGURE top_%s_%s %0d", name, what, seen);
+      if (seen < low || seen > high)
+        defer($sformatf("sink reported %0d for %s, expected %0d to %0d", seen, what, low, high));
+    endfunction
+
+    function void check_reports();
+      int unsigned other_bytes = 0;
+      int unsigned other_marks = 0;
+      int unsigned lost = 0;
+      int unsigned checked = 0;
+      fzo_tb_drop_lo lo;
+      if (fault.delayed == 0 || fault.move_state != 1000 || fault.marks_shifted != 1 ||
+          fault.marks_dropped != 1 || fault.marks_added != 1)
+        defer($sformatf("faults not all made: %0d delayed, move %0d, marks %0d %0d %0d", fault.delayed,
+                        fault.move_state, fault.marks_shifted, fault.marks_dropped, fault.marks_added));
+      foreach (env.sink.head[h]) begin
+        lo = env.sink.head[h].lo;
+        if (lo == null) continue;
+        foreach (lo.trib[k]) begin
+          fzo_tb_drop_trib t = lo.trib[k];
+          checked += t.bytes_checked;
+          lost += t.lost + t.duplicated;
+          if (h == fault.delay_head && k == fault.delay_key) continue;
+          if (h == fault.move_head && k == fault.move_key + 1) continue;
+          other_bytes += t.mismatched;
+        end
+        if (h != fault.shift_head && h != fault.drop_head && h != fault.add_head)
+          other_marks += lo.v1_faults;
+      end
+      $display("FIGURE top_%s_trib_bytes_checked %0d", name, checked);
+      $display("FIGURE top_%s_bytes_delayed %0d", name, fault.delayed);
+      $display("FIGURE top_%s_trib_bytes_lost_or_duplicated %0d", name, lost);
+      // every delayed byte that differs from the one it replaced is wrong
+      expect_count("delayed_tributary_mismatches",
+                   env.sink.head[fault.delay_head].lo.trib[fault.delay_key].mismatched,
+                   fault.delay_differ > 0 ? 1 : 0, fault.delay_differ);
+      expect_count("misplaced_byte_mismatches",
+                   env.sink.head[fault.move_head].lo.trib[fault.move_key+1].mismatched,
+                   fault.move_differs, fault.move_differs);
+      expect_count("shifted_v1_mark_faults", env.sink.head[fault.shift_head].lo.v1_faults, 2, 2);
+      expect_count("removed_v1_mark_faults", env.sink.head[fault.drop_head].lo.v1_faults, 1, 1);
+      expect_count("added_v1_mark_faults", env.sink.head[fault.add_head].lo.v1_faults, 1, 1);
+      expect_count("faults_elsewhere", other_bytes + other_marks, 0, 0);
+      if (fault.delay_differ == 0 || !fault.move_differs)
+        defer("a fault replaced a byte by an equal one, so it shows nothing");
+    endfunction
+  endclass
+
   // VT pointer events on three STS-1s of mixed structure, compared with the
   // model's tributary records and H4 machines in every frame. STS-1 2 loses
   // its H4 multiframe while its VT pointers keep moving.
@@ -1290,6 +1502,372 @@ package fzo_tb_test_pkg;
       $display("FIGURE top_%s_model_moves %0d", name, seen_moves);
       if (seen_ais == 0 || seen_lop == 0 || seen_lom == 0 || seen_moves == 0)
         defer("the plan did not bring the model through AIS-V, LOP-V, LOM and justifications");
+      end_deferred();
+    endtask
+  endclass
+
+  // Two AU-4s (STS-3c in SONET) with a TU-3 or seven TUG-2s in each TUG-3.
+  // TU-3 pointers justify, take NDF and a new pointer without NDF, go to
+  // AIS and to LOP on invalid pointers and come back, while TU-12, TU-11 and
+  // TU-2 pointers move in the TUG-2s. The pointer interpreter's record of
+  // every TU-3 and of some TUG-2 tributaries is compared with the model in
+  // every frame, and the drop-bus sink compares every VC-4 byte with the
+  // bytes sent, so every TU-3 byte is checked through the moves.
+  class test_lo_tu3 extends fzo_tb_path_test;
+    fzo_tb_lpi_model lpi;
+    int unsigned     watch     [$];
+    int unsigned     tu3s      [$];
+    int unsigned     first_check;
+    int unsigned     compared;
+    int unsigned     mismatches;
+    int unsigned     seen_ais;
+    int unsigned     seen_lop;
+    int unsigned     seen_moves;
+
+    function new(fzo_tb_env env);
+      super.new(env, "lo_tu3");
+      lpi         = new();
+      first_check = 28;
+    endfunction
+
+    // TU-3 or tributary of a TUG-3 by AU-4 head, TUG-3 and key within it
+    function fzo_tb_trib tug(int unsigned head, int unsigned k, int unsigned key = 0);
+      return env.src.path[head].trib[TRIBS_PER_SLOT*k+key];
+    endfunction
+
+    function void provision();
+      int unsigned modes_a[3] = '{TUG3_TU3, TUG3_TUG2, TUG3_TU3};
+      int unsigned types_a[3][VT_GROUPS] = '{'{default: 3}, '{0, 1, 2, 0, 1, 3, 2}, '{default: 3}};
+      int unsigned modes_b[3] = '{TUG3_TUG2, TUG3_TU3, TUG3_TUG2};
+      int unsigned types_b[3][VT_GROUPS] = '{'{default: 1}, '{default: 3}, '{default: 0}};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 3, 100);
+      p.set_au4(modes_a, types_a, 40);
+      p = env.src.add_path(1, 3, 300);
+      p.set_au4(modes_b, types_b, 200);
+      for (int unsigned s = 0; s < env.sts_num; s++)
+      if (env.src.slot_head[s] == 'hFFFF) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      for (int unsigned h = 0; h < 2; h++) begin
+        lpi.add(env.src.path[h]);
+        foreach (env.src.path[h].trib[k])
+        if (env.src.path[h].trib[k].kind == KIND_TU3) tu3s.push_back(env.src.path[h].trib[k].index);
+      end
+      watch = tu3s;
+      watch.push_back(tug(0, 1, 1).index);
+      watch.push_back(tug(0, 1, 4).index);
+      watch.push_back(tug(0, 1, 8).index);
+      watch.push_back(tug(1, 0, 0).index);
+      watch.push_back(tug(1, 2, 5).index);
+    endfunction
+
+    task config_paths();
+      for (int unsigned h = 0; h < 2; h++)
+      foreach (env.src.path[h].slot[k])
+      env.apb.write(U_LPI, LPI_SLOT + env.src.path[h].slot[k], env.src.path[h].member_slot_word(k));
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_trib a = tug(0, 0);
+      fzo_tb_trib b = tug(1, 1);
+      fzo_tb_trib c = tug(0, 2);
+      case (number)
+        24: a.just_next = JUST_INC;
+        28: a.just_next = JUST_DEC;
+        30: b.just_next = JUST_INC;
+        32: a.just_next = JUST_INC;
+        36: a.ndf_next = (a.ptr + 100) % TU3_POS;
+        38: b.just_next = JUST_DEC;
+        40: a.just_next = JUST_DEC;
+        44: begin
+          a.ndf_next = (a.ptr + 50) % TU3_POS;
+          a.new_next = 1;
+        end
+        default: ;
+      endcase
+      if (number == 28) c.ais = 1;
+      if (number == 36) begin
+        c.ais      = 0;
+        c.ndf_next = c.ptr;
+      end
+      // invalid TU-3 pointers for twelve frames, then the old one again
+      if (number >= 44 && number < 56) c.word_override = 16'h0000;
+
+      // TU-11, TU-12 and TU-2 moves in the TUG-2s
+      if (number >= 28 && number < 52 && number % 8 == 4) begin
+        tug(0, 1, 1).just_next = JUST_INC;
+        tug(0, 1, 8).just_next = JUST_DEC;
+        tug(1, 0, 0).just_next = JUST_DEC;
+        tug(1, 2, 5).just_next = JUST_INC;
+      end
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      lpi.frame(number);
+      if (number < first_check) return;
+      if (number == first_check)
+        foreach (lpi.trib[t])
+        if (lpi.trib[t].state != P_NORM)
+          env.fail($sformatf("model: tributary %0d not in NORM at frame %0d", t, number));
+      for (int unsigned h = 0; h < 2; h++) begin
+        bit [31:0] model_value = 32'(lpi.mf[h].path_word());
+        env.apb.read(U_LPI, LPI_PATH + h, value);
+        value[7:5]       = 0;
+        model_value[7:5] = 0;
+        compare($sformatf("frame %0d: PATH %0d", number, h), value, model_value);
+      end
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        compare($sformatf("frame %0d: TRIB %0d", number, t), value, lpi.trib_word(t));
+      end
+      if (lpi.trib[tug(0, 2).index].state == P_AIS) seen_ais++;
+      if (lpi.trib[tug(0, 2).index].state == P_LOP) seen_lop++;
+    endtask
+
+    function void compare(string where, bit [31:0] value, bit [31:0] model_value);
+      compared++;
+      if (env.verbose) $display("%s reads %08h, model %08h", where, value, model_value);
+      if (value == model_value) return;
+      mismatches++;
+      defer($sformatf("%s reads %08h, model %08h", where, value, model_value));
+    endfunction
+
+    task run();
+      start(1, 0);
+      hpi_slots = '{0, 1};
+      poll_frames(0, frames);
+      report_tu3();
+      end_deferred();
+    endtask
+
+    function void report_tu3();
+      int unsigned bytes = 0;
+      foreach (env.sink.head[h]) bytes += env.sink.head[h].bytes_checked;
+      foreach (tu3s[i]) seen_moves += lpi.trib[tu3s[i]].inc_count + lpi.trib[tu3s[i]].dec_count;
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      $display("FIGURE top_%s_model_frames_ais_lop %0d %0d", name, seen_ais, seen_lop);
+      $display("FIGURE top_%s_model_tu3_moves %0d", name, seen_moves);
+      $display("FIGURE top_%s_au4_bytes_checked %0d %0d", name, env.sink.head[0].bytes_checked,
+               env.sink.head[1].bytes_checked);
+      if (seen_ais == 0 || seen_lop == 0 || seen_moves < 4)
+        defer("the plan did not bring the model through TU-3 AIS, LOP and justifications");
+      if (env.sink.head[0].bytes_checked == 0 || env.sink.head[1].bytes_checked == 0)
+        defer("no AU-4 byte checked on the drop bus");
+      if (env.sink.head[0].late_ndf + env.sink.head[1].late_ndf != 0)
+        defer("an AU-4 sent NDF on the drop bus with no new pointer upstream");
+    endfunction
+  endclass
+
+  // The TU-3 pointer defects as low-order defects of each TU-3: AIS and LOP
+  // in the correlator's TRIB_STATUS of the TU-3 in every frame in which the
+  // model has held them for two frames, their change bits, the near-end
+  // defect seconds, and TU-3 AIS on the drop bus while the model's action
+  // holds, at most three frames after the model's change.
+  class test_lo_tu3_defects extends test_lo_tu3;
+    fzo_tb_ais_track act_track[int unsigned];
+    fzo_tb_ais_track src_track[int unsigned];
+    int              state_of [int unsigned];
+    int unsigned     stable   [int unsigned];
+    int unsigned     any_bad  [int unsigned];
+    int unsigned     all_bad  [int unsigned];
+    int unsigned     seconds_seen;
+    int unsigned     closed;
+    int unsigned     status_checked;
+    int unsigned     changes_seen;
+    int unsigned     seconds_checked;
+    int unsigned     words_checked;
+    int unsigned     ais_words;
+    longint          lag;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name = "lo_tu3_defects";
+    endfunction
+
+    function void provision();
+      super.provision();
+      foreach (tu3s[i]) begin
+        act_track[tu3s[i]] = new();
+        src_track[tu3s[i]] = new();
+      end
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      longint now = env.vif.cycle;
+      super.frame_plan(src, number);
+      foreach (src_track[t])
+      src_track[t].note(t == tug(0, 2).index && tug(0, 2).ais, now, now + 6 * longint'(env.frame_cycles));
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      super.per_frame(number);
+      env.advance(env.vif.cycle);
+      if (number == 16) begin
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+        env.sec_start = env.vif.cycle;
+        env.sec_len   = 4;
+      end
+
+      foreach (tu3s[i]) begin
+        int unsigned t = tu3s[i];
+        int          state = lpi.trib.exists(t) ? int'(lpi.trib[t].state) : -1;
+        bit          bad = (state != int'(P_NORM));
+        if (!state_of.exists(t) || state_of[t] != state) begin
+          state_of[t] = state;
+          stable[t]   = 0;
+        end else stable[t]++;
+        act_track[t].note(bad, env.start_of[number], env.start_of[number] + lag);
+        if (!any_bad.exists(t)) begin
+          any_bad[t] = 0;
+          all_bad[t] = 1;
+        end
+        any_bad[t] |= bad;
+        all_bad[t] &= bad;
+        if (number < first_check || stable[t] < 2) continue;
+        env.apb.read(U_DCPM, DCPM_TRIB_STATUS + t, value);
+        status_checked++;
+        if (value[1:0] != {state == int'(P_LOP), state == int'(P_AIS)})
+          defer($sformatf("frame %0d: TU-3 %0d TRIB_STATUS %08h, model pointer state %0d",
+                          number, t, value, state));
+      end
+
+      // TU-3 AIS on the drop bus
+      while (env.sink.tu3_words.size() > 0 && env.sink.tu3_words[0].cycle <= env.vif.cycle) begin
+        fzo_tb_lo_word w = env.sink.tu3_words.pop_front();
+        int            act = act_track[w.trib].expect_at(w.cycle, 0, 0);
+        int            src = src_track[w.trib].expect_at(w.cycle, 0, 0);
+        if (number < first_check) continue;
+        words_checked++;
+        if (w.ais) ais_words++;
+        if (act == 1 && !w.ais)
+          defer($sformatf("frame %0d: TU-3 %0d H1 and H2 not all ones at cycle %0d, model action since cycle %0d",
+                          number, w.trib, w.cycle, act_track[w.trib].late[$]));
+        if (act == 0 && src == 0 && w.ais)
+          defer($sformatf("frame %0d: TU-3 %0d all ones at cycle %0d, model action ended by cycle %0d",
+                          number, w.trib, w.cycle, act_track[w.trib].late[$]));
+      end
+
+      // near-end defect seconds of the TU-3s
+      if (env.seconds != seconds_seen) begin
+        seconds_seen = env.seconds;
+        closed++;
+        foreach (tu3s[i]) begin
+          int unsigned t = tu3s[i];
+          bit   [31:0] pm2;
+          if (closed > 1 && (any_bad[t] == all_bad[t])) begin
+            env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 2, pm2);
+            seconds_checked++;
+            if (pm2[0] != all_bad[t])
+              defer($sformatf("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2,
+                              all_bad[t]));
+          end
+          any_bad.delete(t);
+        end
+      end
+    endtask
+
+    task run();
+      lag = 3 * longint'(env.frame_cycles);
+      start(1, 0);
+      hpi_slots          = '{0, 1};
+      env.sink.keep_tu3  = 1;
+      poll_frames(0, frames);
+      check_changes();
+      report_tu3();
+      $display("FIGURE top_%s_trib_status_checked %0d", name, status_checked);
+      $display("FIGURE top_%s_tu3_words_checked %0d", name, words_checked);
+      $display("FIGURE top_%s_tu3_words_ais %0d", name, ais_words);
+      $display("FIGURE top_%s_seconds_checked %0d", name, seconds_checked);
+      if (ais_words == 0 || status_checked == 0 || seconds_checked == 0)
+        defer("no TU-3 AIS, status or second was compared");
+      end_deferred();
+    endtask
+
+    // The TU-3 that went through AIS and LOP has its change bits set
+    task check_changes();
+      bit [31:0] value;
+      int unsigned t = tug(0, 2).index;
+      env.apb.read(U_DCPM, DCPM_TRIB_CHANGE + t, value);
+      $display("FIGURE top_%s_tu3_change_word %08h", name, value);
+      if (value[1:0] != 2'b11)
+        defer($sformatf("TU-3 %0d TRIB_CHANGE %08h, AIS and LOP were both entered", t, value));
+    endtask
+  endclass
+
+  // TUG-3 1 of the first AU-4 changes from seven TUG-2s to a TU-3 and
+  // TUG-3 2 from a TU-3 to seven TUG-2s of TU-12 at one multiframe boundary,
+  // written while the design runs. The new tributaries come up with the
+  // model, the others are undisturbed and no AU-4 byte is lost.
+  class test_lo_tu3_reprov extends test_lo_tu3;
+    int unsigned change_frame;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name        = "lo_tu3_reprov";
+      first_check = 28;
+    endfunction
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_path  p = src.path[0];
+      int unsigned none[VT_GROUPS] = '{default: 3};
+      int unsigned vt2[VT_GROUPS] = '{default: 1};
+      if (change_frame != 0 && number == change_frame) begin
+        p.set_tug3(1, TUG3_TU3, none, 500);
+        p.set_tug3(2, TUG3_TUG2, vt2, 20);
+      end
+      if (number >= 24 && number % 8 == 4) begin
+        tug(0, 0).just_next = (number % 16 == 4) ? JUST_INC : JUST_DEC;
+        tug(1, 0, 0).just_next = JUST_DEC;
+      end
+    endfunction
+
+    // Tributaries that are not in the structure read as the reset value
+    function bit [31:0] expected_trib(int unsigned t);
+      if (!lpi.trib.exists(t) || lpi.trib[t].pend) return {19'b0, 3'(P_LOP), 10'd0};
+      return lpi.trib_word(t);
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+      fzo_tb_path p = env.src.path[0];
+      lpi.frame(number);
+      env.advance(env.vif.cycle);
+      if (change_frame == 0 && number >= 36 && (p.h4_count + 3) % 4 == 0) begin
+        bit [31:0] word1 = 32'd2;
+        bit [31:0] word2 = 32'd3;
+        for (int unsigned g = 0; g < VT_GROUPS; g++) word2[2*g+2+:2] = 2'd1;
+        env.apb.write(U_LPI, LPI_SLOT + p.slot[1], word1);
+        env.apb.write(U_LPI, LPI_SLOT + p.slot[2], word2);
+        change_frame = number + 1;
+        watch = '{0, 476, TRIBS_PER_SLOT * p.slot[1], TRIBS_PER_SLOT * p.slot[2],
+                  TRIBS_PER_SLOT * p.slot[2] + 1, TRIBS_PER_SLOT * p.slot[2] + 26,
+                  TRIBS_PER_SLOT * p.slot[1] + 1, TRIBS_PER_SLOT * 1};
+        $display("FIGURE top_%s_change_frame %0d", name, change_frame);
+      end
+      if (number < first_check) return;
+      foreach (watch[i]) begin
+        int unsigned t = watch[i];
+        bit   [31:0] model_value = expected_trib(t);
+        env.apb.read(U_LPI, LPI_TRIB + 32 * (t / TRIBS_PER_SLOT) + t % TRIBS_PER_SLOT, value);
+        if (!lpi.trib.exists(t) || lpi.trib[t].pend) value[13] = 0;
+        compare($sformatf("frame %0d: TRIB %0d", number, t), value, model_value);
+      end
+    endtask
+
+    task run();
+      start(1, 0);
+      hpi_slots = '{0, 1};
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_mismatches %0d", name, mismatches);
+      if (change_frame == 0) defer("the TUG-3s were not changed");
+      foreach (lpi.trib[t])
+      if (lpi.trib[t].state != P_NORM) defer($sformatf("model: tributary %0d not in NORM at the end", t));
+      if (env.sink.head[0].bytes_checked == 0) defer("no AU-4 byte checked on the drop bus");
       end_deferred();
     endtask
   endclass
@@ -1663,8 +2241,8 @@ package fzo_tb_test_pkg;
     // Marks that the low-order pointer interpreter gives a tributary byte
     function fzo_pkg::fzo_lane_mark_t marks(int unsigned h, fzo_tb_lo_event e);
       fzo_pkg::fzo_lane_mark_t   m = '0;
-      fzo_tb_trib_model t = lpi.trib[TRIBS_PER_SLOT*h+e.key];
-      m.trib         = fzo_pkg::fzo_trib_t'(TRIBS_PER_SLOT * h + e.key);
+      fzo_tb_trib_model t = lpi.trib[e.index];
+      m.trib         = fzo_pkg::fzo_trib_t'(e.index);
       m.vbyte        = e.vbyte;
       m.vbyte_idx    = e.vbyte ? 2'(lpi.mf[h].cur_phase) : 2'd0;
       m.vt_spe       = e.spe;
@@ -1692,6 +2270,7 @@ package fzo_tb_test_pkg;
             lpm_report_t report;
             record_frame = e.frame;
             if (lpm.byte_in(marks(h, e), e.value, 0, report)) on_record(report);
+            on_byte(e.index);
           end
           lpi.event_in(h, e, number);
         end
@@ -1699,6 +2278,9 @@ package fzo_tb_test_pkg;
     endfunction
 
     virtual function void on_record(lpm_report_t report);
+    endfunction
+
+    virtual function void on_byte(int unsigned t);
     endfunction
 
     task per_frame(int unsigned number);
@@ -1884,7 +2466,7 @@ package fzo_tb_test_pkg;
   endclass
 
   // Counts of one tributary in one second, with the defect-second
-  // conditions of its first and every record
+  // conditions of its records
   typedef struct {
     int unsigned ne;
     int unsigned fe;
@@ -1894,7 +2476,6 @@ package fzo_tb_test_pkg;
     bit          nds_any;
     bit          nds_all;
     bit          fds_any;
-    bit          fds_all;
   } lo_second_t;
 
   // BIP-2, REI-V and justification counts and defect seconds of every
@@ -1911,10 +2492,11 @@ package fzo_tb_test_pkg;
     int unsigned sec_frame;
     lo_second_t  open_sec   [int unsigned];
     lo_second_t  done_sec   [int unsigned];
-    bit          last_nds   [int unsigned];
-    bit          last_fds   [int unsigned];
     bit          prior_nds  [int unsigned];
-    bit          prior_fds  [int unsigned];
+    bit          stored_fds [int unsigned];
+    bit          may_fds    [int unsigned];
+    bit          done_may   [int unsigned];
+    int          traced     = -1;
     int unsigned tribs      [$];
     int unsigned closed;
     int unsigned seconds_checked;
@@ -1936,6 +2518,7 @@ package fzo_tb_test_pkg;
       bip_percent = 30;
       rei_percent = 15;
       void'($value$plusargs("bip_percent=%d", bip_percent));
+      void'($value$plusargs("trace_trib=%d", traced));
     endfunction
 
     function void provision();
@@ -1981,7 +2564,6 @@ package fzo_tb_test_pkg;
       if (!open_sec.exists(t)) begin
         s         = '{default: 0};
         s.nds_all = 1;
-        s.fds_all = 1;
       end else s = open_sec[t];
       nds = report.defect[fzo_pkg::DEF_LP_AIS] || report.defect[fzo_pkg::DEF_LP_LOP] ||
             report.defect[fzo_pkg::DEF_LP_SRV];
@@ -2000,10 +2582,22 @@ package fzo_tb_test_pkg;
       s.nds_any |= nds;
       s.nds_all &= nds;
       s.fds_any |= fds;
-      s.fds_all &= fds;
       open_sec[t] = s;
-      last_nds[t] = nds;
-      last_fds[t] = fds;
+      if (int'(t) == traced)
+        $display("frame %0d: tributary %0d record, defects %04h, FDS condition %0d", record_frame,
+                 t, report.defect, fds);
+    endfunction
+
+    // A scrub record carries the stored defects at a time the model does not
+    // know, so the stored far-end condition after every byte of the second
+    // may count as well.
+    function void on_byte(int unsigned t);
+      lpm_rec r = lpm.rec_of(t);
+      bit     fds = r.rdi_bit() || r.rdis_bit() || r.rdic_bit();
+      if (int'(t) == traced && (!stored_fds.exists(t) || stored_fds[t] != fds))
+        $display("frame %0d: tributary %0d stored FDS condition %0d", record_frame, t, fds);
+      stored_fds[t] = fds;
+      may_fds[t]    = (may_fds.exists(t) && may_fds[t]) || fds;
     endfunction
 
     // The framer check of the poll has already brought the model up to the
@@ -2017,16 +2611,18 @@ package fzo_tb_test_pkg;
         env.sec_start = env.vif.cycle;
         env.sec_len   = 4;
         open_sec.delete();
+        may_fds = stored_fds;
       end
       if (env.seconds == seconds_seen) return;
       seconds_seen = env.seconds;
       foreach (tribs[i]) begin
         int unsigned t = tribs[i];
         prior_nds[t] = done_sec.exists(t) ? done_sec[t].nds_all : 0;
-        prior_fds[t] = done_sec.exists(t) ? done_sec[t].fds_all : 0;
       end
       done_sec = open_sec;
+      done_may = may_fds;
       open_sec.delete();
+      may_fds = stored_fds;
       closed++;
       // The first second runs from reset in the design and from the SEC_LEN
       // write in this model, so it is not compared.
@@ -2042,6 +2638,7 @@ package fzo_tb_test_pkg;
       foreach (tribs[i]) begin
         int unsigned t = tribs[i];
         lo_second_t  s = '{default: 0};
+        bit          may;
         string       where = $sformatf("frame %0d, second %0d, tributary %0d", number, closed, t);
         if (done_sec.exists(t)) s = done_sec[t];
         env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t, pm0);
@@ -2074,8 +2671,15 @@ package fzo_tb_test_pkg;
         // scrub records repeat the state at times the model does not know.
         if (s.nds_any == s.nds_all && prior_nds[t] == s.nds_all && pm2[0] != s.nds_all)
           defer($sformatf("%s: TRIB_PM2 NDS %0d, model %0d", where, pm2[0], s.nds_all));
-        if (s.fds_any == s.fds_all && prior_fds[t] == s.fds_all && pm2[1] != s.fds_all)
-          defer($sformatf("%s: TRIB_PM2 FDS %0d, model %0d", where, pm2[1], s.fds_all));
+        // FDS must be set when a report of the second carried RDI, and must
+        // be clear when the stored state never met the condition in it.
+        may = s.fds_any || (done_may.exists(t) && done_may[t]);
+        if (int'(t) == traced)
+          $display("%s: FDS %0d, reports %0d, stored state %0d", where, pm2[1], s.fds_any, may);
+        if (s.fds_any && !pm2[1])
+          defer($sformatf("%s: TRIB_PM2 FDS 0, a report of the second carried RDI", where));
+        if (!may && pm2[1])
+          defer($sformatf("%s: TRIB_PM2 FDS 1, RDI never held in the second", where));
         total_nds += s.nds_any;
         total_fds += s.fds_any;
       end
@@ -3321,6 +3925,22 @@ package fzo_tb_test_pkg;
       end
       "lo_fullline": begin
         test_lo_fullline t = new(env);
+        return t;
+      end
+      "lo_tu3": begin
+        test_lo_tu3 t = new(env);
+        return t;
+      end
+      "lo_tu3_defects": begin
+        test_lo_tu3_defects t = new(env);
+        return t;
+      end
+      "lo_tu3_reprov": begin
+        test_lo_tu3_reprov t = new(env);
+        return t;
+      end
+      "lo_sink_selfcheck": begin
+        test_lo_sink_selfcheck t = new(env);
         return t;
       end
       "lo_ptr": begin
