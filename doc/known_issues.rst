@@ -371,17 +371,18 @@ and result seen.
        TU-3 H3 by the frame row, so only tributaries with V1 in frame row 0
        passed. It now finds them by their marks, and these tests still fail
        as described. The cause is not isolated
-   * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
-     - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
-       tributary 2 from the start, BIP-2 and REI-V errors on every
-       tributary from frame 20, one-second period of 4 frames
-     - TRIB_PM2 of tributary 2 as the model predicts from the monitor's
-       records (FDS when every record of the second carried RDI-V)
-     - FDS 1 where the model expects 0 (second 2 at frame 34 in SDH,
-       second 7 at frame 54 in SONET). ``top_lo_pm_sdh`` passed against
-       the design before the correlator's tributary defect table and the
-       monitor's fixes were merged. Whether the design or the model is
-       wrong is not isolated
+   * - ``top_lo_tu3_defects_sdh``, ``top_lo_tu3_defects_sonet``
+     - 48-slot build, AU-4 (STS-3c) with a TU-3 in TUG-3 2 (tributary 896)
+       sent with invalid pointers (0000h) from frame 44 to 55, one-second
+       period of 4 frames
+     - The TU-3 is in LOP in the model from frame 51 to 57, so TRIB_PM2 of
+       the second that ends at frame 56 has NDS set (correlator
+       specification, section 8.1: AIS, LOP and SRV of a tributary)
+     - TRIB_PM2 reads 0000_0000 for that second, while TRIB_STATUS shows LOP
+       in every frame compared from frame 53 and TRIB_CHANGE reads
+       0000_5003. TU-3 AIS and LOP in TRIB_STATUS and TU-3 AIS on the drop
+       bus agree with the model. The TU-3 AIS of the test lasts six frames,
+       too short to fill a second, so NDS under TU-3 AIS is not compared
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against

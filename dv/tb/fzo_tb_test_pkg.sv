@@ -1761,6 +1761,8 @@ package fzo_tb_test_pkg;
           if (closed > 1 && (any_bad[t] == all_bad[t])) begin
             env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 2, pm2);
             seconds_checked++;
+            if (env.verbose)
+              $display("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2, all_bad[t]);
             if (pm2[0] != all_bad[t])
               defer($sformatf("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2,
                               all_bad[t]));
@@ -2719,6 +2721,69 @@ package fzo_tb_test_pkg;
       if (seconds_checked < 4 || total_ne == 0 || total_fe == 0 || total_pj == 0 ||
           total_nds == 0 || (sdh && total_fds == 0) || ais_p_words == 0)
         defer("the plan did not give counts and defect seconds in every counter");
+      end_deferred();
+    endtask
+  endclass
+
+  // SDH dDEG and SD of every tributary of STS-1 0 from the one-second counts
+  // of the same plan, with DEGTHR 1 and DEGM 2: a second is bad when its VC
+  // had a BIP-2 error. The model's dDEG is compared once two equal seconds
+  // have fixed it, because the first second runs from reset in the design.
+  class test_lo_deg extends test_lo_pm;
+    localparam int unsigned DCPM_DEG_LP = 'h01A;
+    localparam int unsigned DEGM = 2;
+    int unsigned run_len [int unsigned];
+    bit          run_bad [int unsigned];
+    bit          deg     [int unsigned];
+    bit          known   [int unsigned];
+    int unsigned deg_checked;
+    int unsigned deg_seconds;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name = "lo_deg";
+    endfunction
+
+    task per_frame(int unsigned number);
+      if (number == sec_frame) env.apb.write(U_DCPM, DCPM_DEG_LP, {12'b0, 4'(DEGM), 16'd1});
+      super.per_frame(number);
+    endtask
+
+    task check_second(int unsigned number);
+      super.check_second(number);
+      foreach (tribs[i]) begin
+        int unsigned t = tribs[i];
+        bit          bad;
+        bit   [31:0] value;
+        if (t >= TRIBS_PER_SLOT) continue;
+        bad = done_sec.exists(t) && done_sec[t].ne >= 1;
+        if (run_len.exists(t) && run_bad[t] == bad) run_len[t]++;
+        else begin
+          run_len[t] = 1;
+          run_bad[t] = bad;
+        end
+        if (run_len[t] >= DEGM) begin
+          deg[t]   = bad;
+          known[t] = 1;
+        end
+        if (!known.exists(t)) continue;
+        env.apb.read(U_DCPM, DCPM_TRIB_STATUS + t, value);
+        deg_checked++;
+        deg_seconds += deg[t];
+        if (env.verbose)
+          $display("frame %0d: tributary %0d TRIB_STATUS %08h, model dDEG %0d", number, t, value, deg[t]);
+        if (value[17] != deg[t] || value[15] != deg[t])
+          defer($sformatf("frame %0d, second %0d, tributary %0d: TRIB_STATUS %08h, model dDEG and SD %0d",
+                          number, closed, t, value, deg[t]));
+      end
+    endtask
+
+    task run();
+      super.run();
+      $display("FIGURE top_%s_ddeg_compared %0d", name, deg_checked);
+      $display("FIGURE top_%s_ddeg_set %0d", name, deg_seconds);
+      if (deg_checked == 0 || deg_seconds == 0 || deg_seconds == deg_checked)
+        defer("dDEG was not compared both set and clear");
       end_deferred();
     endtask
   endclass
@@ -3937,6 +4002,10 @@ package fzo_tb_test_pkg;
       end
       "lo_tu3_reprov": begin
         test_lo_tu3_reprov t = new(env);
+        return t;
+      end
+      "lo_deg": begin
+        test_lo_deg t = new(env);
         return t;
       end
       "lo_sink_selfcheck": begin
