@@ -493,6 +493,10 @@ top_lo_pm_sonet              48     56      Two STS-1s (28 VT1.5, mixed groups) 
                                             from frame 40 (seed 11)
 top_lo_pm_sdh                48     56      The same in SDH mode (seed 12)
 top_lo_pm_sonet_2            48     56      The same as top_lo_pm_sonet with seed 13
+top_lo_deg_sdh               48     56      The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
+                                            dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
+                                            every second, against the model's bad seconds, once two equal
+                                            seconds have fixed the model's state
 top_lo_reprov_sonet          48     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
@@ -798,8 +802,8 @@ top_lo_defects_sonet      fail    -         The monitor's status answers with PS
 top_lo_defects_sdh        fail    -         The same. Against the built monitor: pass in 281 s
 ========================  ======  ========  =====================================================
 
-The tributary byte counts and V1 checks have not been shown to fail on
-purpose. The low-order defect tests and the tests of the low-order path
+The tributary byte counts and V1 checks are shown to fail on purpose by
+``top_lo_sink_selfcheck`` (section 7.4). The low-order defect tests and the tests of the low-order path
 monitor's own bench (section 8) fail against the shell. They were also run
 against the monitor built on its own branch, merged into a scratch copy that
 was not committed. Fifteen of the sixteen bench tests and both defect tests
@@ -862,6 +866,42 @@ AIS-P is declared, which the model does not see, so those counts are no
 longer compared. The existing tests that share the changed code
 ``top_lo_defects_*`` and ``top_lo_ptr_*`` were not rerun when this was
 written.
+
+7.4 Tributary seconds, sink faults and TU-3
+-------------------------------------------
+
+The tests of the far-end defect second rule, the drop-sink faults and the
+TUG-3 structures were run with the committed design (seed 1, wall time on a
+machine loaded about four times over). The results are summarized in the
+following table.
+
+==========================  ======  ======  ====================================================
+Test                        Result  Wall    Note
+==========================  ======  ======  ====================================================
+top_lo_pm_sdh               pass    282 s   Tributary 2: its report at frame 31 carries no RDI-V,
+                                            the fifth RDI-V V5 is applied in frame 32 and the
+                                            next report is at frame 35, and the second that
+                                            ends at frame 34 counts FDS, from a scrub record
+top_lo_pm_sonet_2           pass    195 s   The same rule, 70 near-end counts
+top_lo_sink_selfcheck       pass    240 s   52 delayed bytes give 52 wrong bytes on their
+                                            tributary, the misplaced byte 1, the V1 marks 2, 1
+                                            and 1 faults, nothing elsewhere, 0 bytes counted as
+                                            lost or duplicated
+top_lo_tu3_sonet            pass    274 s   330 words compared with no mismatch, the model's
+                                            TU-3 in AIS for 6 and in LOP for 7 polled frames,
+                                            6 TU-3 justifications, 130,265 and 132,014 VC-4
+                                            bytes checked on the drop bus
+top_lo_tu3_sdh              pass    223 s   The same figures
+top_lo_tu3_reprov_sdh       pass    216 s   Change at frame 37, 232 words compared, no mismatch
+top_lo_tu3_defects_sonet    fail    283 s   TRIB_STATUS (91 frames) and TU-3 AIS on the drop bus
+                                            (99 pointer words, 16 all ones) agree with the
+                                            model. NDS is missing in a second of TU-3 LOP
+                                            (known issues, section 3)
+top_lo_tu3_defects_sdh      fail    223 s   The same
+top_env_selfcheck           pass    4 s     Unchanged
+top_es_drop_sonet           pass    175 s   Unchanged
+top_lo_ais_sdh              pass    311 s   Unchanged figures
+==========================  ======  ======  ====================================================
 
 8 Unit benches, proofs and mutants
 ==================================
@@ -962,8 +1002,8 @@ Test                         Case                                               
 ``top_lo_reprov``            A VT group of four VT1.5 changed to three VT2 while member 3   60
                              is in LOP-V (defect, SF and interrupt clear), and an STS in
                              AIS-P (every tributary counts defect seconds)
-``top_lo_tu3``               AU-4 with a TU-3 and two TUG-3s of TUG-2s: the VC-3 in its     40
-                             member slot's path record, TU-3 AIS on the drop bus
+``top_lo_tu3_vc3``           AU-4 with a TU-3 and two TUG-3s of TUG-2s: B3, C2, J1 and G1   40
+                             of the VC-3 in its member slot's path record
 ``top_lo_ber``               Full line of VT1.5 with equal pointers at a BER of 1e-3:       16
                              every tributary's defects and counts against the model
 ===========================  =============================================================  ======
