@@ -287,8 +287,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the first multiframes of AIS-V at the source, and the count and status
        tests use LOP-V from invalid pointers instead.
    * - Top level
-     - J2 is not returned to an earlier trace, and the tributary SF and SD,
-       dDEG and dEXC are not tested at the top level. The tributary interrupt
+     - J2 is not returned to an earlier trace. Tributary SF, and the SONET
+       dEXC and dDEG of a tributary, are not tested at the top level. SDH
+       dDEG and SD are (``top_lo_deg_sdh``), with DEGTHR 1 and DEGM 2 only. The tributary interrupt
        walk is (``top_lo_irq_sdh``). A near-end defect second is compared only
        in seconds in which every record agreed, and a far-end defect second
        only where the records and the stored state agree (verification plan,

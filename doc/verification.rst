@@ -893,6 +893,9 @@ top_lo_tu3_sonet            pass    274 s   330 words compared with no mismatch,
                                             bytes checked on the drop bus
 top_lo_tu3_sdh              pass    223 s   The same figures
 top_lo_tu3_reprov_sdh       pass    216 s   Change at frame 37, 232 words compared, no mismatch
+top_lo_tu3_reprov_sonet     pass    673 s   The same figures
+top_lo_deg_sdh              pass    435 s   122 dDEG and SD words compared after 6 seconds, 10
+                                            of them with dDEG set
 top_lo_tu3_defects_sonet    fail    283 s   TRIB_STATUS (91 frames) and TU-3 AIS on the drop bus
                                             (99 pointer words, 16 all ones) agree with the
                                             model. NDS is missing in a second of TU-3 LOP
@@ -901,6 +904,9 @@ top_lo_tu3_defects_sdh      fail    223 s   The same
 top_env_selfcheck           pass    4 s     Unchanged
 top_es_drop_sonet           pass    175 s   Unchanged
 top_lo_ais_sdh              pass    311 s   Unchanged figures
+top_lo_ptr_sonet            pass    531 s   Unchanged, 1,241 words compared
+top_lo_fullline_48          pass    397 s   1,344 tributaries, 703,316 tributary bytes, 0 lost,
+                                            duplicated or wrong, 10,752 V1 marks checked
 ==========================  ======  ======  ====================================================
 
 8 Unit benches, proofs and mutants

@@ -2631,7 +2631,7 @@ package fzo_tb_test_pkg;
       if (closed > 1) check_second(number);
     endtask
 
-    task check_second(int unsigned number);
+    virtual task check_second(int unsigned number);
       bit [31:0] pm0;
       bit [31:0] pm1;
       bit [31:0] pm2;
@@ -2749,7 +2749,7 @@ package fzo_tb_test_pkg;
       super.per_frame(number);
     endtask
 
-    task check_second(int unsigned number);
+    virtual task check_second(int unsigned number);
       super.check_second(number);
       foreach (tribs[i]) begin
         int unsigned t = tribs[i];
