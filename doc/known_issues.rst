@@ -265,9 +265,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        VT tributaries through the whole transmit chain and interpret them at
        the far end.
    * - Top level
-     - The line source builds VT1.5, VT2 and VT6 (TU-11, TU-12 and TU-2 of an
-       AU-3) only. A TU-3, and TUG-2s in a TUG-3 of an AU-4, have no top-level
-       test, so TU-3 AIS on the drop bus is not checked there.
+     - The VC-3 of a TU-3 is built with its path overhead, but the top-level
+       model does not monitor it, so its B3, C2, J1 and G1 in the path
+       monitor's record of the member slot are not compared at the top level.
+       In an AU-4 the drop-bus sink checks V1 marks only for their position
+       on a TUG-2 V byte in row 0, not for the multiframe phase, and it
+       follows no TUG-2 tributary by its own pointer. Their bytes are checked
+       as VC-4 bytes, all ones accepted.
    * - Top level
      - The model's AIS-V action of a tributary is taken from the pointer
        defects, server fail and INIT of its records. The tests that check it
@@ -280,10 +284,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the first multiframes of AIS-V at the source, and the count and status
        tests use LOP-V from invalid pointers instead.
    * - Top level
-     - J2 is not returned to an earlier trace, and the tributary SF and SD,
-       dDEG and dEXC are not tested at the top level. The tributary interrupt
-       walk is (``top_lo_irq_sdh``). Defect seconds are compared only in seconds in which every
-       record agreed, because scrub records carry the state at times the model
+     - J2 is not returned to an earlier trace. Tributary SF, and the SONET
+       dEXC and dDEG of a tributary, are not tested at the top level. SDH
+       dDEG and SD are (``top_lo_deg_sdh``), with DEGTHR 1 and DEGM 2 only. The tributary interrupt
+       walk is (``top_lo_irq_sdh``). A near-end defect second is compared only
+       in seconds in which every record agreed, and a far-end defect second
+       only where the records and the stored state agree (verification plan,
+       section 1.7), because scrub records carry the state at times the model
        does not know.
    * - Top level
      - In SDH, a NIM tributary of an STS-1 that goes to AIS-P counted one
@@ -293,8 +300,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
        tests no longer compare the counts of such seconds. Whether a record
        should carry it that late is not settled.
    * - Top level
-     - The tributary byte counts and V1 mark checks of the drop-bus sink have
-       not been shown to fail on purpose.
+     - The drop-bus sink places a tributary's V5 by the drop pointer, so its
+       lost and duplicated counts stay at zero and a tributary byte lost or
+       repeated shows only as wrong bytes (``top_lo_sink_selfcheck``). The
+       no-loss checks of the tributaries therefore rest on the byte compare,
+       which cannot tell a lost byte from a corrupted one.
    * - Top level, transmit
      - The add source carries TUG-3s only under a fixed AU-4 pointer, and
        the TU-3 tests run in SDH mode only. The TU-3 AIS and unequipped
@@ -404,17 +414,18 @@ and result seen.
        the force, fewer than the 5 V5 bytes (20 frames) that the receiver's
        label filter needs. Whether the correlator should still answer RFI
        is not isolated
-   * - ``top_lo_pm_sonet``, ``top_lo_pm_sdh``, ``top_lo_pm_sonet_2``
-     - 48-slot build, 28 VT1.5 on the VT-structured STS-1s, RDI-V on
-       tributary 2 from the start, BIP-2 and REI-V errors on every
-       tributary from frame 20, one-second period of 4 frames
-     - TRIB_PM2 of tributary 2 as the model predicts from the monitor's
-       records (FDS when every record of the second carried RDI-V)
-     - FDS 1 where the model expects 0 (second 2 at frame 34 in SDH,
-       second 7 at frame 54 in SONET). ``top_lo_pm_sdh`` passed against
-       the design before the correlator's tributary defect table and the
-       monitor's fixes were merged. Whether the design or the model is
-       wrong is not isolated
+   * - ``top_lo_tu3_defects_sdh``, ``top_lo_tu3_defects_sonet``
+     - 48-slot build, AU-4 (STS-3c) with a TU-3 in TUG-3 2 (tributary 896)
+       sent with invalid pointers (0000h) from frame 44 to 55, one-second
+       period of 4 frames
+     - The TU-3 is in LOP in the model from frame 51 to 57, so TRIB_PM2 of
+       the second that ends at frame 56 has NDS set (correlator
+       specification, section 8.1: AIS, LOP and SRV of a tributary)
+     - TRIB_PM2 reads 0000_0000 for that second, while TRIB_STATUS shows LOP
+       in every frame compared from frame 53 and TRIB_CHANGE reads
+       0000_5003. TU-3 AIS and LOP in TRIB_STATUS and TU-3 AIS on the drop
+       bus agree with the model. The TU-3 AIS of the test lasts six frames,
+       too short to fill a second, so NDS under TU-3 AIS is not compared
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
