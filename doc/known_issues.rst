@@ -235,12 +235,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        sent partly old and partly new under the CRC-7 of the old trace, so
        the far end can count one CRC error. The message after it is correct.
    * - TX path overhead
-     - The AIS state of a TU-3 is read from its H3 byte as sent, because the
-       low-order stage marks no TU-3 AIS. A TU-3 in AIS whose source
-       decrements in that frame is taken as live, so its VC-3 POH is written
-       over the all-ones bytes for one frame, although its pointer is all
-       ones. A live TU-3 whose source sends 0xFF in an H3 that carries no data
-       gets no POH for that frame.
+     - The AIS state of a TU-3 is taken from the ``lo_ais`` mark of the
+       low-order stage. The unit bench drives the mark itself and no
+       top-level test sends a TU-3, so the two stages are not run together
+       on a TU-3 in AIS.
    * - TX path overhead
      - Clears of the low-order interpreter instance do not reach the stage,
        so the J1 position and RDI hold of a TU-3 record survive a change of

@@ -929,7 +929,7 @@ below ``STS_NUM`` is the VC-3 or STS-1 SPE of slot ``p``, and record
 ``p`` is held in lane ``p mod 4`` as entry ``p div 4``, so each lane holds
 ``STS_NUM / 3`` entries and the overhead bytes of every path arrive in the
 lane of its record. The per-path state is small (J1 position, message CRC-7,
-RDI hold, TU-3 AIS) and changes once a frame, so it is kept in flops next to the
+RDI hold) and changes once a frame, so it is kept in flops next to the
 configuration, and no lane memory, scrub or bank rule is needed.
 
 The rules follow the "Path" rows (VC-3/4/4-Xc, STS SPE) of the SDH/SONET
@@ -991,11 +991,10 @@ Mark                   Use
                        set carries a VC byte (decrement) and is treated as one
 ``tx.ho_ais``          Send AIS-P on this byte
 ``tx.ho_uneq``         Send unequipped on this byte
+``tx.lo_ais``          On a TU-3 byte, the low-order stage sends the TU-3 as AIS
 ``lopoh``              POH byte of the VC-3 in a TU-3, of the row in ``poh_row``
 ``vt_spe``             On a TU-3 byte, the byte belongs to the VC-3 and is added to its
                        B3 sum
-``vbyte``              With ``vbyte_idx`` 2 on a TU-3 byte, the TU-3 H3
-``lo_dec``             On the TU-3 H3, the H3 carries a data byte
 ``lo_srv_fail``        On a TU-3 byte, the TU-3 source has failed
 =====================  =================================================================
 
@@ -1006,8 +1005,9 @@ STS_NUM/3)`` for slot ``s``.
 
 A ``hopoh`` byte is processed only when ``path`` is below ``STS_NUM * 4 / 3``
 and ``path mod 4`` equals the lane of the byte. A ``lopoh`` byte is processed
-only on a TU-3 byte whose ``path mod 4`` equals the lane and whose TU-3 is not
-in AIS (section 9.8). Other POH bytes are handled as payload bytes.
+only on a TU-3 byte whose ``path mod 4`` equals the lane and that carries
+neither ``tx.lo_ais`` nor ``lo_srv_fail`` (section 9.8). Other POH bytes are
+handled as payload bytes.
 
 9.4 Byte substitution
 ---------------------
@@ -1144,26 +1144,15 @@ record and the rules of sections 9.4 to 9.7. Its ``lopoh`` bytes of rows 0 to
 3 carry J1, B3, C2 and G1, and the G1 byte requests the correlator's path
 record ``p``. Its other POH bytes pass from the stream.
 
-The low-order stage sends a TU-3 in AIS (forced, after a structure change or
-with a failed source) as all ones from its H3 to the H2 of the next frame,
-and it sends no FORCE_UNEQ on a TU-3. The stage therefore reads the TU-3
-state from the stream. It keeps one AIS bit per record, set to 1 at reset.
-At each TU-3 H3 byte the bit is loaded as listed in the following table,
-and it holds until the next H3.
-
-===================================================  ============
-H3 byte in stage 1                                   AIS bit
-===================================================  ============
-``lo_srv_fail`` set                                  1
-Data 0xFF and ``lo_dec`` clear                       1
-Any other                                            0
-===================================================  ============
-
-A ``lopoh`` byte is not processed when the AIS bit of its record is set or
-its own ``lo_srv_fail`` is set, so it leaves as the low-order stage sent it
-and makes no request. The H3 byte itself uses the bit it loads. An AU-4 sent
-as AIS-P or unequipped follows rules 2 to 4 in every byte, its TU-3s
-included, and a TU-3 is never unequipped on its own.
+The low-order stage sets ``tx.lo_ais`` on every byte of a TU-3 that it sends
+as AIS (forced, after a structure change or with a failed source), and it
+sends no FORCE_UNEQ on a TU-3. A ``lopoh`` byte with ``tx.lo_ais`` or
+``lo_srv_fail`` set is not processed, so it leaves as the low-order stage sent
+it and makes no request. The data of the TU-3 H3 plays no part, so a TU-3 in
+AIS whose source decrements keeps its all-ones bytes, and a live TU-3 whose
+H3 is 0xFF gets its POH. An AU-4 sent as AIS-P or unequipped follows rules 2
+to 4 in every byte, its TU-3s included, and a TU-3 is never unequipped on its
+own.
 
 The B3 of the VC-3 covers its ``vt_spe`` bytes as sent (section 9.5), so the
 first B3 after a TU-3 AIS covers the all-ones bytes that were sent. A clear
@@ -1180,7 +1169,7 @@ pending. The next J1 byte of a pending record starts from position 0, and the
 next G1 byte from a held code and count of 0. A clear on the
 input in cycle ``t`` applies to J1 and G1 bytes in stage 1 from cycle
 ``t + 1`` on. Other clear kinds are ignored. The configuration, the trace
-memory with its message CRC-7, the TU-3 AIS bits and the B3 sums are kept.
+memory with its message CRC-7 and the B3 sums are kept.
 
 9.10 Latency and resources
 --------------------------
@@ -1195,7 +1184,7 @@ Stream word, input to output           5 cycles
 Trace memory read of a J1 byte         In stage 1, one per lane and cycle
 Back-reporting request                 On the port in stage 2, answer used in stage 4
 Trace memory                           4 ``fzo_ram_sp``, 1,024 x 32 bits each (256 x 32)
-Configuration and records in flops     256 x 11 and 256 x 22 bits (64 x 11, 64 x 22)
+Configuration and records in flops     256 x 11 and 256 x 21 bits (64 x 11, 64 x 21)
 B3 sums and results in flops           4 x 64 x 16 bits (4 x 16 x 16)
 Trace memory sweep after reset         ``STS_NUM * 16 / 3`` cycles (``init_busy_o``)
 Host window acknowledge                at most ``2 * STS_NUM / 3 + 2`` cycles after the
@@ -1277,9 +1266,11 @@ The unit testbench (``dv/unit/tx_hpoh``) drives the stream word from its own
 frame source, which marks SPE, J1 and POH rows from a pointer per path with
 increments and decrements, AIS-P and unequipped frames, and random data in
 every byte. In the TU-3 tests it also marks the TU-3s of chosen AU-4s as the
-low-order interpreter would, with their own pointers and justifications, and
-sends some TU-3 pointer frames as all ones with or without ``lo_srv_fail``. A
-model written from this section predicts every output word. It keeps B3 per
+low-order interpreter would, with their own pointers and justifications. It
+sends some TU-3 pointer frames as all ones with ``tx.lo_ais``, with or without
+``lo_srv_fail``, marks others with ``lo_srv_fail`` alone, and sends a quarter
+of the live TU-3 H3 bytes as 0xFF. A model written from this section predicts
+every output word. It keeps B3 per
 path over the predicted bytes in stream order, computes the CRC-7 of the
 trace held at each byte 0 bit by bit, and checks each completed message as a
 receiver would. A message may fail that check only after a trace word or
@@ -1320,6 +1311,8 @@ Test                        Content
 ``tx_hpoh_tu3``             Four AU-4s of three TU-3s each, TU-3 justifications, TU-3 AIS,
                             failed TU-3 sources, AU-4 AIS-P and unequipped
 ``tx_hpoh_tu3_192``         The same in the default build, three AU-4s
+``tx_hpoh_tu3_ais``         Half of the TU-3 pointer frames in AIS and half justifying, at
+                            least 50 POH bytes of an AIS TU-3 in a decrement frame
 ``tx_hpoh_reset_mid``       Core reset in mid frame, window access in the first cycle after it
 ``tx_hpoh_host_changes``    Trace word, format, C2, ERDI and termination changes of a path
                             under traffic, each written right after the path's J1

@@ -157,7 +157,6 @@ module fzo_tx_hpoh
         .init_busy_i  (init_busy),
         .clr_entry_i  (clr_entry[l]),
         .valid_q1_i   (word_q1.valid),
-        .data_q1_i    (word_q1.data[DATA_W-1-8*l-:BYTE_W]),
         .mark_q1_i    (word_q1.mark[l]),
         .tx_q1_i      (word_q1.tx[l]),
         .cfg_i        (cfg[l]),

@@ -22,7 +22,6 @@ module fzo_tx_hpoh_lane
 
     // stage 1 byte, only the overhead marks are read
     input logic           valid_q1_i,
-    input fzo_byte_t      data_q1_i,
     // verilator lint_off UNUSEDSIGNAL
     input fzo_lane_mark_t mark_q1_i,
     input fzo_tx_mark_t   tx_q1_i,
@@ -62,8 +61,6 @@ module fzo_tx_hpoh_lane
   logic                           toh_q1;
   logic                           proc_q1;
   logic                           tu3_q1;
-  logic                           tu3_h3_q1;
-  logic                           tu3_ais_q1;
   logic                           lo_proc_q1;
   logic         [    ENTRY_W-1:0] entry_q1;
   hpoh_cfg_t                      cfg_q1;
@@ -96,35 +93,9 @@ module fzo_tx_hpoh_lane
   // VC-3 of a TU-3
   // ===========================================================================
 
-  logic [ENTRY_NUM-1:0] tu3_ais_q;
-
-  // The low-order stage sends an AIS TU-3 as all ones from its H3 on, and it
-  // carries no mark for it. The H3 byte as sent decides the TU-3's pointer
-  // frame, except that an H3 carrying data in a decrement frame is taken as
-  // live whatever its value.
-  assign tu3_q1    = mark_q1_i.conc == CONC_3C && 32'(mark_q1_i.path) < STS_NUM;
-  assign tu3_h3_q1 = valid_q1_i && tu3_q1 && mark_q1_i.vbyte && mark_q1_i.vbyte_idx == 2'd2;
-
-  always_comb begin
-    tu3_ais_q1 = tu3_ais_q[entry_q1];
-    if (tu3_h3_q1) begin
-      tu3_ais_q1 = data_q1_i == BYTE_AIS && !mark_q1_i.lo_dec;
-    end
-    if (mark_q1_i.lo_srv_fail) begin
-      tu3_ais_q1 = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tu3_ais_q <= '1;
-    end else if (tu3_h3_q1) begin
-      tu3_ais_q[entry_q1] <= tu3_ais_q1;
-    end
-  end
-
-  assign lo_proc_q1 = valid_q1_i && mark_q1_i.lopoh && tu3_q1 && !tu3_ais_q1 && !toh_q1
-                    && 32'(mark_q1_i.path[1:0]) == LANE;
+  assign tu3_q1 = mark_q1_i.conc == CONC_3C && 32'(mark_q1_i.path) < STS_NUM;
+  assign lo_proc_q1 = valid_q1_i && mark_q1_i.lopoh && tu3_q1 && !tx_q1_i.lo_ais &&
+      !mark_q1_i.lo_srv_fail && !toh_q1 && 32'(mark_q1_i.path[1:0]) == LANE;
 
   // A pending clear replaces the record as it is read
   always_comb begin

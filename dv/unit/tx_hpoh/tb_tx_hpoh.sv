@@ -98,6 +98,7 @@ module tb_tx_hpoh #(
   int tu3_groups;  // AU-4s of the mix structure whose three TUG-3s carry TU-3s
   int lo_move_rate;  // per mille of TU-3 pointer frames with a justification
   int lo_alarm_rate;  // per mille of TU-3 pointer frames sent as TU-3 AIS
+  int ais_dec_min;  // least TU-3 POH bytes under AIS in a decrement frame
 
   // ===========================================================================
   // Line structure and source programs
@@ -117,7 +118,7 @@ module tb_tx_hpoh #(
   int lo_off[PATH_NUM];
   bit lo_inc_now[PATH_NUM];
   bit lo_dec_now[PATH_NUM];
-  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 source fail
+  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 AIS on a failed source, 3 failed source only
 
   // correlator schedule, per frame and path
   int sched_rei[][PATH_NUM];
@@ -145,7 +146,6 @@ module tb_tx_hpoh #(
   int hold_code[PATH_NUM];
   int hold_count[PATH_NUM];
   int pend_m[PATH_NUM];
-  bit tu3_ais_m[PATH_NUM];
   int rdi_m[PATH_NUM];
   int erdi_m[PATH_NUM];
 
@@ -167,6 +167,7 @@ module tb_tx_hpoh #(
   int b3_count;
   int alarm_bytes;
   int tu3_poh;
+  int tu3_ais_dec;
 
   fzo_tx_word_t exp_q[$];
 
@@ -263,15 +264,10 @@ module tb_tx_hpoh #(
     int           p = int'(m.path);
     bit           proc = m.hopoh && p < PATH_NUM && p % 4 == lane;
     bit           tu3 = m.conc == CONC_3C && p < STS_NUM;
-    bit           tu3_ais = 1'b0;
     bit           lo_proc;
     byte unsigned y = x;
-    // TU-3 AIS is read from the H3 byte as it arrives
-    if (tu3) begin
-      if (m.vbyte && m.vbyte_idx == 2) tu3_ais_m[p] = (x == 8'hFF && !m.lo_dec) || m.lo_srv_fail;
-      tu3_ais = tu3_ais_m[p] || m.lo_srv_fail;
-    end
-    lo_proc = m.lopoh && tu3 && !tu3_ais && !toh && p % 4 == lane;
+    // a TU-3 byte sent as AIS or from a failed source keeps its value
+    lo_proc = m.lopoh && tu3 && !t.lo_ais && !m.lo_srv_fail && !toh && p % 4 == lane;
     if (toh) begin
       y = x;
     end else if (t.ho_ais) begin
@@ -464,7 +460,7 @@ module tb_tx_hpoh #(
         lo_off[p]     = (lo_off[p] + 764) % 765;
       end
     end
-    lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 2) : 0;
+    lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 3) : 0;
   endfunction
 
   // Low-order marks of the VC-4 byte i of a TU-3 slot, as the low-order
@@ -501,7 +497,7 @@ module tb_tx_hpoh #(
         m.lo_start = k == 0;
       end
     end
-    m.lo_srv_fail = lo_alarm[s] == 2;
+    m.lo_srv_fail = lo_alarm[s] >= 2;
   endfunction
 
   function automatic fzo_lane_mark_t make_mark(int s, int row, int col);
@@ -568,14 +564,15 @@ module tb_tx_hpoh #(
       w.mark[l]       = make_mark(s, row_in, col_in);
       w.tx[l].ho_ais  = alarm[p] == 1;
       w.tx[l].ho_uneq = alarm[p] == 2;
-      // TU-3 AIS and a failed source are all ones from H3 on, and a live H3
-      // is 0 unless it carries data
+      // TU-3 AIS is all ones from H3 on and carries the lo_ais mark. A live
+      // H3 is often all ones too, as stuff or as data.
       if (slot_tu3[s] && int'(w.mark[l].path) == s) begin
-        if (lo_alarm[s] != 0) begin
+        if (lo_alarm[s] == 1 || lo_alarm[s] == 2) begin
           w.data[31-8*l-:8] = 8'hFF;
+          w.tx[l].lo_ais    = 1'b1;
+          if (w.mark[l].lopoh && lo_dec_now[s]) tu3_ais_dec++;
         end else if (w.mark[l].vbyte && w.mark[l].vbyte_idx == 2) begin
-          if (!w.mark[l].lo_dec) w.data[31-8*l-:8] = 8'h00;
-          else if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
+          if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
         end
       end
     end
@@ -823,6 +820,7 @@ module tb_tx_hpoh #(
     b3_count       = 0;
     alarm_bytes    = 0;
     tu3_poh        = 0;
+    tu3_ais_dec    = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
       cfg_term[p]    = 1'b0;
       cfg_j1_64[p]   = 1'b0;
@@ -831,7 +829,6 @@ module tb_tx_hpoh #(
       bip_cur[p]     = 0;
       bip_prev[p]    = 0;
       pend_m[p]      = 0;
-      tu3_ais_m[p]   = 1'b1;
       rdi_m[p]       = 0;
       erdi_m[p]      = 0;
       pend_live[p]   = 0;
@@ -943,6 +940,8 @@ module tb_tx_hpoh #(
     end
     if (out_words == 0) fail("no output");
     if (tu3_groups > 0 && tu3_poh == 0) fail("no TU-3 path overhead generated");
+    if (tu3_ais_dec < ais_dec_min)
+      fail($sformatf("%0d TU-3 POH bytes under AIS in a decrement frame", tu3_ais_dec));
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");
@@ -951,8 +950,9 @@ module tb_tx_hpoh #(
     end
 
     $display(
-        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d",
-        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh);
+        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d tu3 ais dec %0d",
+        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh,
+        tu3_ais_dec);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;
@@ -981,6 +981,7 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("tu3=%d", tu3_groups)) tu3_groups = 0;
     if (!$value$plusargs("lo_move_rate=%d", lo_move_rate)) lo_move_rate = 0;
     if (!$value$plusargs("lo_alarm_rate=%d", lo_alarm_rate)) lo_alarm_rate = 0;
+    if (!$value$plusargs("ais_dec_min=%d", ais_dec_min)) ais_dec_min = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
 
