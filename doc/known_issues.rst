@@ -240,10 +240,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        top-level test sends a TU-3, so the two stages are not run together
        on a TU-3 in AIS.
    * - TX path overhead
-     - Clears of the low-order interpreter instance do not reach the stage,
-       so the J1 position and RDI hold of a TU-3 record survive a change of
-       the TUG-3 between TU-3 and TUG-2s.
-   * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
    * - TX low-order

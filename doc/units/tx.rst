@@ -176,7 +176,8 @@ high-order instance has ``los`` and ``lof`` tied low, and its channel clears
 drive ``fzo_tx_hptr`` and ``fzo_tx_hpoh``. Its concatenation provisioning
 (``CONC``) and vote mode are its own registers in sub-window 1, and the
 slot modes of the low-order instance are its own registers in sub-window 2.
-Both follow ``cfg_glob_i.sdh``.
+The channel clears of the low-order instance drive ``fzo_tx_lpg`` and
+``fzo_tx_hpoh``. Both instances follow ``cfg_glob_i.sdh``.
 
 3.2 Host window
 ---------------
@@ -957,7 +958,8 @@ Port                      Dir   Type                          Description
 ``rst_n``                 in    logic                         Active-low asynchronous core reset
 ``cfg_glob_i``            in    ``fzo_cfg_glob_t``            Only ``sdh`` is used (RDI minimum)
 ``tick_i``                in    ``fzo_tick_t``                Not used
-``hpi_clr_i``             in    ``fzo_clr_t``                 Channel clears of the transmit interpreter
+``hpi_clr_i``             in    ``fzo_clr_t``                 Channel clears of the high-order interpreter instance
+``lpi_clr_i``             in    ``fzo_clr_t``                 Channel clears of the low-order interpreter instance
 ``hptr_hpoh_word_i``      in    ``fzo_tx_word_t``             Stream from the pointer generator
 ``hpoh_toh_word_o``       out   ``fzo_tx_word_t``             Stream to the transport overhead stage
 ``tx_dcpm_path_req_o``    out   ``fzo_back_req_t [4]``        Back-reporting lookup, one per lane
@@ -1157,17 +1159,20 @@ own.
 The B3 of the VC-3 covers its ``vt_spe`` bytes as sent (section 9.5), so the
 first B3 after a TU-3 AIS covers the all-ones bytes that were sent. A clear
 of kind ``CLR_STS3`` resets the J1 position and RDI hold of the TU-3 records
-of the group with the others (section 9.9). Clears of the low-order
-interpreter instance do not reach the stage.
+of the group with the others, and a clear of kind ``CLR_TUG3`` resets the
+record of its slot alone (section 9.9).
 
 9.9 Channel clears
 ------------------
 
 A clear of kind ``CLR_STS3`` for group ``g`` on ``hpi_clr_i`` marks the
 records ``g``, ``g + STS_NUM/3``, ``g + 2*STS_NUM/3`` and ``STS_NUM + g`` as
-pending. The next J1 byte of a pending record starts from position 0, and the
-next G1 byte from a held code and count of 0. A clear on the
-input in cycle ``t`` applies to J1 and G1 bytes in stage 1 from cycle
+pending. A clear of kind ``CLR_TUG3`` for slot ``s`` below ``STS_NUM`` on
+``lpi_clr_i`` marks record ``s`` as pending, which is how a change of the
+TUG-3 between TU-3 and TUG-2s restarts the VC-3 record. Both inputs can
+clear in the same cycle. The next J1 byte of a pending record starts from
+position 0, and the next G1 byte from a held code and count of 0. A clear on
+either input in cycle ``t`` applies to J1 and G1 bytes in stage 1 from cycle
 ``t + 1`` on. Other clear kinds are ignored. The configuration, the trace
 memory with its message CRC-7 and the B3 sums are kept.
 
@@ -1313,6 +1318,8 @@ Test                        Content
 ``tx_hpoh_tu3_192``         The same in the default build, three AU-4s
 ``tx_hpoh_tu3_ais``         Half of the TU-3 pointer frames in AIS and half justifying, at
                             least 50 POH bytes of an AIS TU-3 in a decrement frame
+``tx_hpoh_tu3_clear``       Random CLR_TUG3 and CLR_VTG clears of the low-order instance,
+                            some past the last slot, with CLR_STS3 clears, under traffic
 ``tx_hpoh_reset_mid``       Core reset in mid frame, window access in the first cycle after it
 ``tx_hpoh_host_changes``    Trace word, format, C2, ERDI and termination changes of a path
                             under traffic, each written right after the path's J1

@@ -192,6 +192,7 @@ module fzo_tx
   logic         lpg_init_busy;
   logic         lpg_irq;
   logic         lo_mode_write;
+  fzo_clr_t     lpi_clr;
 
   // Copy of the SLOT modes written to the low-order instance
   assign lo_mode_write = LO_EN && sub_req[SUB_LPI].req && sub_req[SUB_LPI].write &&
@@ -214,7 +215,6 @@ module fzo_tx
   if (LO_EN) begin : g_lpi
     fzo_rx_word_t h4_rx_word;
     fzo_rx_word_t lpi_rx_word;
-    fzo_clr_t     lpi_clr;
     tx_marks_t    lpi_tx_q    [LPI_LAT];
 
     assign h4_rx_word = '{
@@ -276,6 +276,7 @@ module fzo_tx
     );
   end else begin : g_no_lpi
     assign lpi_hptr_word      = h4_lpi_word;
+    assign lpi_clr            = '0;
     assign lpi_init_busy      = 1'b0;
     assign lpi_irq            = 1'b0;
     assign lpg_init_busy      = 1'b0;
@@ -354,6 +355,7 @@ module fzo_tx
       .cfg_glob_i        (cfg_glob_i),
       .tick_i            (tick_i),
       .hpi_clr_i         (hpi_clr),
+      .lpi_clr_i         (lpi_clr),
       .hptr_hpoh_word_i  (hptr_hpoh_word),
       .hpoh_toh_word_o   (hpoh_toh_word),
       .tx_dcpm_path_req_o(tx_dcpm_path_req_o),

@@ -16,6 +16,7 @@ module fzo_tx_hpoh
     input fzo_cfg_glob_t cfg_glob_i,
     input fzo_tick_t     tick_i,
     input fzo_clr_t      hpi_clr_i,
+    input fzo_clr_t      lpi_clr_i,
     // verilator lint_on UNUSEDSIGNAL
 
     input  fzo_tx_word_t hptr_hpoh_word_i,
@@ -85,11 +86,16 @@ module fzo_tx_hpoh
   logic [LANE_NUM-1:0][ENTRY_NUM-1:0] clr_entry;
   logic [  LANE_W-1:0]                clr_lane;
   logic [ ENTRY_W-1:0]                clr_base;
+  logic [  LANE_W-1:0]                tug3_lane;
+  logic [ ENTRY_W-1:0]                tug3_entry;
 
-  assign clr_lane = hpi_clr_i.slot[LANE_W-1:0];
-  assign clr_base = ENTRY_W'(hpi_clr_i.slot >> LANE_W);
+  assign clr_lane   = hpi_clr_i.slot[LANE_W-1:0];
+  assign clr_base   = ENTRY_W'(hpi_clr_i.slot >> LANE_W);
+  assign tug3_lane  = lpi_clr_i.slot[LANE_W-1:0];
+  assign tug3_entry = ENTRY_W'(lpi_clr_i.slot >> LANE_W);
 
   // CLR_STS3 g: the member slots' own records and the group record
+  // CLR_TUG3 s: the record of the VC-3 in the TU-3 of slot s
   always_comb begin
     clr_entry = '0;
     if (hpi_clr_i.valid && hpi_clr_i.kind == CLR_STS3 && 32'(hpi_clr_i.slot) < STS3_NUM) begin
@@ -97,6 +103,9 @@ module fzo_tx_hpoh
       clr_entry[clr_lane][clr_base+ENTRY_W'(MEMBER_STEP)]   = 1'b1;
       clr_entry[clr_lane][clr_base+ENTRY_W'(2*MEMBER_STEP)] = 1'b1;
       clr_entry[clr_lane][clr_base+ENTRY_W'(GROUP_BASE)]    = 1'b1;
+    end
+    if (lpi_clr_i.valid && lpi_clr_i.kind == CLR_TUG3 && 32'(lpi_clr_i.slot) < STS_NUM) begin
+      clr_entry[tug3_lane][tug3_entry] = 1'b1;
     end
   end
 

@@ -28,6 +28,7 @@ module tb_tx_hpoh #(
   fzo_cfg_glob_t                cfg_glob;
   fzo_tick_t                    tick;
   fzo_clr_t                     hpi_clr;
+  fzo_clr_t                     lpi_clr;
   fzo_tx_word_t                 word_in;
   fzo_tx_word_t                 word_out;
   fzo_back_req_t [LANE_NUM-1:0] req;
@@ -47,6 +48,7 @@ module tb_tx_hpoh #(
       .cfg_glob_i        (cfg_glob),
       .tick_i            (tick),
       .hpi_clr_i         (hpi_clr),
+      .lpi_clr_i         (lpi_clr),
       .hptr_hpoh_word_i  (word_in),
       .hpoh_toh_word_o   (word_out),
       .tx_dcpm_path_req_o(req),
@@ -92,6 +94,7 @@ module tb_tx_hpoh #(
   int rdi_mode;  // 0 none, 1 random runs, 2 one frame at rdi_frame
   int rdi_frame;
   int clr_rate;  // per mille of frames with a channel clear
+  int lo_clr_rate;  // per mille of frames with a low-order interpreter clear
   int reset_frame;  // frame with a core reset in mid traffic, -1 none
   int rewrite_rate;  // per mille of J1 bytes followed by a host change of the path
   int equal_ptr;  // every path at this pointer, none moving, 0 for random
@@ -612,6 +615,7 @@ module tb_tx_hpoh #(
       req_d1  <= '0;
       word_in <= '0;
       hpi_clr <= '0;
+      lpi_clr <= '0;
     end else begin
       // output against the model
       if (word_out.valid) begin
@@ -697,6 +701,20 @@ module tb_tx_hpoh #(
             end
           end
           hpi_clr <= c;
+
+          // low-order clears, mostly on TU-3 slots, some past the last slot
+          c = '0;
+          if (lo_clr_rate > 0 && $urandom_range(0, WORDS_PER_FRAME * 1000 / lo_clr_rate) == 0) begin
+            int s = $urandom_range(0, STS_NUM + 3);
+            for (int k = 0; k < 4 && s < STS_NUM && !slot_tu3[s]; k++)
+            s = $urandom_range(0, STS_NUM - 1);
+            c.valid = 1'b1;
+            c.kind  = $urandom_range(0, 3) == 0 ? CLR_VTG : CLR_TUG3;
+            c.slot  = fzo_slot_t'(s);
+            c.group = 3'($urandom_range(0, 6));
+            if (c.kind == CLR_TUG3 && s < STS_NUM) model_clear(s);
+          end
+          lpi_clr <= c;
           make_word(w, e);
           exp_q.push_back(e);
           word_in <= w;
@@ -706,6 +724,7 @@ module tb_tx_hpoh #(
       end else begin
         word_in <= '0;
         hpi_clr <= '0;
+        lpi_clr <= '0;
       end
     end
   end
@@ -975,6 +994,7 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("rdi_mode=%d", rdi_mode)) rdi_mode = 0;
     if (!$value$plusargs("rdi_frame=%d", rdi_frame)) rdi_frame = 3;
     if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
+    if (!$value$plusargs("lo_clr_rate=%d", lo_clr_rate)) lo_clr_rate = 0;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("rewrite_rate=%d", rewrite_rate)) rewrite_rate = 0;
     if (!$value$plusargs("equal_ptr=%d", equal_ptr)) equal_ptr = 0;
@@ -988,6 +1008,7 @@ module tb_tx_hpoh #(
     cfg_glob  = '{sdh: sdh, sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
     tick      = '0;
     hpi_clr   = '0;
+    lpi_clr   = '0;
     word_in   = '0;
     rsp       = '0;
     win_req   = '0;
