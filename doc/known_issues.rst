@@ -326,16 +326,24 @@ and result seen.
        justifying once in four frames, counts read at add frame 3 and
        checked at add frame 6
      - Every receive pointer record in NORM at the check, no B3 count
-     - Slot 0 reads 0x0004_0800, a record in AIS. The 48-slot versions of
-       the same test pass. Whether the short default-build run checks too
-       early or the transmit path comes up late is not isolated
+     - Slot 0 reads 0x0004_0800, a record in AIS, and so do slots 39, 52,
+       91, 104, 143 and 156. The transmitter sends AIS-P in add frames 0 to
+       2, until its interpreter has accepted the source pointer, and the
+       source H1/H2 unchanged from add frame 3 on (transmit specification,
+       section 6). Slot 0 increments in add frame 4 and slot 39 in add frame
+       5, so the receiver, still in AIS, can take the new offset as three
+       equal pointers in add frame 7 and 8 at the earliest. The test checks
+       before that, and the 48-slot versions check at add frame 12
    * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
      - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
      - Line AIS declared and cleared at the receiver, the payload equal to
        the add side outside the AIS-L frames
      - At far-end frame 13 path 14 carries a payload byte of all ones where
-       the add side sent 0x15. Whether the generator ends AIS-L late or the
-       far end compares a frame that is still AIS-L is not isolated
+       the add side sent 0x15. Frame 13 is the first AIS-L frame. The byte
+       (SPE byte 769) belongs to the SPE whose pointer was sent in frame 12
+       and lies in row 0 of frame 13, which the transmitter sends as all ones
+       (transmit specification, section 10.5). The far end compares that SPE
+       with the add side although part of it falls in an AIS-L frame
    * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
        ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
        ``top_tx_lo_reset_host``
