@@ -232,16 +232,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        sent partly old and partly new under the CRC-7 of the old trace, so
        the far end can count one CRC error. The message after it is correct.
    * - TX path overhead
-     - The AIS state of a TU-3 is read from its H3 byte as sent, because the
-       low-order stage marks no TU-3 AIS. A TU-3 in AIS whose source
-       decrements in that frame is taken as live, so its VC-3 POH is written
-       over the all-ones bytes for one frame, although its pointer is all
-       ones. A live TU-3 whose source sends 0xFF in an H3 that carries no data
-       gets no POH for that frame.
-   * - TX path overhead
-     - Clears of the low-order interpreter instance do not reach the stage,
-       so the J1 position and RDI hold of a TU-3 record survive a change of
-       the TUG-3 between TU-3 and TUG-2s.
+     - The AIS state of a TU-3 is taken from the ``lo_ais`` mark of the
+       low-order stage. The unit bench drives the mark itself and no
+       top-level test sends a TU-3, so the two stages are not run together
+       on a TU-3 in AIS.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
@@ -369,8 +363,11 @@ and result seen.
      - Line AIS declared and cleared at the receiver, the payload equal to
        the add side outside the AIS-L frames
      - At far-end frame 13 path 14 carries a payload byte of all ones where
-       the add side sent 0x15. Whether the generator ends AIS-L late or the
-       far end compares a frame that is still AIS-L is not isolated
+       the add side sent 0x15. Frame 13 is the first AIS-L frame. The byte
+       (SPE byte 769) belongs to the SPE whose pointer was sent in frame 12
+       and lies in row 0 of frame 13, which the transmitter sends as all ones
+       (transmit specification, section 10.5). The far end compares that SPE
+       with the add side although part of it falls in an AIS-L frame
    * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
        ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
        ``top_tx_lo_reset_host``

@@ -28,6 +28,7 @@ module tb_tx_hpoh #(
   fzo_cfg_glob_t                cfg_glob;
   fzo_tick_t                    tick;
   fzo_clr_t                     hpi_clr;
+  fzo_clr_t                     lpi_clr;
   fzo_tx_word_t                 word_in;
   fzo_tx_word_t                 word_out;
   fzo_back_req_t [LANE_NUM-1:0] req;
@@ -47,6 +48,7 @@ module tb_tx_hpoh #(
       .cfg_glob_i        (cfg_glob),
       .tick_i            (tick),
       .hpi_clr_i         (hpi_clr),
+      .lpi_clr_i         (lpi_clr),
       .hptr_hpoh_word_i  (word_in),
       .hpoh_toh_word_o   (word_out),
       .tx_dcpm_path_req_o(req),
@@ -92,12 +94,14 @@ module tb_tx_hpoh #(
   int rdi_mode;  // 0 none, 1 random runs, 2 one frame at rdi_frame
   int rdi_frame;
   int clr_rate;  // per mille of frames with a channel clear
+  int lo_clr_rate;  // per mille of frames with a low-order interpreter clear
   int reset_frame;  // frame with a core reset in mid traffic, -1 none
   int rewrite_rate;  // per mille of J1 bytes followed by a host change of the path
   int equal_ptr;  // every path at this pointer, none moving, 0 for random
   int tu3_groups;  // AU-4s of the mix structure whose three TUG-3s carry TU-3s
   int lo_move_rate;  // per mille of TU-3 pointer frames with a justification
   int lo_alarm_rate;  // per mille of TU-3 pointer frames sent as TU-3 AIS
+  int ais_dec_min;  // least TU-3 POH bytes under AIS in a decrement frame
 
   // ===========================================================================
   // Line structure and source programs
@@ -117,7 +121,7 @@ module tb_tx_hpoh #(
   int lo_off[PATH_NUM];
   bit lo_inc_now[PATH_NUM];
   bit lo_dec_now[PATH_NUM];
-  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 source fail
+  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 AIS on a failed source, 3 failed source only
 
   // correlator schedule, per frame and path
   int sched_rei[][PATH_NUM];
@@ -145,7 +149,6 @@ module tb_tx_hpoh #(
   int hold_code[PATH_NUM];
   int hold_count[PATH_NUM];
   int pend_m[PATH_NUM];
-  bit tu3_ais_m[PATH_NUM];
   int rdi_m[PATH_NUM];
   int erdi_m[PATH_NUM];
 
@@ -167,6 +170,7 @@ module tb_tx_hpoh #(
   int b3_count;
   int alarm_bytes;
   int tu3_poh;
+  int tu3_ais_dec;
 
   fzo_tx_word_t exp_q[$];
 
@@ -263,15 +267,10 @@ module tb_tx_hpoh #(
     int           p = int'(m.path);
     bit           proc = m.hopoh && p < PATH_NUM && p % 4 == lane;
     bit           tu3 = m.conc == CONC_3C && p < STS_NUM;
-    bit           tu3_ais = 1'b0;
     bit           lo_proc;
     byte unsigned y = x;
-    // TU-3 AIS is read from the H3 byte as it arrives
-    if (tu3) begin
-      if (m.vbyte && m.vbyte_idx == 2) tu3_ais_m[p] = (x == 8'hFF && !m.lo_dec) || m.lo_srv_fail;
-      tu3_ais = tu3_ais_m[p] || m.lo_srv_fail;
-    end
-    lo_proc = m.lopoh && tu3 && !tu3_ais && !toh && p % 4 == lane;
+    // a TU-3 byte sent as AIS or from a failed source keeps its value
+    lo_proc = m.lopoh && tu3 && !t.lo_ais && !m.lo_srv_fail && !toh && p % 4 == lane;
     if (toh) begin
       y = x;
     end else if (t.ho_ais) begin
@@ -464,7 +463,7 @@ module tb_tx_hpoh #(
         lo_off[p]     = (lo_off[p] + 764) % 765;
       end
     end
-    lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 2) : 0;
+    lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 3) : 0;
   endfunction
 
   // Low-order marks of the VC-4 byte i of a TU-3 slot, as the low-order
@@ -501,7 +500,7 @@ module tb_tx_hpoh #(
         m.lo_start = k == 0;
       end
     end
-    m.lo_srv_fail = lo_alarm[s] == 2;
+    m.lo_srv_fail = lo_alarm[s] >= 2;
   endfunction
 
   function automatic fzo_lane_mark_t make_mark(int s, int row, int col);
@@ -568,14 +567,15 @@ module tb_tx_hpoh #(
       w.mark[l]       = make_mark(s, row_in, col_in);
       w.tx[l].ho_ais  = alarm[p] == 1;
       w.tx[l].ho_uneq = alarm[p] == 2;
-      // TU-3 AIS and a failed source are all ones from H3 on, and a live H3
-      // is 0 unless it carries data
+      // TU-3 AIS is all ones from H3 on and carries the lo_ais mark. A live
+      // H3 is often all ones too, as stuff or as data.
       if (slot_tu3[s] && int'(w.mark[l].path) == s) begin
-        if (lo_alarm[s] != 0) begin
+        if (lo_alarm[s] == 1 || lo_alarm[s] == 2) begin
           w.data[31-8*l-:8] = 8'hFF;
+          w.tx[l].lo_ais    = 1'b1;
+          if (w.mark[l].lopoh && lo_dec_now[s]) tu3_ais_dec++;
         end else if (w.mark[l].vbyte && w.mark[l].vbyte_idx == 2) begin
-          if (!w.mark[l].lo_dec) w.data[31-8*l-:8] = 8'h00;
-          else if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
+          if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
         end
       end
     end
@@ -615,6 +615,7 @@ module tb_tx_hpoh #(
       req_d1  <= '0;
       word_in <= '0;
       hpi_clr <= '0;
+      lpi_clr <= '0;
     end else begin
       // output against the model
       if (word_out.valid) begin
@@ -700,6 +701,20 @@ module tb_tx_hpoh #(
             end
           end
           hpi_clr <= c;
+
+          // low-order clears, mostly on TU-3 slots, some past the last slot
+          c = '0;
+          if (lo_clr_rate > 0 && $urandom_range(0, WORDS_PER_FRAME * 1000 / lo_clr_rate) == 0) begin
+            int s = $urandom_range(0, STS_NUM + 3);
+            for (int k = 0; k < 4 && s < STS_NUM && !slot_tu3[s]; k++)
+            s = $urandom_range(0, STS_NUM - 1);
+            c.valid = 1'b1;
+            c.kind  = $urandom_range(0, 3) == 0 ? CLR_VTG : CLR_TUG3;
+            c.slot  = fzo_slot_t'(s);
+            c.group = 3'($urandom_range(0, 6));
+            if (c.kind == CLR_TUG3 && s < STS_NUM) model_clear(s);
+          end
+          lpi_clr <= c;
           make_word(w, e);
           exp_q.push_back(e);
           word_in <= w;
@@ -709,6 +724,7 @@ module tb_tx_hpoh #(
       end else begin
         word_in <= '0;
         hpi_clr <= '0;
+        lpi_clr <= '0;
       end
     end
   end
@@ -823,6 +839,7 @@ module tb_tx_hpoh #(
     b3_count       = 0;
     alarm_bytes    = 0;
     tu3_poh        = 0;
+    tu3_ais_dec    = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
       cfg_term[p]    = 1'b0;
       cfg_j1_64[p]   = 1'b0;
@@ -831,7 +848,6 @@ module tb_tx_hpoh #(
       bip_cur[p]     = 0;
       bip_prev[p]    = 0;
       pend_m[p]      = 0;
-      tu3_ais_m[p]   = 1'b1;
       rdi_m[p]       = 0;
       erdi_m[p]      = 0;
       pend_live[p]   = 0;
@@ -943,6 +959,8 @@ module tb_tx_hpoh #(
     end
     if (out_words == 0) fail("no output");
     if (tu3_groups > 0 && tu3_poh == 0) fail("no TU-3 path overhead generated");
+    if (tu3_ais_dec < ais_dec_min)
+      fail($sformatf("%0d TU-3 POH bytes under AIS in a decrement frame", tu3_ais_dec));
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");
@@ -951,8 +969,9 @@ module tb_tx_hpoh #(
     end
 
     $display(
-        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d",
-        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh);
+        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d tu3 ais dec %0d",
+        out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh,
+        tu3_ais_dec);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;
@@ -975,18 +994,21 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("rdi_mode=%d", rdi_mode)) rdi_mode = 0;
     if (!$value$plusargs("rdi_frame=%d", rdi_frame)) rdi_frame = 3;
     if (!$value$plusargs("clr_rate=%d", clr_rate)) clr_rate = 0;
+    if (!$value$plusargs("lo_clr_rate=%d", lo_clr_rate)) lo_clr_rate = 0;
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
     if (!$value$plusargs("rewrite_rate=%d", rewrite_rate)) rewrite_rate = 0;
     if (!$value$plusargs("equal_ptr=%d", equal_ptr)) equal_ptr = 0;
     if (!$value$plusargs("tu3=%d", tu3_groups)) tu3_groups = 0;
     if (!$value$plusargs("lo_move_rate=%d", lo_move_rate)) lo_move_rate = 0;
     if (!$value$plusargs("lo_alarm_rate=%d", lo_alarm_rate)) lo_alarm_rate = 0;
+    if (!$value$plusargs("ais_dec_min=%d", ais_dec_min)) ais_dec_min = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;
 
     cfg_glob  = '{sdh: sdh, sec_ext: 1'b0, lo_en: 1'b1, dcc_en: 1'b1};
     tick      = '0;
     hpi_clr   = '0;
+    lpi_clr   = '0;
     word_in   = '0;
     rsp       = '0;
     win_req   = '0;
