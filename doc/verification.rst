@@ -22,6 +22,7 @@ File                           Contents
                                system timing driver and the environment that schedules the model
 ``dv/tb/fzo_tb_test_pkg.sv``   Tests, one class each, selected by ``+test=``
 ``dv/tb/tb_top.sv``            Clocks, design instance, watchdog and test start
+``dv/chk/fzo_*_chk.sv``        Assertion checkers of the units, bound into every unit instance
 ``dv/tb/tests.list``           Test list for ``scripts/run_tests.py``
 =============================  ===================================================================
 
@@ -576,6 +577,18 @@ Figure                                     Test                 Meaning
 ``top_lo_ptr_words_compared``              top_lo_ptr_*         PATH and TRIB words compared
 ``top_<test>_cycles``                      every test           Core cycles simulated
 =========================================  ===================  =======================================
+
+Every top-level test runs with the checkers of ``dv/chk`` bound into their
+units. Their cost was measured on the 48-slot build with seed 1 as
+``top_<test>_cycles`` per second of simulator CPU time, with and without the
+checkers, on a shared machine. It is given in the following table.
+
+===================  ======================  ===================  ========
+Test                 Without checkers        With checkers        Ratio
+===================  ======================  ===================  ========
+``top_reset_core``   4,190 cycles/s          3,642 cycles/s       0.87
+``top_es_drop_sdh``  4,035 cycles/s          3,144 cycles/s       0.78
+===================  ======================  ===================  ========
 
 5.1 Latency method
 ------------------

@@ -1,5 +1,20 @@
 -y rtl/asap7
 -f rtl/fzo.f
+dv/chk/fzo_cnt_table_chk.sv
+dv/chk/fzo_dcpm_chk.sv
+dv/chk/fzo_es_chk.sv
+dv/chk/fzo_host_chk.sv
+dv/chk/fzo_lane_mem_chk.sv
+dv/chk/fzo_rx_frm_chk.sv
+dv/chk/fzo_rx_hpi_chk.sv
+dv/chk/fzo_rx_hpm_chk.sv
+dv/chk/fzo_rx_lpi_chk.sv
+dv/chk/fzo_rx_lpm_chk.sv
+dv/chk/fzo_rx_soh_chk.sv
+dv/chk/fzo_tx_chk.sv
+dv/chk/fzo_tx_hpoh_chk.sv
+dv/chk/fzo_tx_lpg_chk.sv
+dv/chk/fzo_tx_toh_chk.sv
 dv/tb/fzo_tb_if.sv
 dv/tb/fzo_tb_pkg.sv
 dv/tb/fzo_tb_model_pkg.sv
