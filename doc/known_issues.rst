@@ -155,7 +155,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        changes, because only a slot that is a group head takes its clear.
    * - Elastic store
      - The FIFO and the pointer generator have no proof. A 768 by 10 FIFO per
-       lane tiles onto 128 by 64 macros and wastes most of their width.
+       lane tiles onto six 128 by 64 macros and uses 16 % of their bits,
+       because ``fzo_ram_1r1w`` has no write-mask port for packing six
+       entries into one word (elastic store specification, section 4.5).
    * - LO pointer
      - The top-level line source builds VT-structured STS-1s only, so the TU-3
        and TUG-2 structures of an AU-4 are tested in the unit testbench

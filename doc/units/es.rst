@@ -251,6 +251,33 @@ loss, or the time before the first payload after reset) from raising an event
 every few columns. While the group is in AIS-P its FIFO is also re-centred at
 every sample point.
 
+4.5 FIFO memory
+---------------
+
+Each lane keeps the FIFOs of its slots in one ``fzo_ram_1r1w`` of
+``DEPTH * STS_NUM / 4`` entries. An entry holds the byte, its J1 tag and its
+V1 tag (10 bits), and entry ``p`` of the slot with word index ``w`` is at
+address ``w * DEPTH + p``. The resulting memory per lane is given in the
+following table.
+
+=====  =======  =============  ==================================  ============
+Build  Entries  Bits per lane  Storage per lane                    Bits in use
+=====  =======  =============  ==================================  ============
+192    768      7,680          Six ``fakeregfile_128x64`` macros   16 %
+48     192      1,920          Flops (below the 4,096-bit limit)   100 %
+=====  =======  =============  ==================================  ============
+
+The memory takes one write and one read in every valid cycle, and the two
+belong to unrelated slots, so only the two-port register files fit (32 by 46,
+64 by 64 and 128 by 64). The single-port SRAM shapes cannot serve a read and
+a write in one cycle. Packing six entries into one 64-bit word would fit a
+lane into a single 128 by 64 macro, but a write then changes one entry of a
+word whose other five entries belong to other slots. The register files have
+a per-bit write mask for this, and ``fzo_ram_1r1w`` ties it high, so the
+packing needs a write-mask port on the wrapper. Rewriting the whole word
+instead would need a third, read-before-write port. The unpacked layout is
+kept until the wrapper has that port.
+
 5 Pointer generator
 ===================
 
