@@ -135,10 +135,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the unit testbench only, and a stream with no idle cycles gets no
        scrub.
    * - HO path
-     - The VC-3 of a TU-3 is tested by one bring-up bench (``hpm_tu3_*``)
-       with a fixed TU-3 offset. No test justifies the TU-3 pointer while its
-       VC-3 is monitored, and no top-level test provisions a TU-3, because
-       the top-level model and line source build no low-order structure.
+     - The VC-3 of a TU-3 is monitored in the unit bench (``hpm_tu3_*``)
+       with a fixed TU-3 offset. The top-level tests ``top_lo_tu3_*`` move
+       TU-3 pointers, but the top-level model does not monitor the VC-3 of a
+       TU-3 (B3, C2, J1, G1), so its path monitoring is not compared there.
    * - Correlator
      - In SDH mode an errored block is a record with a non-zero BIP count.
    * - Correlator
@@ -160,10 +160,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        lane tiles onto six 128 by 64 macros and uses 16 % of their bits,
        because ``fzo_ram_1r1w`` has no write-mask port for packing six
        entries into one word (elastic store specification, section 4.5).
-   * - LO pointer
-     - The top-level line source builds VT-structured STS-1s only, so the TU-3
-       and TUG-2 structures of an AU-4 are tested in the unit testbench
-       (``dv/unit/lpi``) alone.
    * - LO pointer
      - The line source of the unit testbench drives ``poh_row`` as 0 on every
        TU-3 byte, so the bench cannot tell whether the unit clears
@@ -206,13 +202,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Transmit front
      - The unit testbench runs its defect scenarios in SDH mode only. The
        SONET server fail on a single all-ones pointer, which makes the next
-       frame AIS-P, is not tested. The gating of ``add_req`` by the transmit
-       sweep sits in ``fzo_top`` and is covered by no test of its own.
+       frame AIS-P, is not tested.
    * - LO path
      - The TU-3 record is tested in the unit bench of the path monitor, which
-       drives the marks of a TU-3 itself. No bench runs it behind the
-       low-order pointer interpreter, and no top-level test provisions a
-       TU-3.
+       drives the marks of a TU-3 itself, and at the top level by
+       ``top_lo_tu3_*``, whose defect-second check fails (section 3).
    * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles
@@ -235,9 +229,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the far end can count one CRC error. The message after it is correct.
    * - TX path overhead
      - The AIS state of a TU-3 is taken from the ``lo_ais`` mark of the
-       low-order stage. The unit bench drives the mark itself and no
-       top-level test sends a TU-3, so the two stages are not run together
-       on a TU-3 in AIS.
+       low-order stage. The two stages are run together on a TU-3 in AIS
+       only by ``top_tx_tu3_ais_sdh``, in SDH mode.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
@@ -333,33 +326,19 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``top_tx_tu3_ais_sdh``
-     - 48-slot build, SDH, AU-4 in slots 2, 18 and 34 of three TU-3s. The
-       TU-3 of slot 2 (pointer 200) has its VC-3 terminated in path record
-       2 and is forced to AIS (``TRIB`` of tributary 56) from add frame 14
-       to 22. Its source decrements in add frame 17
-     - Every TU-3 byte from H3 to the next H2 all ones while the TU-3 is
-       sent as AIS (transmit specification, section 8.2), so no VC-3 path
-       overhead is written into it
-     - The pointer frame of add frame 17 is sent as AIS with 20h at
-       position 199, the J1 of the decremented offset. Section 9.8 loads
-       the TU-3 AIS bit of the path overhead stage from the H3 byte, as 1
-       only for 0xFF with ``lo_dec`` clear, and ``lo_dec`` marks the
-       source's decrement, so the stage writes the VC-3 overhead into the
-       AIS. The rule of section 9.8 disagrees with section 8.2 and needs the
-       low-order stage to mark a TU-3 sent as AIS. Before and after the
-       decrement every AIS frame is all ones, and after the release the
-       pointer is accepted again with every VC-3 in place
    * - ``top_tx_tu3_uneq_sdh``
-     - The AU-4 above, forced unequipped on the TU-3 of slot 18 (VC-3
-       terminated) from add frame 14 to 22, the source decrementing in the
+     - 48-slot build, SDH, AU-4 in slots 2, 18 and 34 of three TU-3s,
+       forced unequipped on the TU-3 of slot 18 (VC-3 terminated in path
+       record 18) from add frame 14 to 22, the source decrementing in the
        release frame
      - Every VC-3 inside the window all zeros except B3, the source pointer
        kept, the release decrement followed
-     - The VC-3s are sent as they come (byte 0 reads 31h, the J1 of the
-       terminated VC-3), because forced unequipped of a TU-3 is not built
-       (section 1). The pointer is kept and the VC-3s after the release
-       are in place
+     - The low-order stage sends the VC-3 as all zeros and keeps the
+       pointer, but the high-order path overhead stage still writes the
+       overhead of the terminated VC-3 (byte 0 of the VC-3 reads 31h, its
+       J1). The transmit stream carries no mark of a TU-3 sent unequipped,
+       so the stage cannot tell it from a live TU-3. The pointer is kept and
+       the VC-3s after the release are in place
    * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
      - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
      - Line AIS declared and cleared at the receiver, the payload equal to
