@@ -101,10 +101,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the transmit overhead stage's unit testbench. The section monitor's
        own testbench ties ``tx_soh_aps_i`` to zero, and its model has no
        channel mismatch condition.
-   * - Top level
-     - The checkers of ``dv/chk`` are bound in the unit testbenches only. The
-       top-level testbench binds none of them, so their assertions do not run
-       in the ``top_*`` tests.
    * - TX overhead
      - A J0 trace written while a message is being sent can give one message
        that mixes the old and new bytes. The far end accepts only three

@@ -1175,6 +1175,14 @@ package fzo_tb_far_pkg;
         p.resync    = 1;
         p.accept_count++;
       end
+
+      // Rows 0 to 2 of this period lie in the frame now arriving. In an
+      // AIS-L frame they are all ones, so the SPE that runs into it is not
+      // compared.
+      if (ais_l_now) begin
+        p.lose_sync();
+        return;
+      end
       read_period(p);
     endfunction
 
