@@ -98,6 +98,17 @@ def cost(test):
     return cycles * sts * (4 if test["top"] == "tb_top" else 1)
 
 
+# Compile time in the units of cost(): a 48-slot tb_top build takes about as
+# long as 3,000,000 cycles of its tests, a unit bench about a third of that
+TOP_BUILD_COST = 3_000_000 * 48 * 4
+BENCH_BUILD_COST = TOP_BUILD_COST // 3
+
+
+def build_cost(group):
+    own = TOP_BUILD_COST if group[0]["top"] == "tb_top" else BENCH_BUILD_COST
+    return own + max(cost(t) for t in group)
+
+
 def run(test, sim, timeout, seed):
     log_dir = os.path.join(ROOT, "build", "test", "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -150,12 +161,14 @@ def main():
             if line:
                 known.add(line.split()[0])
 
-    # Builds start first, the slowest benches first, and each build's tests
-    # join the queue as soon as it is done, longest first.
+    # One queue, longest path first: a build counts its own compile time and
+    # its longest test, and each build's tests join the queue as soon as it is
+    # done. The long top-level tests so start before the small benches are
+    # compiled, and those fill the cores around them.
     builds = {}
     for t in tests:
         builds.setdefault(build_key(t), []).append(t)
-    order = sorted(builds, key=lambda k: max(cost(t) for t in builds[k]), reverse=True)
+    order = sorted(builds, key=lambda k: build_cost(builds[k]), reverse=True)
     results = {}
     lock = threading.Lock()
     ready = []
@@ -166,8 +179,8 @@ def main():
             seq[0] += 1
             heapq.heappush(ready, (prio, seq[0], item))
 
-    for n, key in enumerate(order):
-        push((0, n), ("build", key))
+    for key in order:
+        push(-build_cost(builds[key]), ("build", key))
 
     def report(t, ok, secs, log, figures, timed_out):
         for fig in figures:
@@ -208,7 +221,7 @@ def main():
                             results[t["name"]] = (False, 0.0, "build failed", [], False)
                             report(t, False, 0.0, "build failed", [], False)
                     else:
-                        push((1, -cost(t)), ("test", t, sim))
+                        push(-cost(t), ("test", t, sim))
             else:
                 t, sim = item[1], item[2]
                 try:
