@@ -61,16 +61,18 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
 - Low-order path monitor: one record per tributary in lane memories, V5
   BIP-2, REI-V, RFI-V, signal label with UNEQ, PLM and VC-AIS, the extended
   label in K4, J2 with CRC-7 and TIM, RDI-V and SONET ERDI, PT or NIM, one
-  record per multiframe at V3, AIS-V and TU-3 AIS inserted from the
-  correlator's actions.
+  record per multiframe at V3 and one per TU-3 at its H3, the tributary size
+  taken from the provisioned type carried in the marks, AIS-V and TU-3 AIS
+  inserted from the correlator's actions.
 - Elastic store: one FIFO per slot with one fill per concatenation group,
   pointer generation with NDF and AIS-P, free-running system timing, drop
   telecom bus, generated justification counts, re-centring on channel clears.
 - Defect correlator: consequent actions, SF/SD events and pins, one-second
   near-end and far-end counts in RAM-based count tables with a one-cycle bank
   swap, SDH dDEG and SONET dEXC/dDEG, interrupt tree, a tributary defect table
-  in RAM with status, change bits, SF/SD, dDEG, dEXC and RFI-V, tributary AIS
-  actions and one-second counts, and back-reporting of REI as pending
+  in RAM with status, change bits, SF/SD, dDEG, dEXC per tributary size and
+  RFI-V, the pointer defects of a TU-3 taken as its tributary's defects,
+  tributary AIS actions and one-second counts, and back-reporting of REI as pending
   counts saturating at the field maximum and of RDI and ERDI levels for the
   line, every path and every tributary.
 - Transmit overhead generator: add bus on the system timing, the source's
@@ -80,7 +82,8 @@ run time. The target is ASAP7 at 384 MHz with one core clock.
   the add V1 marks, J1, B3, C2 and G1 with REI and RDI held for each
   standard's minimum (also for the VC-3 of a TU-3), V5 with BIP-2, REI-V, RFI-V and RDI-V, J2 with its own
   CRC-7, the K4 extended label, SONET Z7 ERDI-V, an own VT pointer under
-  forced unequipped, A1/A2, J0, B1 over the
+  forced unequipped (also for a TU-3, whose VC-3 path overhead is still
+  written by the high-order stage, see the known issues), A1/A2, J0, B1 over the
   scrambled line, B2, K1/K2 with AIS-L and RDI-L, M0/M1 REI-L in both
   options, S1, DCC and order-wire add ports, scrambling, generated
   justification counts.
