@@ -89,7 +89,9 @@ rtl/tx/fzo_tx_toh_j0.sv
 rtl/tx/fzo_tx_toh_add.sv
 rtl/tx/fzo_tx_toh_b2.sv
 rtl/tx/fzo_tx_toh.sv
+rtl/tx/fzo_tx_lpg_pkg.sv
 rtl/tx/fzo_tx_lpg_flags.sv
+rtl/tx/fzo_tx_lpg_poh.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv
 rtl/tx/fzo_tx.sv

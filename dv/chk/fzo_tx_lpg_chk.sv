@@ -51,6 +51,10 @@ module fzo_tx_lpg_chk #(
     a_take_only :
     assert property (trib_req[l].valid == trib_req[l].take);
 
+    // A TU-3 span is sent either as AIS or unequipped
+    a_lo_marks_exclusive :
+    assert property (!(out_word.tx[l].lo_ais && out_word.tx[l].lo_uneq));
+
     a_req_lane :
     assert property (trib_req[l].valid |->
         ((32'(trib_req[l].chan) / TRIB_PER_STS) % LANE_NUM == l));

@@ -398,8 +398,9 @@ package fzo_pkg;
   // are set on the add stream by the transmit interpreters.
   // ho_ais and ho_uneq are set by the pointer generator on every byte of a
   // path it sends as AIS-P or as unequipped, from H1 to the last SPE byte.
-  // lo_ais is set by the low-order stage on every byte of a TU-3 it sends
-  // as AIS, from its H1 to the last byte of the frame.
+  // lo_ais and lo_uneq are set by the low-order stage on every byte of a
+  // TU-3 it sends as AIS or as unequipped, from its H3 to the H2 of the next
+  // frame.
   typedef struct packed {
     logic add_spe;
     logic add_j1;
@@ -407,6 +408,7 @@ package fzo_pkg;
     logic ho_ais;
     logic ho_uneq;
     logic lo_ais;
+    logic lo_uneq;
   } fzo_tx_mark_t;
 
   typedef struct packed {

@@ -84,7 +84,7 @@ module fzo_tx_hpoh_lane
                  && 32'(mark_q1_i.path) < PATH_NUM && 32'(mark_q1_i.path[1:0]) == LANE;
   assign cfg_q1 = cfg_i[entry_q1];
   assign term_q1 = cfg_q1.term && !init_busy_i;
-  assign clean_q1 = !tx_q1_i.ho_ais && !tx_q1_i.ho_uneq;
+  assign clean_q1 = !tx_q1_i.ho_ais && !tx_q1_i.ho_uneq && !tx_q1_i.lo_uneq;
 
   assign j1_send_q1 = (proc_q1 || lo_proc_q1) && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_J1;
   assign g1_send_q1 = (proc_q1 || lo_proc_q1) && term_q1 && clean_q1 && mark_q1_i.poh_row == ROW_G1;
@@ -93,9 +93,12 @@ module fzo_tx_hpoh_lane
   // VC-3 of a TU-3
   // ===========================================================================
 
+  // An unequipped TU-3 gets its B3 also while its source has failed,
+  // because the low-order stage then sends it with its own pointer
   assign tu3_q1 = mark_q1_i.conc == CONC_3C && 32'(mark_q1_i.path) < STS_NUM;
   assign lo_proc_q1 = valid_q1_i && mark_q1_i.lopoh && tu3_q1 && !tx_q1_i.lo_ais &&
-      !mark_q1_i.lo_srv_fail && !toh_q1 && 32'(mark_q1_i.path[1:0]) == LANE;
+      (!mark_q1_i.lo_srv_fail || tx_q1_i.lo_uneq) && !toh_q1 &&
+      32'(mark_q1_i.path[1:0]) == LANE;
 
   // A pending clear replaces the record as it is read
   always_comb begin
@@ -218,6 +221,7 @@ module fzo_tx_hpoh_lane
     logic               toh;
     logic               ais;
     logic               uneq;
+    logic               lo_uneq;
     logic               proc;
     logic               lo_proc;
     logic               term;
@@ -241,6 +245,7 @@ module fzo_tx_hpoh_lane
     carry_q1.toh     = toh_q1;
     carry_q1.ais     = tx_q1_i.ho_ais;
     carry_q1.uneq    = tx_q1_i.ho_uneq;
+    carry_q1.lo_uneq = tx_q1_i.lo_uneq;
     carry_q1.proc    = proc_q1;
     carry_q1.lo_proc = lo_proc_q1;
     carry_q1.term    = term_q1;
@@ -337,6 +342,9 @@ module fzo_tx_hpoh_lane
       if (carry_q4.proc && carry_q4.row == ROW_B3) begin
         sub_byte_q4_o = b3_i;
       end
+    end else if (carry_q4.lo_uneq && carry_q4.lo_proc) begin
+      sub_q4_o      = 1'b1;
+      sub_byte_q4_o = (carry_q4.row == ROW_B3) ? b3_i : BYTE_UNEQ;
     end else if ((carry_q4.proc || carry_q4.lo_proc) && carry_q4.term) begin
       sub_q4_o = 1'b1;
       case (carry_q4.row)

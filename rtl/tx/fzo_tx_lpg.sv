@@ -4,6 +4,7 @@
 
 module fzo_tx_lpg
   import fzo_pkg::*;
+  import fzo_tx_lpg_pkg::*;
 #(
     parameter int unsigned STS_NUM = 192
 ) (
@@ -96,7 +97,7 @@ module fzo_tx_lpg
 
   fzo_tx_word_t                word_q        [LAT];
   fzo_byte_t    [LANE_NUM-1:0] lane_data;
-  logic         [LANE_NUM-1:0] lane_lo_ais;
+  lpg_mark_t    [LANE_NUM-1:0] lane_mark;
   logic         [LANE_NUM-1:0] lane_mark_err;
   logic         [LANE_NUM-1:0] lane_cfg_busy;
 
@@ -117,7 +118,14 @@ module fzo_tx_lpg
     lpg_hptr_word_o = word_q[LAT-1];
     for (int l = 0; l < LANE_NUM; l++) begin
       lpg_hptr_word_o.data[DATA_W-1-8*l-:8] = lane_data[l];
-      lpg_hptr_word_o.tx[l].lo_ais          = lane_lo_ais[l];
+      lpg_hptr_word_o.tx[l].lo_ais          = lane_mark[l].lo_ais;
+      lpg_hptr_word_o.tx[l].lo_uneq         = lane_mark[l].lo_uneq;
+      if (lane_mark[l].own) begin
+        lpg_hptr_word_o.mark[l].vt_spe   = lane_mark[l].vt_spe;
+        lpg_hptr_word_o.mark[l].lo_start = lane_mark[l].lo_start;
+        lpg_hptr_word_o.mark[l].lopoh    = lane_mark[l].lopoh;
+        lpg_hptr_word_o.mark[l].poh_row  = lane_mark[l].poh_row;
+      end
     end
   end
 
@@ -303,13 +311,12 @@ module fzo_tx_lpg
         .lpi_clr_i        (lpi_clr_i),
         .hpi_clr_i        (hpi_clr_i),
         .valid_i          (lpi_lpg_word_i.valid),
-        .row_i            (lpi_lpg_word_i.row),
         .word_idx_i       (lpi_lpg_word_i.word_idx),
         .data_i           (lpi_lpg_word_i.data[DATA_W-1-8*l-:8]),
         .mark_i           (lpi_lpg_word_i.mark[l]),
         .add_v1_i         (lpi_lpg_word_i.tx[l].add_v1),
         .data_o           (lane_data[l]),
-        .lo_ais_o         (lane_lo_ais[l]),
+        .mark_o           (lane_mark[l]),
         .req_o            (tx_dcpm_trib_req_o[l]),
         .rsp_i            (dcpm_tx_trib_rsp_i[l]),
         .cfg_busy_o       (lane_cfg_busy[l]),

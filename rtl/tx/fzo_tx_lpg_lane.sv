@@ -4,6 +4,7 @@
 
 module fzo_tx_lpg_lane
   import fzo_pkg::*;
+  import fzo_tx_lpg_pkg::*;
 #(
     parameter  int unsigned STS_NUM     = 192,
     parameter  int unsigned LANE        = 0,
@@ -27,15 +28,14 @@ module fzo_tx_lpg_lane
 
     // byte of this lane, cycle 0
     input logic           valid_i,
-    input fzo_row_t       row_i,
     input fzo_word_idx_t  word_idx_i,
     input fzo_byte_t      data_i,
     input fzo_lane_mark_t mark_i,
     input logic           add_v1_i,
 
-    // byte out, 5 cycles later, and whether it is a TU-3 byte sent as AIS
+    // byte out, 5 cycles later, with the marks the stage sets on it
     output fzo_byte_t data_o,
-    output logic      lo_ais_o,
+    output lpg_mark_t mark_o,
 
     output fzo_back_req_t req_o,
     input  fzo_back_rsp_t rsp_i,
@@ -74,69 +74,12 @@ module fzo_tx_lpg_lane
 );
 
   localparam int unsigned K_NUM = TRIB_PER_STS;
-  localparam int unsigned PIPE = 5;
-  localparam logic [4:0] HOLD_SONET = 5'd19;
-  localparam logic [2:0] LABEL_EXT = 3'b101;
+  localparam int unsigned REC_W = $bits(lpg_rec_t);
 
   // Consecutive words of a lane must alternate record banks
   if (WORDS % 2 != 0) begin : g_words_odd
     $error("fzo_tx_lpg_lane needs an even number of words per column");
   end
-
-  typedef enum logic [1:0] {
-    MODE_AIS  = 2'd0,
-    MODE_PASS = 2'd1,
-    MODE_UNEQ = 2'd2,
-    MODE_OWN  = 2'd3
-  } lpg_mode_e;
-
-  // VC size of a tributary, from its provisioned type
-  typedef enum logic [1:0] {
-    SIZE_NONE = 2'd0,
-    SIZE_VT15 = 2'd1,
-    SIZE_VT2  = 2'd2,
-    SIZE_VT6  = 2'd3
-  } lpg_size_e;
-
-  typedef struct packed {
-    logic       erdi;
-    logic [2:0] label;
-    logic       force_uneq;
-    logic       force_ais;
-    logic       term;
-  } lpg_cfg_low_t;
-
-  typedef struct packed {
-    logic [7:0]   ext_label;
-    logic         unused;
-    lpg_cfg_low_t low;
-  } lpg_cfg_t;
-
-  typedef struct packed {
-    lpg_mode_e  mode;
-    logic [1:0] bridge;
-    logic [1:0] bip;
-    logic       after_v;
-    logic [1:0] vidx;
-    logic       vc_run;
-    logic [8:0] vc;
-    logic       poh_gen;
-    logic       k4_ext;
-    logic       k4_bit;
-    logic       z7_en;
-    logic [2:0] code;
-    logic [4:0] hold;
-    logic [3:0] j2_pos;
-    logic [4:0] k4_pos;
-  } lpg_rec_t;
-
-  localparam int unsigned REC_W = $bits(lpg_rec_t);
-
-  // J2 buffer state of one tributary
-  typedef struct packed {
-    logic swap;
-    logic sel;
-  } lpg_j2_t;
 
   typedef struct packed {
     logic              valid;
@@ -145,7 +88,6 @@ module fzo_tx_lpg_lane
     logic              decide;
     logic              tu3;
     logic              tu3_byte;
-    logic              tu3_h1;
     logic              vbyte;
     logic [1:0]        vbyte_idx;
     logic              v5;
@@ -163,49 +105,6 @@ module fzo_tx_lpg_lane
     logic [REC_AW-1:0] rec;
     logic              pend;
   } lpg_byte_t;
-
-  function automatic logic [1:0] bip_of(fzo_byte_t b);
-    return {b[7] ^ b[5] ^ b[3] ^ b[1], b[6] ^ b[4] ^ b[2] ^ b[0]};
-  endfunction
-
-  function automatic lpg_size_e size_of(fzo_trib_type_e lo_type);
-    unique case (lo_type)
-      TRIB_VT15: return SIZE_VT15;
-      TRIB_VT2:  return SIZE_VT2;
-      TRIB_VT6:  return SIZE_VT6;
-      default:   return SIZE_NONE;
-    endcase
-  endfunction
-
-  // VC bytes from V5 to J2
-  function automatic logic [8:0] step_of(lpg_size_e size);
-    unique case (size)
-      SIZE_VT15: return 9'd26;
-      SIZE_VT2:  return 9'd35;
-      SIZE_VT6:  return 9'd107;
-      default:   return 9'd0;
-    endcase
-  endfunction
-
-  // Own TU-3 H1: NDF disabled, SS bits 10, offset 0
-  localparam fzo_byte_t OWN_TU3_H1 = 8'b0110_1000;
-
-  // Own pointer V1: NDF disabled, SS bits of the size, offset 0
-  function automatic fzo_byte_t own_v1(lpg_size_e size);
-    unique case (size)
-      SIZE_VT15: return 8'b0110_1100;
-      SIZE_VT2:  return 8'b0110_1000;
-      default:   return 8'b0110_0000;
-    endcase
-  endfunction
-
-  // K4 bit 1 of multiframe position p: alignment signal, 0, label, 0, reserved
-  function automatic logic ext_bit(logic [4:0] p, logic [7:0] label);
-    if (p == 5'd0 || p == 5'd10 || p == 5'd11) return 1'b0;
-    if (p < 5'd10) return 1'b1;
-    if (p >= 5'd12 && p < 5'd20) return label[3'(5'd19-p)];
-    return 1'b0;
-  endfunction
 
   // ===========================================================================
   // Cycle 0, tributary position and reads
@@ -242,8 +141,6 @@ module fzo_tx_lpg_lane
     byte_in.v1 = byte_in.in_trib && mark_i.vbyte && (mark_i.vbyte_idx == 2'd0) && !tu3_byte;
     byte_in.tu3 = byte_in.in_trib && mark_i.vbyte && tu3_byte;
     byte_in.tu3_byte = byte_in.in_trib && tu3_byte;
-    byte_in.tu3_h1 = byte_in.in_trib && tu3_byte && !mark_i.vbyte && !mark_i.vt_spe &&
-        (row_i == '0);
     byte_in.vbyte = byte_in.in_trib && mark_i.vbyte && !tu3_byte;
     byte_in.vbyte_idx = mark_i.vbyte_idx;
     byte_in.decide = byte_in.v1 || byte_in.tu3;
@@ -341,6 +238,7 @@ module fzo_tx_lpg_lane
   lpg_mode_e       mode_q1;
   logic            src_ok;
   logic            own_v5;
+  logic            own_tu3_h1;
   logic            restart;
   logic            acc_byte;
   logic      [8:0] vc_pos;
@@ -352,7 +250,7 @@ module fzo_tx_lpg_lane
   logic            gen_v5;
   logic            term_v5;
   logic            mark_err;
-  logic            lo_ais;
+  lpg_mark_t       mark_sub;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,7 +328,39 @@ module fzo_tx_lpg_lane
     if (k4) begin
       rec_next.k4_pos = rec_q1.k4_pos + 5'd1;
     end
+
+    if (byte_q1.tu3) begin
+      rec_next.tu3_at = '0;
+    end else if (byte_q1.tu3_byte && rec_q1.tu3_at != '1) begin
+      rec_next.tu3_at = rec_q1.tu3_at + 1'b1;
+    end
   end
+
+  // ===========================================================================
+  // Stage 1, marks of a TU-3 sent with the own pointer
+  // ===========================================================================
+
+  // The own VC-3 starts right after H3 at offset 0, so its overhead and B3
+  // follow the bytes actually sent and not the offset the interpreter holds
+  always_comb begin
+    mark_sub = '0;
+    mark_sub.lo_ais  = byte_q1.tu3_byte &&
+        ((mode_q1 == MODE_AIS) || ((mode_q1 == MODE_PASS) && byte_q1.srv_fail));
+    mark_sub.lo_uneq = byte_q1.tu3_byte && ((mode_q1 == MODE_UNEQ) || (mode_q1 == MODE_OWN));
+    mark_sub.own = byte_q1.tu3_byte && (mode_q1 == MODE_OWN);
+    if (mark_sub.own && !byte_q1.tu3) begin
+      mark_sub.vt_spe   = (rec_q1.tu3_at != TU3_AT_H1) && (rec_q1.tu3_at != TU3_AT_H2);
+      mark_sub.lo_start = rec_q1.tu3_at == '0;
+      for (int r = 0; r < TU3_ROWS; r++) begin
+        if (rec_q1.tu3_at == TU3_AT_POH[r]) begin
+          mark_sub.lopoh   = 1'b1;
+          mark_sub.poh_row = 4'(r);
+        end
+      end
+    end
+  end
+
+  assign own_tu3_h1 = mark_sub.own && (rec_q1.tu3_at == TU3_AT_H1);
 
   always_comb begin
     data_sub = byte_q1.data;
@@ -450,7 +380,7 @@ module fzo_tx_lpg_lane
         end
         MODE_UNEQ: if (byte_q1.vt_spe) data_sub = '0;
         MODE_OWN: begin
-          if (byte_q1.tu3_h1) begin
+          if (own_tu3_h1) begin
             data_sub = OWN_TU3_H1;
           end else if (byte_q1.vbyte && byte_q1.vbyte_idx == 2'd0) begin
             data_sub = own_v1(byte_q1.size);
@@ -462,10 +392,6 @@ module fzo_tx_lpg_lane
       endcase
     end
   end
-
-  // A TU-3 byte leaves as AIS in mode AIS, and in mode PASS from a failed source
-  assign lo_ais = byte_q1.tu3_byte &&
-      ((mode_q1 == MODE_AIS) || ((mode_q1 == MODE_PASS) && byte_q1.srv_fail));
 
   assign term_v5 = byte_q1.v5 && (mode_q1 == MODE_PASS) && src_ok && cfg_q1.low.term;
   assign gen_v5 = term_v5 || (byte_q1.v5 && (mode_q1 == MODE_UNEQ)) || own_v5;
@@ -493,265 +419,52 @@ module fzo_tx_lpg_lane
   );
 
   // ===========================================================================
-  // Stages 2 to 4, J2 insertion, back-reporting lookup and V5
+  // Stages 2 to 5, J2, back-reporting, V5 and record writeback
   // ===========================================================================
 
-  lpg_byte_t [PIPE-1:2] byte_q;
-  lpg_rec_t  [PIPE-1:2] rec_q;
-  logic      [PIPE-1:2] term_q;
-  logic      [PIPE-1:2] gen_q;
-  logic      [PIPE-1:2] restart_q;
-  logic      [PIPE-1:2] acc_q;
-  lpg_cfg_t  [PIPE-1:2] cfg_q;
-  logic                 j2_q2;
-  logic                 j2_first_q2;
-  logic                 j2_half_q2;
-  logic      [     2:0] j2_col_q2;
-  logic                 j2_q3;
-  logic                 j2_first_q3;
-  logic                 j2_half_q3;
-  logic      [     2:0] j2_col_q3;
-  logic                 j2_q4;
-  logic      [     2:0] j2_col_q4;
-  fzo_byte_t            j2_byte;
-  fzo_byte_t            data_q2;
-  fzo_byte_t            data_q3;
-  fzo_byte_t            data_q4;
-  fzo_byte_t            data_out;
-  fzo_byte_t            data_q5;
-  logic      [  PIPE:2] lo_ais_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      byte_q      <= '0;
-      rec_q       <= '0;
-      term_q      <= '0;
-      gen_q       <= '0;
-      restart_q   <= '0;
-      acc_q       <= '0;
-      cfg_q       <= '0;
-      j2_q2       <= 1'b0;
-      j2_first_q2 <= 1'b0;
-      j2_half_q2  <= 1'b0;
-      j2_col_q2   <= '0;
-      j2_q3       <= 1'b0;
-      j2_first_q3 <= 1'b0;
-      j2_half_q3  <= 1'b0;
-      j2_col_q3   <= '0;
-      j2_q4       <= 1'b0;
-      j2_col_q4   <= '0;
-      data_q2     <= '0;
-      data_q3     <= '0;
-      data_q4     <= '0;
-      data_q5     <= '0;
-      lo_ais_q    <= '0;
-    end else begin
-      byte_q[2]    <= byte_q1;
-      rec_q[2]     <= rec_next;
-      term_q[2]    <= term_v5;
-      gen_q[2]     <= gen_v5;
-      restart_q[2] <= restart;
-      acc_q[2]     <= acc_byte;
-      cfg_q[2]     <= cfg_q1;
-      j2_q2        <= j2 && poh_send;
-      j2_first_q2  <= rec_q1.j2_pos == '0;
-      j2_half_q2   <= rec_q1.j2_pos[3];
-      j2_col_q2    <= rec_q1.j2_pos[2:0];
-      for (int i = 3; i < PIPE; i++) begin
-        byte_q[i]    <= byte_q[i-1];
-        rec_q[i]     <= rec_q[i-1];
-        term_q[i]    <= term_q[i-1];
-        gen_q[i]     <= gen_q[i-1];
-        restart_q[i] <= restart_q[i-1];
-        acc_q[i]     <= acc_q[i-1];
-        cfg_q[i]     <= cfg_q[i-1];
-      end
-      data_q2     <= data_sub;
-      j2_q3       <= j2_q2;
-      j2_first_q3 <= j2_first_q2;
-      j2_half_q3  <= j2_half_q2;
-      j2_col_q3   <= j2_col_q2;
-      j2_q4       <= j2_q3;
-      j2_col_q4   <= j2_col_q3;
-      data_q3     <= data_q2;
-      data_q4     <= data_q3;
-      data_q5     <= data_out;
-      lo_ais_q    <= {lo_ais_q[PIPE-1:2], lo_ais};
-    end
-  end
-
-  // ===========================================================================
-  // J2 buffer state, read in stage 2 and written in stage 3
-  // ===========================================================================
-
-  lpg_j2_t              j2_state_q3;
-  logic                 j2_swap;
-  logic                 j2_sel;
-  logic                 j2_locked;
-  logic                 j2_rd;
-  logic    [REC_AW-1:0] j2_rd_addr;
-  logic                 j2_wr;
-  logic    [REC_AW-1:0] j2_wr_addr;
-  lpg_j2_t              j2_wr_data;
-
-  // The host reads and writes only in cycles the datapath leaves free
-  assign commit_rd_grant_o = commit_rd_i && !j2_q2 && !sweep_i;
-  assign j2_rd             = j2_q2 || commit_rd_grant_o;
-  assign j2_rd_addr        = j2_q2 ? byte_q[2].rec : commit_rec_i;
-  assign commit_sel_o      = j2_state_q3.sel;
-
-  // A committed message is taken at the start of the next message sent. The
-  // swap waits while the host commits to the same tributary, because the
-  // host writes the buffer that it read as not selected.
-  assign j2_locked         = commit_lock_i && (commit_rec_i == byte_q[3].rec);
-  assign j2_swap           = j2_q3 && j2_first_q3 && j2_state_q3.swap && !j2_locked;
-  assign j2_sel            = j2_state_q3.sel ^ j2_swap;
-
-  assign commit_wr_grant_o = commit_wr_i && !j2_swap && !sweep_i;
-
-  always_comb begin
-    j2_wr      = 1'b0;
-    j2_wr_addr = byte_q[3].rec;
-    j2_wr_data = '{swap: 1'b0, sel: j2_sel};
-    if (sweep_i) begin
-      j2_wr      = 32'(sweep_addr_i) < REC_DEPTH;
-      j2_wr_addr = REC_AW'(sweep_addr_i);
-      j2_wr_data = '0;
-    end else if (j2_swap) begin
-      j2_wr = 1'b1;
-    end else if (commit_wr_grant_o) begin
-      j2_wr      = 1'b1;
-      j2_wr_addr = commit_rec_i;
-      j2_wr_data = '{swap: 1'b1, sel: commit_wr_sel_i};
-    end
-  end
-
-  fzo_ram_1r1w #(
-      .DEPTH(REC_DEPTH),
-      .WIDTH($bits(lpg_j2_t))
-  ) u_j2_state_ram (
-      .clk      (clk),
-      .rd_en_i  (j2_rd),
-      .rd_addr_i(j2_rd_addr),
-      .rd_data_o(j2_state_q3),
-      .wr_en_i  (j2_wr),
-      .wr_addr_i(j2_wr_addr),
-      .wr_data_i(j2_wr_data)
+  fzo_tx_lpg_poh #(
+      .STS_NUM(STS_NUM)
+  ) u_poh (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sdh_i            (sdh_i),
+      .rec_rd_i         (byte_q1.rec_rd),
+      .rec_addr_i       (byte_q1.rec),
+      .trib_i           (byte_q1.trib),
+      .size_i           (byte_q1.size),
+      .label_i          (cfg_q1.low.label),
+      .rec_i            (rec_next),
+      .data_i           (data_sub),
+      .mark_i           (mark_sub),
+      .term_v5_i        (term_v5),
+      .gen_v5_i         (gen_v5),
+      .restart_i        (restart),
+      .acc_i            (acc_byte),
+      .j2_i             (j2 && poh_send),
+      .j2_pos_i         (rec_q1.j2_pos),
+      .data_o           (data_o),
+      .mark_o           (mark_o),
+      .req_o            (req_o),
+      .rsp_i            (rsp_i),
+      .sweep_i          (sweep_i),
+      .sweep_addr_i     (sweep_addr_i),
+      .commit_lock_i    (commit_lock_i),
+      .commit_rec_i     (commit_rec_i),
+      .commit_rd_i      (commit_rd_i),
+      .commit_rd_grant_o(commit_rd_grant_o),
+      .commit_sel_o     (commit_sel_o),
+      .commit_wr_i      (commit_wr_i),
+      .commit_wr_sel_i  (commit_wr_sel_i),
+      .commit_wr_grant_o(commit_wr_grant_o),
+      .trace_wr_i       (trace_wr_i),
+      .trace_wr_addr_i  (trace_wr_addr_i),
+      .trace_wr_data_i  (trace_wr_data_i),
+      .rec_wb_o         (rec_wb),
+      .rec_wb_addr_o    (rec_wb_addr),
+      .rec_wb_data_o    (rec_wb_data)
   );
 
-  // ===========================================================================
-  // J2 trace memory
-  // ===========================================================================
-
-  logic [TRACE_ROW_W-1:0] trace_row_q4;
-
-  logic                   trace_wr_q;
-  logic [   TRACE_AW-1:0] trace_wr_addr_q;
-  logic [TRACE_ROW_W-1:0] trace_wr_data_q;
-
-  // The write port is registered in each lane to cut the fanout of the
-  // sweep and commit signals to the macros. It lags the commit sequence by
-  // one cycle, which is still before the swap can be taken.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trace_wr_q      <= 1'b0;
-      trace_wr_addr_q <= '0;
-      trace_wr_data_q <= '0;
-    end else begin
-      trace_wr_q <= trace_wr_i;
-      if (trace_wr_i) begin
-        trace_wr_addr_q <= trace_wr_addr_i;
-        trace_wr_data_q <= trace_wr_data_i;
-      end
-    end
-  end
-
-  // Only the commit sequence and the sweep write, so the ports never meet
-  fzo_ram_1r1w #(
-      .DEPTH(TRACE_DEPTH),
-      .WIDTH(TRACE_ROW_W)
-  ) u_trace_ram (
-      .clk      (clk),
-      .rd_en_i  (j2_q3),
-      .rd_addr_i({byte_q[3].rec, j2_sel, j2_half_q3}),
-      .rd_data_o(trace_row_q4),
-      .wr_en_i  (trace_wr_q),
-      .wr_addr_i(trace_wr_addr_q),
-      .wr_data_i(trace_wr_data_q)
-  );
-
-  // Row byte b sits in bits 8b+7:8b
-  assign j2_byte = trace_row_q4[8*j2_col_q4+:8];
-
-  // Request one cycle after the configuration read, answered in stage 4
-  assign req_o   = '{valid: term_q[2], take: term_q[2], chan: byte_q[2].trib};
-
-  lpg_byte_t       byte_q4;
-  lpg_rec_t        rec_q4;
-  lpg_rec_t        rec_out;
-  logic            rdi_out;
-  logic      [2:0] code_out;
-  logic            rfi_out;
-
-  assign byte_q4 = byte_q[PIPE-1];
-  assign rec_q4  = rec_q[PIPE-1];
-
-  // RDI-V hold and the ERDI code of Z7, decided at each terminated V5
-  always_comb begin
-    rec_out  = rec_q4;
-    code_out = rec_q4.code;
-    rdi_out  = 1'b0;
-    if (term_q[PIPE-1]) begin
-      if (rec_q4.z7_en) begin
-        if (rsp_i.erdi[2]) begin
-          code_out     = rsp_i.erdi;
-          rec_out.hold = HOLD_SONET;
-        end else if (rec_q4.hold != '0) begin
-          rec_out.hold = rec_q4.hold - 5'd1;
-        end else begin
-          code_out = rsp_i.erdi;
-        end
-        rdi_out = code_out[2];
-      end else begin
-        rdi_out = rsp_i.rdi || (rec_q4.hold != '0);
-        if (rsp_i.rdi) begin
-          rec_out.hold = sdh_i ? '0 : HOLD_SONET;
-        end else if (rec_q4.hold != '0) begin
-          rec_out.hold = rec_q4.hold - 5'd1;
-        end
-      end
-      rec_out.code = code_out;
-    end
-  end
-
-  // RFI-V exists in a VT1.5 only, bit 4 is fixed 0 elsewhere
-  assign rfi_out = rsp_i.rfi && (byte_q4.size == SIZE_VT15);
-
-  always_comb begin
-    data_out = j2_q4 ? j2_byte : data_q4;
-    if (term_q[PIPE-1]) begin
-      data_out = {rec_q4.bip, rsp_i.rei != '0, rfi_out, cfg_q[PIPE-1].low.label, rdi_out};
-    end else if (gen_q[PIPE-1]) begin
-      data_out = {rec_q4.bip, 6'd0};
-    end
-  end
-
-  // BIP-2 over the bytes as sent, restarted by each V5
-  always_comb begin
-    rec_wb_data = rec_out;
-    if (restart_q[PIPE-1]) begin
-      rec_wb_data.bip = bip_of(data_out);
-    end else if (acc_q[PIPE-1]) begin
-      rec_wb_data.bip = rec_q4.bip ^ bip_of(data_out);
-    end
-  end
-
-  assign rec_wb      = byte_q4.rec_rd;
-  assign rec_wb_addr = byte_q4.rec;
-
-  assign data_o      = data_q5;
-  assign lo_ais_o    = lo_ais_q[PIPE];
-  assign mark_err_o  = mark_err;
+  assign mark_err_o = mark_err;
 
   // ===========================================================================
   // Justification counts
@@ -787,9 +500,7 @@ module fzo_tx_lpg_lane
   assign unused_mark = ^{mark_i, rec_rd_ready, rec_drop, rec_drop_addr, rec_host_ack,
       rec_host_rdata};
 
-  logic unused_stage;
-  assign unused_stage = ^{byte_q4, cfg_q[PIPE-1].ext_label,
-      cfg_q[PIPE-1].unused, cfg_q[PIPE-1].low.term, cfg_q[PIPE-1].low.force_ais,
-      cfg_q[PIPE-1].low.force_uneq, cfg_q[PIPE-1].low.erdi};
+  logic unused_byte;
+  assign unused_byte = byte_q1.valid;
 
 endmodule

@@ -101,6 +101,7 @@ module tb_tx_hpoh #(
   int tu3_groups;  // AU-4s of the mix structure whose three TUG-3s carry TU-3s
   int lo_move_rate;  // per mille of TU-3 pointer frames with a justification
   int lo_alarm_rate;  // per mille of TU-3 pointer frames sent as TU-3 AIS
+  int lo_uneq_rate;  // per mille of the others sent unequipped
   int ais_dec_min;  // least TU-3 POH bytes under AIS in a decrement frame
 
   // ===========================================================================
@@ -121,7 +122,9 @@ module tb_tx_hpoh #(
   int lo_off[PATH_NUM];
   bit lo_inc_now[PATH_NUM];
   bit lo_dec_now[PATH_NUM];
-  int lo_alarm[PATH_NUM];  // 0 none, 1 TU-3 AIS, 2 AIS on a failed source, 3 failed source only
+  // 0 none, 1 TU-3 AIS, 2 AIS on a failed source, 3 failed source only,
+  // 4 unequipped, 5 unequipped on a failed source with the own pointer
+  int lo_alarm[PATH_NUM];
 
   // correlator schedule, per frame and path
   int sched_rei[][PATH_NUM];
@@ -171,6 +174,8 @@ module tb_tx_hpoh #(
   int alarm_bytes;
   int tu3_poh;
   int tu3_ais_dec;
+  int tu3_uneq_poh;
+  int tu3_own_b3;
 
   fzo_tx_word_t exp_q[$];
 
@@ -269,8 +274,10 @@ module tb_tx_hpoh #(
     bit           tu3 = m.conc == CONC_3C && p < STS_NUM;
     bit           lo_proc;
     byte unsigned y = x;
-    // a TU-3 byte sent as AIS or from a failed source keeps its value
-    lo_proc = m.lopoh && tu3 && !t.lo_ais && !m.lo_srv_fail && !toh && p % 4 == lane;
+    // a TU-3 byte sent as AIS or from a failed source keeps its value,
+    // unless the TU-3 is sent unequipped
+    lo_proc = m.lopoh && tu3 && !t.lo_ais && (!m.lo_srv_fail || t.lo_uneq) && !toh &&
+        p % 4 == lane;
     if (toh) begin
       y = x;
     end else if (t.ho_ais) begin
@@ -282,6 +289,15 @@ module tb_tx_hpoh #(
       if (proc && m.poh_row == 1) begin
         y = bip_prev[p];
         b3_count++;
+      end
+    end else if (lo_proc && t.lo_uneq) begin
+      // unequipped VC-3: B3 over the bytes sent, every other POH byte 0
+      y = 8'h00;
+      tu3_uneq_poh++;
+      if (m.poh_row == 1) begin
+        y = bip_prev[p];
+        b3_count++;
+        if (m.lo_srv_fail) tu3_own_b3++;
       end
     end else if ((proc || lo_proc) && cfg_term[p]) begin
       if (lo_proc && m.poh_row <= 3) tu3_poh++;
@@ -464,6 +480,14 @@ module tb_tx_hpoh #(
       end
     end
     lo_alarm[p] = $urandom_range(0, 999) < lo_alarm_rate ? $urandom_range(1, 3) : 0;
+    // The own pointer is offset 0 with no justification
+    if (lo_uneq_rate > 0 && lo_alarm[p] == 0 && $urandom_range(0, 999) < lo_uneq_rate) begin
+      lo_alarm[p] = $urandom_range(4, 5);
+      if (lo_alarm[p] == 5) begin
+        lo_inc_now[p] = 1'b0;
+        lo_dec_now[p] = 1'b0;
+      end
+    end
   endfunction
 
   // Low-order marks of the VC-4 byte i of a TU-3 slot, as the low-order
@@ -492,7 +516,7 @@ module tb_tx_hpoh #(
       if (lo_inc_now[s] && pos == 0) pos = -1;
     end
     if (pos >= 0) begin
-      int k = (pos - lo_off[s] + 765) % 765;
+      int k = (pos - (lo_alarm[s] == 5 ? 0 : lo_off[s]) + 765) % 765;
       m.vt_spe = 1'b1;
       if (k % 85 == 0) begin
         m.lopoh    = 1'b1;
@@ -500,7 +524,7 @@ module tb_tx_hpoh #(
         m.lo_start = k == 0;
       end
     end
-    m.lo_srv_fail = lo_alarm[s] >= 2;
+    m.lo_srv_fail = lo_alarm[s] == 2 || lo_alarm[s] == 3 || lo_alarm[s] == 5;
   endfunction
 
   function automatic fzo_lane_mark_t make_mark(int s, int row, int col);
@@ -574,6 +598,13 @@ module tb_tx_hpoh #(
           w.data[31-8*l-:8] = 8'hFF;
           w.tx[l].lo_ais    = 1'b1;
           if (w.mark[l].lopoh && lo_dec_now[s]) tu3_ais_dec++;
+        end else if (lo_alarm[s] == 4 || lo_alarm[s] == 5) begin
+          // Unequipped VC-3 bytes are 0. The own pointer is 0110 10 00 in H1
+          // and 0 in H2 and H3.
+          w.tx[l].lo_uneq = 1'b1;
+          if (w.mark[l].vt_spe || lo_alarm[s] == 5) w.data[31-8*l-:8] = 8'h00;
+          if (lo_alarm[s] == 5 && w.mark[l].vbyte && w.mark[l].vbyte_idx == 0)
+            w.data[31-8*l-:8] = 8'h68;
         end else if (w.mark[l].vbyte && w.mark[l].vbyte_idx == 2) begin
           if ($urandom_range(0, 3) == 0) w.data[31-8*l-:8] = 8'hFF;
         end
@@ -840,6 +871,8 @@ module tb_tx_hpoh #(
     alarm_bytes    = 0;
     tu3_poh        = 0;
     tu3_ais_dec    = 0;
+    tu3_uneq_poh   = 0;
+    tu3_own_b3     = 0;
     for (int p = 0; p < PATH_NUM; p++) begin
       cfg_term[p]    = 1'b0;
       cfg_j1_64[p]   = 1'b0;
@@ -961,6 +994,9 @@ module tb_tx_hpoh #(
     if (tu3_groups > 0 && tu3_poh == 0) fail("no TU-3 path overhead generated");
     if (tu3_ais_dec < ais_dec_min)
       fail($sformatf("%0d TU-3 POH bytes under AIS in a decrement frame", tu3_ais_dec));
+    if (lo_uneq_rate > 0 && (tu3_uneq_poh == 0 || tu3_own_b3 == 0))
+      fail($sformatf("%0d unequipped TU-3 POH bytes, %0d B3 under the own pointer", tu3_uneq_poh,
+                     tu3_own_b3));
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");
@@ -969,9 +1005,9 @@ module tb_tx_hpoh #(
     end
 
     $display(
-        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d tu3 ais dec %0d",
+        "FIGURE words %0d g1 %0d takes %0d b3 %0d msg16 %0d (crc good %0d) msg64 %0d alarm bytes %0d tu3 poh %0d tu3 ais dec %0d tu3 uneq poh %0d own b3 %0d",
         out_words, g1_count, takes, b3_count, msgs_16, crc_good, msgs_64, alarm_bytes, tu3_poh,
-        tu3_ais_dec);
+        tu3_ais_dec, tu3_uneq_poh, tu3_own_b3);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
     $finish;
@@ -1001,6 +1037,7 @@ module tb_tx_hpoh #(
     if (!$value$plusargs("tu3=%d", tu3_groups)) tu3_groups = 0;
     if (!$value$plusargs("lo_move_rate=%d", lo_move_rate)) lo_move_rate = 0;
     if (!$value$plusargs("lo_alarm_rate=%d", lo_alarm_rate)) lo_alarm_rate = 0;
+    if (!$value$plusargs("lo_uneq_rate=%d", lo_uneq_rate)) lo_uneq_rate = 0;
     if (!$value$plusargs("ais_dec_min=%d", ais_dec_min)) ais_dec_min = 0;
     void'($urandom(seed));
     budget    = longint'(frames + reset_frame + 5) * WORDS_PER_FRAME * 2 + 400000;

@@ -5,7 +5,9 @@ rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_cnt_table.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv
+rtl/tx/fzo_tx_lpg_pkg.sv
 rtl/tx/fzo_tx_lpg_flags.sv
+rtl/tx/fzo_tx_lpg_poh.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv
 dv/chk/fzo_lane_mem_chk.sv

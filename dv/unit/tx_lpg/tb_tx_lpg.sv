@@ -127,6 +127,7 @@ module tb_tx_lpg;
   int              tu3_ais_bytes;
   int              tu3_own_bytes;
   int              tu3_uneq_bytes;
+  int              tu3_own_poh;
   int              k4_bytes;
   int              z7_bytes;
 
@@ -211,6 +212,12 @@ module tb_tx_lpg;
     logic      v5_any[4];
     logic      vt_spe[4];
     logic      lo_ais[4];
+    logic      lo_uneq[4];
+    // low-order position marks of the output word
+    logic      out_vt_spe[4];
+    logic      out_lo_start[4];
+    logic      out_lopoh[4];
+    logic [3:0] out_poh_row[4];
     logic      j2[4];
     int        trib[4];
   } exp_t;
@@ -321,6 +328,34 @@ module tb_tx_lpg;
               t,
               out_word.tx[l].lo_ais,
               e.lo_ais[l]
+          );
+        if (out_word.tx[l].lo_uneq !== e.lo_uneq[l])
+          $fatal(
+              1,
+              "TEST FAILED: cycle %0d lane %0d trib %0d lo_uneq %b, expected %b",
+              cycle,
+              l,
+              t,
+              out_word.tx[l].lo_uneq,
+              e.lo_uneq[l]
+          );
+        if ({out_word.mark[l].vt_spe, out_word.mark[l].lo_start, out_word.mark[l].lopoh,
+             out_word.mark[l].poh_row} !== {e.out_vt_spe[l], e.out_lo_start[l], e.out_lopoh[l],
+                                            e.out_poh_row[l]})
+          $fatal(
+              1,
+              "TEST FAILED: cycle %0d lane %0d trib %0d marks %b%b%b %0d, expected %b%b%b %0d",
+              cycle,
+              l,
+              t,
+              out_word.mark[l].vt_spe,
+              out_word.mark[l].lo_start,
+              out_word.mark[l].lopoh,
+              out_word.mark[l].poh_row,
+              e.out_vt_spe[l],
+              e.out_lo_start[l],
+              e.out_lopoh[l],
+              e.out_poh_row[l]
           );
         if (got !== want)
           $fatal(
@@ -556,6 +591,7 @@ module tb_tx_lpg;
     e.v5_term[l] = v5 && mode[t] == M_PASS && ok && term[t];
     e.v5_uneq[l] = (v5 && mode[t] == M_UNEQ) || own_v5;
     e.lo_ais[l]  = tu3 && (mode[t] == M_AIS || (mode[t] == M_PASS && m.lo_srv_fail));
+    e.lo_uneq[l] = tu3 && (mode[t] == M_UNEQ || mode[t] == M_OWN);
     if (e.lo_ais[l]) tu3_ais_bytes++;
     if (tu3 && mode[t] == M_OWN) tu3_own_bytes++;
     if (tu3 && mode[t] == M_UNEQ && m.vt_spe) tu3_uneq_bytes++;
@@ -601,6 +637,27 @@ module tb_tx_lpg;
     end
   endtask
 
+  // Marks of a TU-3 byte sent with the own pointer, offset 0 at row 2,
+  // column 2, positions numbered as in the TU-3 pointer
+  fzo_lane_mark_t own_m;
+
+  task automatic own_tu3_marks(int r, int c, fzo_lane_mark_t m);
+    int pos;
+    own_m = m;
+    own_m.vt_spe   = 1'b0;
+    own_m.lo_start = 1'b0;
+    own_m.lopoh    = 1'b0;
+    own_m.poh_row  = '0;
+    if (c < 2) return;
+    pos = 85 * ((r + 7) % 9) + c - 2;
+    own_m.vt_spe = 1'b1;
+    if (pos % 85 == 0) begin
+      own_m.lopoh   = 1'b1;
+      own_m.poh_row = 4'(pos / 85);
+    end
+    own_m.lo_start = pos == 0;
+  endtask
+
   // One frame of the stream: slot TU3_SLOT carries a TU-3, every other slot
   // 28 VT1.5 in the column order of the standard
   task automatic send_frame(int f);
@@ -629,6 +686,7 @@ module tb_tx_lpg;
             if (s == TU3_SLOT && c >= 1 && !(c == 1 && r >= 3)) begin
               tu3_byte(f, r, c, s * K_NUM, d, m);
               model_byte(s * K_NUM, 1'b1, d, m, 1'b0, r, e, l);
+              if (mode[s*K_NUM] == M_OWN) own_tu3_marks(r, c, m);
             end else if (s != TU3_SLOT && c != 0 && c != 29 && c != 58) begin
               int k;
               int g;
@@ -640,6 +698,17 @@ module tb_tx_lpg;
               t = s * K_NUM + 4 * g + j % 4;
               vt_byte(f, r, j / 4, t, d, m, av1);
               model_byte(t, 1'b0, d, m, av1, r, e, l);
+            end
+            e.out_vt_spe[l]         = m.vt_spe;
+            e.out_lo_start[l]       = m.lo_start;
+            e.out_lopoh[l]          = m.lopoh;
+            e.out_poh_row[l]        = m.poh_row;
+            if (s == TU3_SLOT && mode[s*K_NUM] == M_OWN && c >= 1 && !(c == 1 && r >= 3)) begin
+              e.out_vt_spe[l]   = own_m.vt_spe;
+              e.out_lo_start[l] = own_m.lo_start;
+              e.out_lopoh[l]    = own_m.lopoh;
+              e.out_poh_row[l]  = own_m.poh_row;
+              if (own_m.lopoh) tu3_own_poh++;
             end
             in_word.data[31-8*l-:8] = d;
             in_word.mark[l]         = m;
@@ -808,6 +877,12 @@ module tb_tx_lpg;
           hpi_clr = '0;
         end
       end
+      "tu3_uneq": begin
+        if (f == 2 || f == 16) begin
+          funeq[TU3_SLOT*K_NUM] = (f == 2);
+          trib_write(TU3_SLOT * K_NUM);
+        end
+      end
       "uneq": begin
         if (f == 4 || f == 12) begin
           for (int s = 0; s < STS_NUM; s += 3) begin
@@ -935,6 +1010,11 @@ module tb_tx_lpg;
           set_state(s * K_NUM + 14, 0, 0, PTR_LOP);
           if (src[s*K_NUM][3].off >= 30) justify_at(s * K_NUM, 3, -1);
         end
+      end
+      "tu3_uneq": begin
+        // own pointer spans, each followed by its three bridge frames
+        set_state(TU3_SLOT * K_NUM, 4, 5, PTR_LOP);
+        set_state(TU3_SLOT * K_NUM, 10, 10, PTR_LOP);
       end
       "rdi":   cfg_glob.sdh = 1'b0;
       "start": begin
@@ -1072,6 +1152,16 @@ module tb_tx_lpg;
               swaps
           );
       end
+      "tu3_uneq": begin
+        if (tu3_uneq_bytes == 0 || tu3_own_bytes == 0 || tu3_own_poh < 9)
+          $fatal(
+              1,
+              "TEST FAILED: %0d unequipped, %0d own-pointer TU-3 bytes, %0d own POH marks",
+              tu3_uneq_bytes,
+              tu3_own_bytes,
+              tu3_own_poh
+          );
+      end
       "marks": if (mark_count == 0) $fatal(1, "TEST FAILED: no mark mismatch");
       "start": begin
         if (own_bytes == 0 || uneq_bytes == 0 || j2_bytes == 0)
@@ -1116,6 +1206,7 @@ module tb_tx_lpg;
     tu3_ais_bytes  = 0;
     tu3_own_bytes  = 0;
     tu3_uneq_bytes = 0;
+    tu3_own_poh    = 0;
     k4_bytes       = 0;
     z7_bytes       = 0;
     rsp_pipe       = '{default: '{default: '0}};
