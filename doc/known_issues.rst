@@ -26,10 +26,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - Weakness
    * - Transmit low-order stage
      - A TU-3 sent with its own pointer (forced unequipped, source pointer
-       invalid) starts its all-zero VC-3 at offset 0, but the ``lopoh`` marks
-       that ``fzo_tx_hpoh`` follows keep the offset held by the transmit
-       interpreter, so the B3 of that VC-3 is written elsewhere. It is not run
-       at the top level.
+       invalid) is run in the unit benches of the low-order and path overhead
+       stages only (``tx_lpg_tu3_uneq``, ``tx_hpoh_tu3_uneq``). No top-level
+       test fails the source of a forced unequipped TU-3, so the B3 of the
+       own VC-3 is not checked at a far end.
    * - Lane memory
      - Only the high-order path monitor runs a scrub so far. The correlator
        ages out paths after four frames without a record, so no stale AIS-P
@@ -224,9 +224,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        sent partly old and partly new under the CRC-7 of the old trace, so
        the far end can count one CRC error. The message after it is correct.
    * - TX path overhead
-     - The AIS state of a TU-3 is taken from the ``lo_ais`` mark of the
-       low-order stage. The two stages are run together on a TU-3 in AIS
-       only by ``top_tx_tu3_ais_sdh``, in SDH mode.
+     - The AIS and unequipped states of a TU-3 are taken from the ``lo_ais``
+       and ``lo_uneq`` marks of the low-order stage. The two stages are run
+       together on such a TU-3 only by ``top_tx_tu3_ais_sdh`` and
+       ``top_tx_tu3_uneq_sdh``, in SDH mode.
    * - TX path overhead
      - Host changes under traffic are tested only when written right after
        the path's J1, and the acknowledge bound is measured, not proven.
@@ -322,19 +323,6 @@ and result seen.
      - Stimulus
      - Expected
      - Seen
-   * - ``top_tx_tu3_uneq_sdh``
-     - 48-slot build, SDH, AU-4 in slots 2, 18 and 34 of three TU-3s,
-       forced unequipped on the TU-3 of slot 18 (VC-3 terminated in path
-       record 18) from add frame 14 to 22, the source decrementing in the
-       release frame
-     - Every VC-3 inside the window all zeros except B3, the source pointer
-       kept, the release decrement followed
-     - The low-order stage sends the VC-3 as all zeros and keeps the
-       pointer, but the high-order path overhead stage still writes the
-       overhead of the terminated VC-3 (byte 0 of the VC-3 reads 31h, its
-       J1). The transmit stream carries no mark of a TU-3 sent unequipped,
-       so the stage cannot tell it from a live TU-3. The pointer is kept and
-       the VC-3s after the release are in place
    * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
      - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
      - Line AIS declared and cleared at the receiver, the payload equal to

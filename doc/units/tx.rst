@@ -1435,9 +1435,9 @@ Worst hold slack, fast        +29 ps                    +28 ps
 ============================  ========================  ========================
 
 The worst setup paths start at the window request and end at the trace
-memory address. The figures predate the use of ``tx.lo_ais`` and of
-``lpi_clr_i``, which removed one flop per record and added the clear decode,
-and synthesis was not run again.
+memory address. The figures predate the use of ``tx.lo_ais``, ``tx.lo_uneq``
+and ``lpi_clr_i``, which removed one flop per record and added the clear
+decode and the unequipped TU-3 rules, and synthesis was not run again.
 
 10. Transport overhead and scrambling
 =====================================

@@ -87,8 +87,8 @@ module fzo_tx_hpoh_chk #(
         && hpoh_toh_word_o.mark[l].poh_row == 4'd3
         && CHAN_W'(hpoh_toh_word_o.mark[l].path) == $past(
         tx_dcpm_path_req_o[l].chan, 3
-    ) && !hpoh_toh_word_o.tx[l].ho_ais && !hpoh_toh_word_o.tx[l].ho_uneq
-        && !hpoh_toh_word_o.tx[l].lo_uneq)
+    ) && !hpoh_toh_word_o.tx[l].ho_ais && !hpoh_toh_word_o.tx[l].ho_uneq &&
+        !hpoh_toh_word_o.tx[l].lo_uneq)
     else $error("request whose answer does not leave in a G1");
 
     a_take_not_dropped :

@@ -276,8 +276,7 @@ module tb_tx_hpoh #(
     byte unsigned y = x;
     // a TU-3 byte sent as AIS or from a failed source keeps its value,
     // unless the TU-3 is sent unequipped
-    lo_proc = m.lopoh && tu3 && !t.lo_ais && (!m.lo_srv_fail || t.lo_uneq) && !toh &&
-        p % 4 == lane;
+    lo_proc = m.lopoh && tu3 && !t.lo_ais && (!m.lo_srv_fail || t.lo_uneq) && !toh && p % 4 == lane;
     if (toh) begin
       y = x;
     end else if (t.ho_ais) begin
@@ -995,8 +994,9 @@ module tb_tx_hpoh #(
     if (tu3_ais_dec < ais_dec_min)
       fail($sformatf("%0d TU-3 POH bytes under AIS in a decrement frame", tu3_ais_dec));
     if (lo_uneq_rate > 0 && (tu3_uneq_poh == 0 || tu3_own_b3 == 0))
-      fail($sformatf("%0d unequipped TU-3 POH bytes, %0d B3 under the own pointer", tu3_uneq_poh,
-                     tu3_own_b3));
+      fail($sformatf(
+           "%0d unequipped TU-3 POH bytes, %0d B3 under the own pointer", tu3_uneq_poh, tu3_own_b3
+           ));
     if (takes != g1_count) fail($sformatf("%0d takes for %0d G1 bytes sent", takes, g1_count));
     if (rewrite_rate > 0) begin
       if (changes == 0) fail("no host change under traffic");

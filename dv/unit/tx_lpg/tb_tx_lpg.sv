@@ -205,21 +205,21 @@ module tb_tx_lpg;
   // ===========================================================================
 
   typedef struct {
-    logic      valid;
-    fzo_byte_t data[4];
-    logic      v5_term[4];
-    logic      v5_uneq[4];
-    logic      v5_any[4];
-    logic      vt_spe[4];
-    logic      lo_ais[4];
-    logic      lo_uneq[4];
+    logic       valid;
+    fzo_byte_t  data[4];
+    logic       v5_term[4];
+    logic       v5_uneq[4];
+    logic       v5_any[4];
+    logic       vt_spe[4];
+    logic       lo_ais[4];
+    logic       lo_uneq[4];
     // low-order position marks of the output word
-    logic      out_vt_spe[4];
-    logic      out_lo_start[4];
-    logic      out_lopoh[4];
+    logic       out_vt_spe[4];
+    logic       out_lo_start[4];
+    logic       out_lopoh[4];
     logic [3:0] out_poh_row[4];
-    logic      j2[4];
-    int        trib[4];
+    logic       j2[4];
+    int         trib[4];
   } exp_t;
 
   exp_t exp_q[$];
@@ -699,10 +699,10 @@ module tb_tx_lpg;
               vt_byte(f, r, j / 4, t, d, m, av1);
               model_byte(t, 1'b0, d, m, av1, r, e, l);
             end
-            e.out_vt_spe[l]         = m.vt_spe;
-            e.out_lo_start[l]       = m.lo_start;
-            e.out_lopoh[l]          = m.lopoh;
-            e.out_poh_row[l]        = m.poh_row;
+            e.out_vt_spe[l]   = m.vt_spe;
+            e.out_lo_start[l] = m.lo_start;
+            e.out_lopoh[l]    = m.lopoh;
+            e.out_poh_row[l]  = m.poh_row;
             if (s == TU3_SLOT && mode[s*K_NUM] == M_OWN && c >= 1 && !(c == 1 && r >= 3)) begin
               e.out_vt_spe[l]   = own_m.vt_spe;
               e.out_lo_start[l] = own_m.lo_start;
