@@ -62,22 +62,18 @@ the design against its specification, or by reasoning, and are not fixed yet.
        without records, but the action fields are not, so the low-order path
        monitor's scrub must keep sending them.
    * - Correlator
-     - The tributary AIS RAM and the two take-tag RAMs are 1,344 x 1 bits per
-       lane in the default build, which ``fzo_ram_1r1w`` builds from flops
-       (every RAM of up to 4,096 bits is). With the pending clear and leaf
-       bits that makes 5 x 1,344 flop bits per lane, above the 4,096-bit
-       budget. Each RAM has its own read port (AIS lookup, back-reporting
-       lookup, defect table), so they cannot share a wider macro.
-   * - Correlator
-     - The path defect table (256 paths in the default build, about 50 bits
-       each with the 18 change bits) is held in flops, because every frame
-       pulse ages all paths at once and the path AIS-P, SF and SD vectors are
-       read as a whole by the elastic store and the protection scan. It has
-       not been moved to RAM.
+     - The path defect table (53 bits a path) and the path window detectors
+       (48 bits a path) are held in flops, about 6,500 bits a lane in the
+       default build, because a frame pulse ages every path and a block end
+       closes every path's window in one cycle (correlator specification,
+       section 3.5). Moving them to RAM would need a sweep of every path per
+       frame and a flop copy of the AIS-P, SF and SD vectors.
    * - Correlator
      - Only the 48-slot build of the unit was synthesized after the tributary
        defect table update was split into two stages (worst setup slack
-       +882 ps). ``make synth UNIT=fzo_dcpm STS_NUM=192`` has not been run.
+       +882 ps), and that was before the tributary lookup RAMs were built
+       from packed macros. ``make synth UNIT=fzo_dcpm`` has not been run
+       since, in either build.
    * - Correlator
      - The TU-3 pointer records (``lo_type`` ``TRIB_TU3`` on tributary
        ``28 * p``) are tested in the unit bench only. The low-order path

@@ -72,6 +72,7 @@ rtl/dcpm/fzo_dcpm_trib_back.sv
 rtl/dcpm/fzo_dcpm_trib_lane.sv
 rtl/dcpm/fzo_dcpm_trib_find.sv
 rtl/dcpm/fzo_dcpm_trib.sv
+rtl/dcpm/fzo_dcpm_win.sv
 rtl/dcpm/fzo_dcpm.sv
 rtl/tx/fzo_tx_hpoh_pkg.sv
 rtl/tx/fzo_tx_hpoh_lane.sv

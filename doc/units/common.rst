@@ -281,7 +281,20 @@ Array               ``fzo_ram_sp``                       ``fzo_ram_1r1w``
 
 The ``fakeram7`` macros have one port without a write mask. The register
 files have separate read and write clocks, both tied to ``clk``, and a bit
-write mask tied to all ones. The simulation models in ``rtl/asap7`` follow
+write mask tied to all ones.
+
+``fzo_ram_1r1w`` takes a parameter ``FORCE_MACRO`` (default 0). When it is
+set, the array is built from macros at any size, for a copy that needs a
+read port of its own but would take a unit past its flop budget. Such an
+array may pack ``PACK`` entries into one macro word, a power of two chosen
+with the macro for the least total cost and the smaller pack on a tie. Entry
+``a`` then lives in word ``a div PACK`` at bit ``(a mod PACK) * WIDTH``, a
+write sets the write mask on its own entry only, and the entry select of the
+last read is registered beside the tile row. A read and a write of two
+entries of one word in the same cycle leave the read entry unchanged, so the
+wrapper keeps its read-during-write rule. The packed sizes run by the wrapper
+tests are 1,344 x 1 (32 entries a word, one ``fakeregfile_64x64``) and
+336 x 4 (8 entries a word, one ``fakeregfile_64x64``). The simulation models in ``rtl/asap7`` follow
 the library: read data is registered, holds while the macro is not read, and
 contents start unknown. They are read by simulation only, through the file
 list ``rtl/asap7/fzo_asap7_models.f``, because synthesis takes the macros from
@@ -457,6 +470,8 @@ Test                                Content
 ``common_ram_tiled``                700 x 45, tiled in depth
 ``common_ram_tiled_wide``           96 x 300, tiled in width
 ``common_ram_tiled_deep``           5000 x 39, tiled in depth with large macros
+``common_ram_packed_1``             1,344 x 1 with ``FORCE_MACRO``, 32 entries a macro word
+``common_ram_packed_4``             336 x 4 with ``FORCE_MACRO``, 8 entries a macro word
 ==================================  ==============================================================
 
 8 One-second count table

@@ -25,8 +25,10 @@ every record, and the unit keeps no provisioning register of its own.
 Each tributary keeps its defect vector, status, change bits, detector
 states, AIS action, defect class and REI tag in a tributary defect table in
 RAM (section 3.4). Copies of the action and back-reporting fields are held
-in small RAMs read by the two lookups (section 4.4), and the one-second
-counts and defect seconds are in count tables (section 8).
+in small macro-built RAMs read by the two lookups (section 4.4), and the
+one-second counts and defect seconds are in count tables (section 8). The
+per-channel arrays that stay in flops are listed with their reasons in
+section 3.5.
 
 SONET or SDH rules follow the ``sdh`` bit of the global configuration. The
 rules follow the "Regenerator Section", "Multiplex Section", "Administrative
@@ -37,7 +39,8 @@ The unit is built from the files listed in the following table.
 ==========================  ==================================================
 File                        Contents
 ==========================  ==================================================
-``fzo_dcpm.sv``             Top of the unit, host window, interrupt summary
+``fzo_dcpm.sv``             Top of the unit, degradation wiring, interrupt summary
+``fzo_dcpm_win.sv``         Host window, registers, count holding copies
 ``fzo_dcpm_line.sv``        RS and MS defects, line actions, SF and SD
 ``fzo_dcpm_path.sv``        Path defect table, actions, SF and SD, changes
 ``fzo_dcpm_prot.sv``        Protection change events
@@ -155,12 +158,8 @@ covers a path monitor without the scrub, whose records stop under LOS, and
 that is why it is frozen while the RS vector shows LOS or LOF.
 
 The path table (defect vector, provisioning, presence, age, status and
-change bits of ``P`` paths) is held in flops. A frame pulse ages every path
-in one cycle, and the AIS-P, SF and SD of every path are read as vectors by
-the elastic store output (section 4.5) and the protection scan (section 5),
-so the table is not a RAM. The path REI counts of section 11.1 (4 bits by
-``P / 4`` paths per lane, 256 bits in the default build) are flops, since
-no lane's array reaches 1,024 bits.
+change bits of ``P`` paths) is held in flops, for the reasons given in
+section 3.5.
 
 3.3 Channel clears
 ------------------
@@ -234,8 +233,9 @@ equal V pointers) are applied without a stall. ``make synth UNIT=fzo_dcpm
 STS_NUM=48`` gives a worst setup slack of +882 ps at the slow corner and a
 worst hold slack of +27 ps at the fast corner at 384 MHz. The worst paths
 run from the record, lookup and host ports into the intake registers, and
-the defect table stages keep about 1.3 ns of slack. The default build of
-the unit has not been synthesized. The table is sized in the following
+the defect table stages keep about 1.3 ns of slack. That run was made
+before the lookup RAMs of section 4.4 were built from macros, and neither
+build has been synthesized since. The table is sized in the following
 table.
 
 =====================  ==================  ====================
@@ -296,6 +296,44 @@ The low-order path monitor sends a record of every live tributary in every
 multiframe, so a live tributary is never dropped. The AIS action, class and
 pending REI of section 4.4 are not aged, because a tributary outside the
 structure has no bytes to replace and no back-reporting lookup.
+
+3.5 Flop arrays
+---------------
+
+A per-channel array is held in RAM, one word per channel, unless an
+operation reads or writes many of its entries in one cycle. The arrays
+that stay in flops are listed in the following table with that operation.
+The bit counts are for the default build (``P / 4`` = 64 paths and
+``T / 4`` = 1,344 tributaries per lane).
+
+=========================  =============  ===========  =============================================
+Array                      Bits a         Bits a lane  Reason
+                           channel
+=========================  =============  ===========  =============================================
+Path table                 53             3,392        Every ``tick_i.sys_frame`` pulse ages every
+                                                       path (section 3.2), and the AIS-P, SF and SD
+                                                       of every path are read as whole vectors by
+                                                       the elastic store output (section 4.5) and
+                                                       the protection scan (section 5)
+Path window detectors      48             3,072        The end of a block closes the block of every
+                                                       path in one cycle (section 6.1)
+Path SDH dDEG              5              320          dDEG of every path is read as a vector by
+                                                       the path table
+Path REI counts            4              256          A clear sets up to four counts in one cycle
+                                                       (section 11.1)
+Tributary pending clear    1              1,344        A clear marks 4, 28 or 84 entries of a lane in
+                                                       one cycle (section 3.3)
+Tributary leaf             1              1,344        The interrupt search reads every leaf bit in
+                                                       every cycle (section 7.2)
+TU-3 flags and outputs     4 a slot       192          Read as vectors by ``dcpm_lpm_tu3_ais_o`` and
+                                                       by the path back-reporting class (section 4.3)
+=========================  =============  ===========  =============================================
+
+The tributary arrays and the TU-3 flags come to 2,880 bits a lane (720 in
+the 48-slot build), within the 4,096 bits that a lane may hold in flops. The
+path arrays add about 7,000 bits a lane. They are not moved to RAM, because the ageing and
+the block ends would then need a sweep of every path per frame and the
+vector outputs a copy in flops.
 
 4 Consequent actions
 ====================
@@ -399,10 +437,27 @@ cycle of its read (from a register) and of stage 1 (directly), and the
 lookup uses the take of the cycle before (from a register), so an REI
 raised in the cycle of a take is kept for the next take.
 
-In the 48-slot build the one-bit RAMs of 336 entries are built by
-``fzo_ram_1r1w`` from flops, as is every RAM of up to 4,096 bits. In the
-default build the AIS RAM and the two take-tag RAMs (1,344 x 1 bits each)
-are flops for the same reason.
+The four lookup RAMs of a lane each need a read port of their own, and
+their writers differ (stage 1 writes the AIS and back-reporting RAMs, the
+take writes both take-tag RAMs), so no two can share a word. They are built
+from macros in every build (``fzo_ram_1r1w`` with ``FORCE_MACRO``), although
+each is below 4,096 bits, because in flops they would take a lane of the
+default build to 9 x 1,344 bits. The wrapper packs several entries into one
+macro word and writes one entry through the bit write mask, so every RAM
+takes one tile, as given in the following table.
+
+=====================  ===========  ==================  ====================
+RAM                    Entry bits   48-slot build       Default build
+=====================  ===========  ==================  ====================
+AIS                    1            16 a word, 32 x 46  32 a word, 64 x 64
+Back-reporting         4            8 a word, 64 x 64   16 a word, 128 x 64
+Take tag, lookup       1            16 a word, 32 x 46  32 a word, 64 x 64
+Take tag, defect       1            16 a word, 32 x 46  32 a word, 64 x 64
+table
+=====================  ===========  ==================  ====================
+
+The macros hold no reset value, and the sweep after reset writes every
+entry (section 10).
 
 4.5 Elastic store output
 ------------------------

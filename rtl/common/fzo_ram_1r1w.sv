@@ -5,9 +5,10 @@
 // Read data appears the cycle after the read and holds until the next read.
 // A read and a write of the same address in one cycle return the old data.
 module fzo_ram_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 32,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 32,
+    parameter  bit          FORCE_MACRO = 1'b0,
+    localparam int unsigned AW          = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             rd_en_i,
@@ -57,6 +58,13 @@ module fzo_ram_1r1w #(
     endcase
   endfunction
 
+  function automatic int unsigned macro_cost(macro_e m, int unsigned depth, int unsigned width);
+    int unsigned tiles;
+    tiles = ((depth + macro_depth(m) - 1) / macro_depth(m)) *
+        ((width + macro_width(m) - 1) / macro_width(m));
+    return tiles * (macro_footprint(m) + TILE_OVERHEAD);
+  endfunction
+
   // Least total footprint, each tile charged 10 um2 more for its share of
   // the read multiplexer and wiring, so fewer larger tiles win a near tie
   function automatic macro_e pick_macro(int unsigned depth, int unsigned width);
@@ -65,28 +73,50 @@ module fzo_ram_1r1w #(
     best      = RF_32X46;
     best_cost = '1;
     for (int m = 0; m < MACRO_COUNT; m++) begin
-      int unsigned tiles;
-      int unsigned cost;
-      tiles = ((depth + macro_depth(macro_e'(m)) - 1) / macro_depth(macro_e'(m))) *
-          ((width + macro_width(macro_e'(m)) - 1) / macro_width(macro_e'(m)));
-      cost = tiles * (macro_footprint(macro_e'(m)) + TILE_OVERHEAD);
-      if (cost < best_cost) begin
+      if (macro_cost(macro_e'(m), depth, width) < best_cost) begin
         best      = macro_e'(m);
+        best_cost = macro_cost(macro_e'(m), depth, width);
+      end
+    end
+    return best;
+  endfunction
+
+  // A forced macro may pack several narrow entries into one macro word and
+  // write its own entry through the bit write mask, so a small copy takes
+  // one tile instead of one tile per 128 entries. The pack of least
+  // footprint is taken, the smaller pack on a tie.
+  function automatic int unsigned pick_pack(int unsigned depth, int unsigned width);
+    int unsigned best;
+    int unsigned best_cost;
+    int unsigned words;
+    int unsigned cost;
+    best      = 1;
+    best_cost = '1;
+    for (int unsigned pack = 1; pack * width <= 64; pack = 2 * pack) begin
+      words = (depth + pack - 1) / pack;
+      cost  = macro_cost(pick_macro(words, pack * width), words, pack * width);
+      if (cost < best_cost) begin
+        best      = pack;
         best_cost = cost;
       end
     end
     return best;
   endfunction
 
-  localparam macro_e MACRO = pick_macro(DEPTH, WIDTH);
+  localparam int unsigned PACK = FORCE_MACRO ? pick_pack(DEPTH, WIDTH) : 1;
+  localparam int unsigned PACK_W = (PACK > 1) ? $clog2(PACK) : 1;
+  localparam int unsigned WORD_DEPTH = (DEPTH + PACK - 1) / PACK;
+  localparam int unsigned WORD_WIDTH = WIDTH * PACK;
+  localparam int unsigned WORD_AW = (WORD_DEPTH > 1) ? $clog2(WORD_DEPTH) : 1;
+  localparam macro_e MACRO = pick_macro(WORD_DEPTH, WORD_WIDTH);
   localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
   localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
-  localparam int unsigned TILES_DEEP = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int unsigned TILES_WIDE = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned TILES_DEEP = (WORD_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned TILES_WIDE = (WORD_WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned SELW = (TILES_DEEP > 1) ? $clog2(TILES_DEEP) : 1;
 
-  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+  if (!FORCE_MACRO && (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_flops
 
     // =========================================================================
     // Flop array
@@ -116,16 +146,43 @@ module fzo_ram_1r1w #(
     // =========================================================================
 
     logic [TILES_WIDE*MACRO_WIDTH-1:0]                             wr_data_wide;
+    logic [TILES_WIDE*MACRO_WIDTH-1:0]                             wr_mask_wide;
     logic [            TILES_DEEP-1:0][TILES_WIDE*MACRO_WIDTH-1:0] rd_data_tile;
+    logic [               WORD_AW-1:0]                             rd_word;
+    logic [               WORD_AW-1:0]                             wr_word;
     logic [                  SELW-1:0]                             rd_sel;
     logic [                  SELW-1:0]                             rd_sel_q;
     logic [                  SELW-1:0]                             wr_sel;
 
-    assign wr_data_wide = (TILES_WIDE * MACRO_WIDTH)'(wr_data_i);
+    if (PACK > 1) begin : g_pack
+      logic [PACK_W-1:0] rd_part_q;
+      logic [PACK_W-1:0] wr_part;
+
+      assign rd_word = WORD_AW'(rd_addr_i >> PACK_W);
+      assign wr_word = WORD_AW'(wr_addr_i >> PACK_W);
+      assign wr_part = PACK_W'(wr_addr_i);
+      assign wr_data_wide = (TILES_WIDE * MACRO_WIDTH)'({PACK{wr_data_i}});
+      assign wr_mask_wide = (TILES_WIDE * MACRO_WIDTH)'({WIDTH{1'b1}}) << (wr_part * WIDTH);
+
+      // Entry select of the word last read
+      always_ff @(posedge clk) begin
+        if (rd_en_i) begin
+          rd_part_q <= PACK_W'(rd_addr_i);
+        end
+      end
+
+      assign rd_data_o = WIDTH'(rd_data_tile[rd_sel_q] >> (rd_part_q * WIDTH));
+    end else begin : g_word
+      assign rd_word      = rd_addr_i;
+      assign wr_word      = wr_addr_i;
+      assign wr_data_wide = (TILES_WIDE * MACRO_WIDTH)'(wr_data_i);
+      assign wr_mask_wide = '1;
+      assign rd_data_o    = WIDTH'(rd_data_tile[rd_sel_q]);
+    end
 
     if (TILES_DEEP > 1) begin : g_sel
-      assign rd_sel = SELW'(rd_addr_i >> MACRO_AW);
-      assign wr_sel = SELW'(wr_addr_i >> MACRO_AW);
+      assign rd_sel = SELW'(rd_word >> MACRO_AW);
+      assign wr_sel = SELW'(wr_word >> MACRO_AW);
     end else begin : g_one
       assign rd_sel = '0;
       assign wr_sel = '0;
@@ -147,8 +204,10 @@ module fzo_ram_1r1w #(
 
       for (genvar w = 0; w < TILES_WIDE; w++) begin : g_wide
         logic [MACRO_WIDTH-1:0] wd;
+        logic [MACRO_WIDTH-1:0] wm;
         logic [MACRO_WIDTH-1:0] rd;
         assign wd = wr_data_wide[w*MACRO_WIDTH+:MACRO_WIDTH];
+        assign wm = wr_mask_wide[w*MACRO_WIDTH+:MACRO_WIDTH];
         assign rd_data_tile[d][w*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
         case (MACRO)
@@ -156,26 +215,26 @@ module fzo_ram_1r1w #(
             fakeregfile_32x46 u_ram (
                 .rclk     (clk),
                 .ren_in   (ren),
-                .raddr_in (MACRO_AW'(rd_addr_i)),
+                .raddr_in (MACRO_AW'(rd_word)),
                 .rdata_out(rd),
                 .wclk     (clk),
                 .wen_in   (wen),
-                .waddr_in (MACRO_AW'(wr_addr_i)),
+                .waddr_in (MACRO_AW'(wr_word)),
                 .wdata_in (wd),
-                .wmask_in ('1)
+                .wmask_in (wm)
             );
           end
           RF_64X64: begin : g_m
             fakeregfile_64x64 u_ram (
                 .rclk     (clk),
                 .ren_in   (ren),
-                .raddr_in (MACRO_AW'(rd_addr_i)),
+                .raddr_in (MACRO_AW'(rd_word)),
                 .rdata_out(rd),
                 .wclk     (clk),
                 .wen_in   (wen),
-                .waddr_in (MACRO_AW'(wr_addr_i)),
+                .waddr_in (MACRO_AW'(wr_word)),
                 .wdata_in (wd),
-                .wmask_in ('1)
+                .wmask_in (wm)
             );
           end
           default:
@@ -183,20 +242,19 @@ module fzo_ram_1r1w #(
             fakeregfile_128x64 u_ram (
                 .rclk     (clk),
                 .ren_in   (ren),
-                .raddr_in (MACRO_AW'(rd_addr_i)),
+                .raddr_in (MACRO_AW'(rd_word)),
                 .rdata_out(rd),
                 .wclk     (clk),
                 .wen_in   (wen),
-                .waddr_in (MACRO_AW'(wr_addr_i)),
+                .waddr_in (MACRO_AW'(wr_word)),
                 .wdata_in (wd),
-                .wmask_in ('1)
+                .wmask_in (wm)
             );
           end
         endcase
       end
     end
 
-    assign rd_data_o = WIDTH'(rd_data_tile[rd_sel_q]);
   end
 
 endmodule

@@ -46,63 +46,13 @@ module fzo_dcpm
 );
 
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
-  localparam int unsigned TRIB_NUM = STS_NUM * TRIB_PER_STS;
   localparam int unsigned LEAF_NUM = PATH_NUM / 32;
-  localparam int unsigned LEAF_IDX_W = $clog2(LEAF_NUM);
   localparam int unsigned ENTRY_W = $clog2(PATH_NUM / LANE_NUM);
   localparam int unsigned IDX_W = $clog2(PATH_NUM);
   localparam int unsigned STAT_W = 18;
   localparam int unsigned PM_W = 16;
   localparam int unsigned BER_W = 8;
   localparam int unsigned DEG_W = 20;
-  localparam logic [BER_W-1:0] BER_RESET = 8'h63;
-  localparam logic [DEG_W-1:0] DEG_RESET = 20'h70960;
-  localparam logic [DEG_W-1:0] DEG_LP_RESET = 20'h70258;
-
-  // Window regions, PADDR[19:12] of the word address
-  localparam logic [7:0] REGION_REG = 8'h00;
-  localparam logic [7:0] REGION_STATUS = 8'h04;
-  localparam logic [7:0] REGION_CHANGE = 8'h05;
-  localparam logic [7:0] REGION_PM = 8'h08;
-
-  localparam logic [9:0] REG_SUMMARY = 10'h000;
-  localparam logic [9:0] REG_MASK_RS = 10'h001;
-  localparam logic [9:0] REG_MASK_MS = 10'h002;
-  localparam logic [9:0] REG_MASK_HP = 10'h003;
-  localparam logic [9:0] REG_RS_STATUS = 10'h004;
-  localparam logic [9:0] REG_MS_STATUS = 10'h005;
-  localparam logic [9:0] REG_RS_CHANGE = 10'h006;
-  localparam logic [9:0] REG_MS_CHANGE = 10'h007;
-  localparam logic [9:0] REG_BER_MS = 10'h008;
-  localparam logic [9:0] REG_BER_HP = 10'h009;
-  localparam logic [9:0] REG_DEG_MS = 10'h00A;
-  localparam logic [9:0] REG_DEG_HP = 10'h00B;
-  localparam logic [9:0] REG_MASK_LP = 10'h018;
-  localparam logic [9:0] REG_BER_LP = 10'h019;
-  localparam logic [9:0] REG_DEG_LP = 10'h01A;
-  localparam logic [9:0] REG_TRIB_NEXT = 10'h01B;
-  localparam logic [9:0] REG_LEAF = 10'h010;
-  localparam logic [9:0] REG_RS_PM0 = 10'h020;
-  localparam logic [9:0] REG_RS_PM1 = 10'h021;
-  localparam logic [9:0] REG_MS_PM0 = 10'h024;
-  localparam logic [9:0] REG_MS_PM1 = 10'h025;
-
-  typedef enum logic [3:0] {
-    TGT_ERROR  = 4'd0,
-    TGT_DIRECT = 4'd1,
-    TGT_STATUS = 4'd2,
-    TGT_CHANGE = 4'd3,
-    TGT_PM0    = 4'd5,
-    TGT_PM1    = 4'd6,
-    TGT_PM2    = 4'd7,
-    TGT_LINE0  = 4'd8,
-    TGT_LINE1  = 4'd9,
-    TGT_TPM0   = 4'd10,
-    TGT_TPM1   = 4'd11,
-    TGT_TPM2   = 4'd12,
-    TGT_TSTAT  = 4'd13,
-    TGT_TCHG   = 4'd14
-  } target_e;
 
   logic sdh;
   logic swap_q;
@@ -119,354 +69,115 @@ module fzo_dcpm
     end
   end
 
-  // The other global bits and byte strobes have no use here
+  // The other global bits have no use here
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en, win_req_i.wstrb};
+  assign unused_inputs = ^{cfg_glob_i.sec_ext, cfg_glob_i.lo_en, cfg_glob_i.dcc_en};
 
   // ===========================================================================
-  // Host window, stage 1: take the request
+  // Host window
   // ===========================================================================
 
-  logic                   busy_q;
-  logic                   take;
-  logic                   valid_q1;
-  logic                   write_q1;
-  logic      [WIN_AW-1:0] addr_q1;
-  fzo_data_t              wdata_q1;
+  logic      [  STAT_W-1:0]           mask_rs;
+  logic      [  STAT_W-1:0]           mask_ms;
+  logic      [  STAT_W-1:0]           mask_hp;
+  logic      [  STAT_W-1:0]           mask_lp;
+  logic      [   BER_W-1:0]           ber_ms;
+  logic      [   BER_W-1:0]           ber_hp;
+  logic      [   BER_W-1:0]           ber_lp;
+  logic      [   DEG_W-1:0]           deg_ms;
+  logic      [   DEG_W-1:0]           deg_hp;
+  logic      [   DEG_W-1:0]           deg_lp;
+  logic      [        31:0]           summary_q;
+  logic      [  STAT_W-1:0]           rs_status;
+  logic      [  STAT_W-1:0]           ms_status;
+  logic      [  STAT_W-1:0]           rs_change;
+  logic      [  STAT_W-1:0]           ms_change;
+  logic                               line_ais;
+  logic      [LEAF_NUM-1:0][    31:0] path_leaf;
+  logic                               trib_next_valid;
+  fzo_trib_t                          trib_next;
+  logic                               host_rs_clear;
+  logic                               host_ms_clear;
+  logic                               host_path_clear;
+  logic      [  STAT_W-1:0]           host_clear_mask;
+  logic                               host_table_rd;
+  logic      [   IDX_W-1:0]           table_idx;
+  logic      [        31:0]           path_status;
+  logic      [  STAT_W-1:0]           path_change;
+  logic                               host_path_pm_rd;
+  logic      [   IDX_W-1:0]           pm_idx;
+  logic      [         3:0][PM_W-1:0] path_count;
+  logic      [         1:0]           path_ds;
+  logic                               host_line_pm_rd;
+  logic                               host_line_idx;
+  logic      [         1:0][PM_W-1:0] line_count;
+  logic      [         2:0]           line_ds;
+  logic                               host_trib_take;
+  fzo_trib_t                          host_trib;
+  logic                               host_trib_pm_rd;
+  logic      [         3:0][PM_W-1:0] trib_count;
+  logic      [         1:0]           trib_ds;
+  logic                               host_trib_op;
+  logic                               host_trib_write;
+  logic                               host_trib_change;
+  fzo_trib_t                          host_trib_op_trib;
+  logic                               trib_done;
+  fzo_data_t                          trib_rdata;
 
-  assign take = win_req_i.req && !busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q1 <= 1'b0;
-    end else begin
-      valid_q1 <= take;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q1 <= 1'b0;
-      addr_q1  <= '0;
-      wdata_q1 <= '0;
-    end else if (take) begin
-      write_q1 <= win_req_i.write;
-      addr_q1  <= win_req_i.addr;
-      wdata_q1 <= win_req_i.wdata;
-    end
-  end
-
-  // ===========================================================================
-  // Host window, stage 2: decode, writes and table reads
-  // ===========================================================================
-
-  logic                           unused_wdata;
-  logic      [         7:0]       region;
-  logic      [         9:0]       offset;
-  logic      [   IDX_W-1:0]       table_idx;
-  logic      [   IDX_W-1:0]       pm_idx;
-  logic                           table_hit;
-  logic                           pm_hit;
-  target_e                        target;
-  fzo_data_t                      direct;
-
-  logic      [  STAT_W-1:0]       mask_rs_q;
-  logic      [  STAT_W-1:0]       mask_ms_q;
-  logic      [  STAT_W-1:0]       mask_hp_q;
-  logic      [  STAT_W-1:0]       mask_lp_q;
-  logic      [   BER_W-1:0]       ber_lp_q;
-  logic      [   DEG_W-1:0]       deg_lp_q;
-  logic                           trib_next_valid;
-  fzo_trib_t                      trib_next;
-  logic      [   BER_W-1:0]       ber_ms_q;
-  logic      [   BER_W-1:0]       ber_hp_q;
-  logic      [   DEG_W-1:0]       deg_ms_q;
-  logic      [   DEG_W-1:0]       deg_hp_q;
-  logic      [        31:0]       summary_q;
-  logic      [  STAT_W-1:0]       rs_status;
-  logic      [  STAT_W-1:0]       ms_status;
-  logic      [  STAT_W-1:0]       rs_change;
-  logic      [  STAT_W-1:0]       ms_change;
-  logic                           line_ais;
-  logic      [LEAF_NUM-1:0][31:0] path_leaf;
-
-  assign unused_wdata = ^wdata_q1[31:DEG_W];
-  assign region       = addr_q1[17:10];
-  assign offset       = addr_q1[9:0];
-  assign table_idx    = addr_q1[IDX_W-1:0];
-  assign pm_idx       = addr_q1[IDX_W+1:2];
-  assign table_hit    = 32'(offset) < PATH_NUM;
-  assign pm_hit       = 32'(offset[9:2]) < PATH_NUM;
-
-  always_comb begin
-    target = TGT_ERROR;
-    direct = '0;
-    case (region)
-      REGION_REG: begin
-        target = TGT_DIRECT;
-        if (offset == REG_SUMMARY) begin
-          direct = summary_q;
-        end else if (offset == REG_MASK_RS) begin
-          direct = 32'(mask_rs_q);
-        end else if (offset == REG_MASK_MS) begin
-          direct = 32'(mask_ms_q);
-        end else if (offset == REG_MASK_HP) begin
-          direct = 32'(mask_hp_q);
-        end else if (offset == REG_RS_STATUS) begin
-          direct = 32'(rs_status);
-        end else if (offset == REG_MS_STATUS) begin
-          direct = 32'(ms_status) | (32'(line_ais) << STAT_W);
-        end else if (offset == REG_RS_CHANGE) begin
-          direct = 32'(rs_change);
-        end else if (offset == REG_MS_CHANGE) begin
-          direct = 32'(ms_change);
-        end else if (offset == REG_BER_MS) begin
-          direct = 32'(ber_ms_q);
-        end else if (offset == REG_BER_HP) begin
-          direct = 32'(ber_hp_q);
-        end else if (offset == REG_DEG_MS) begin
-          direct = 32'(deg_ms_q);
-        end else if (offset == REG_DEG_HP) begin
-          direct = 32'(deg_hp_q);
-        end else if (offset == REG_MASK_LP) begin
-          direct = 32'(mask_lp_q);
-        end else if (offset == REG_BER_LP) begin
-          direct = 32'(ber_lp_q);
-        end else if (offset == REG_DEG_LP) begin
-          direct = 32'(deg_lp_q);
-        end else if (offset == REG_TRIB_NEXT) begin
-          direct = {trib_next_valid, 18'd0, trib_next};
-        end else if ((offset >= REG_LEAF) && (32'(offset - REG_LEAF) < LEAF_NUM)) begin
-          direct = path_leaf[offset[LEAF_IDX_W-1:0]];
-        end else if ((offset == REG_RS_PM0) || (offset == REG_MS_PM0)) begin
-          target = TGT_LINE0;
-        end else if ((offset == REG_RS_PM1) || (offset == REG_MS_PM1)) begin
-          target = TGT_LINE1;
-        end else begin
-          target = TGT_ERROR;
-        end
-      end
-      REGION_STATUS: target = table_hit ? TGT_STATUS : TGT_ERROR;
-      REGION_CHANGE: target = table_hit ? TGT_CHANGE : TGT_ERROR;
-      REGION_PM: begin
-        if (!pm_hit) begin
-          target = TGT_ERROR;
-        end else if (offset[1:0] == 2'd0) begin
-          target = TGT_PM0;
-        end else if (offset[1:0] == 2'd1) begin
-          target = TGT_PM1;
-        end else if (offset[1:0] == 2'd2) begin
-          target = TGT_PM2;
-        end else begin
-          target = TGT_DIRECT;
-        end
-      end
-      default:       target = TGT_ERROR;
-    endcase
-
-    // Tributary status and change words, a write to a status word is ignored
-    if (addr_q1[17:14] == 4'b0010) begin
-      direct = '0;
-      if (32'(addr_q1[13:0]) >= TRIB_NUM) begin
-        target = TGT_ERROR;
-      end else begin
-        target = write_q1 ? TGT_DIRECT : TGT_TSTAT;
-      end
-    end
-    if (addr_q1[17:14] == 4'b0011) begin
-      direct = '0;
-      target = (32'(addr_q1[13:0]) >= TRIB_NUM) ? TGT_ERROR : TGT_TCHG;
-    end
-
-    // Tributary counts fill the upper half of the window
-    if (addr_q1[17]) begin
-      direct = '0;
-      if (32'(addr_q1[16:2]) >= TRIB_NUM) begin
-        target = TGT_ERROR;
-      end else if (addr_q1[1:0] == 2'd0) begin
-        target = TGT_TPM0;
-      end else if (addr_q1[1:0] == 2'd1) begin
-        target = TGT_TPM1;
-      end else if (addr_q1[1:0] == 2'd2) begin
-        target = TGT_TPM2;
-      end else begin
-        target = TGT_DIRECT;
-      end
-    end
-  end
-
-  // writes
-  logic host_write;
-  logic host_rs_clear;
-  logic host_ms_clear;
-  logic host_path_clear;
-
-  assign host_write      = valid_q1 && write_q1;
-  assign host_rs_clear   = host_write && (region == REGION_REG) && (offset == REG_RS_CHANGE);
-  assign host_ms_clear   = host_write && (region == REGION_REG) && (offset == REG_MS_CHANGE);
-  assign host_path_clear = host_write && (target == TGT_CHANGE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_rs_q <= '0;
-      mask_ms_q <= '0;
-      mask_hp_q <= '0;
-      mask_lp_q <= '0;
-    end else if (host_write && (region == REGION_REG)) begin
-      if (offset == REG_MASK_RS) begin
-        mask_rs_q <= wdata_q1[STAT_W-1:0];
-      end
-      if (offset == REG_MASK_MS) begin
-        mask_ms_q <= wdata_q1[STAT_W-1:0];
-      end
-      if (offset == REG_MASK_HP) begin
-        mask_hp_q <= wdata_q1[STAT_W-1:0];
-      end
-      if (offset == REG_MASK_LP) begin
-        mask_lp_q <= wdata_q1[STAT_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ber_ms_q <= BER_RESET;
-      ber_hp_q <= BER_RESET;
-      deg_ms_q <= DEG_RESET;
-      deg_hp_q <= DEG_RESET;
-      ber_lp_q <= BER_RESET;
-      deg_lp_q <= DEG_LP_RESET;
-    end else if (host_write && (region == REGION_REG)) begin
-      if (offset == REG_BER_MS) begin
-        ber_ms_q <= wdata_q1[BER_W-1:0];
-      end
-      if (offset == REG_BER_HP) begin
-        ber_hp_q <= wdata_q1[BER_W-1:0];
-      end
-      if (offset == REG_DEG_MS) begin
-        deg_ms_q <= wdata_q1[DEG_W-1:0];
-      end
-      if (offset == REG_DEG_HP) begin
-        deg_hp_q <= wdata_q1[DEG_W-1:0];
-      end
-      if (offset == REG_BER_LP) begin
-        ber_lp_q <= wdata_q1[BER_W-1:0];
-      end
-      if (offset == REG_DEG_LP) begin
-        deg_lp_q <= wdata_q1[DEG_W-1:0];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Host window, stage 3: answer
-  // ===========================================================================
-
-  logic                             valid_q2;
-  logic                             write_q2;
-  target_e                          target_q2;
-  fzo_data_t                        direct_q2;
-  logic      [      31:0]           path_status;
-  logic      [STAT_W-1:0]           path_change;
-  logic      [       3:0][PM_W-1:0] path_count;
-  logic      [       1:0]           path_ds;
-  logic      [       1:0][PM_W-1:0] line_count;
-  logic      [       2:0]           line_ds;
-  logic      [       3:2][PM_W-1:0] path_copy_q;
-  logic      [       1:0]           path_ds_copy_q;
-  logic      [       2:0]           line_ds_copy_q;
-  logic      [       3:0][PM_W-1:0] trib_count;
-  logic      [       1:0]           trib_ds;
-  logic      [       3:2][PM_W-1:0] trib_copy_q;
-  logic      [       1:0]           trib_ds_copy_q;
-  fzo_data_t                        rdata;
-  logic                             trib_op;
-  logic                             trib_op_q2;
-  logic                             trib_done;
-  fzo_data_t                        trib_rdata;
-
-  // Tributary status and change accesses wait for a free cycle of the lane
-  assign trib_op = valid_q1 && ((target == TGT_TSTAT) || (target == TGT_TCHG));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q2   <= 1'b0;
-      trib_op_q2 <= 1'b0;
-      write_q2   <= 1'b0;
-      target_q2  <= TGT_ERROR;
-      direct_q2  <= '0;
-    end else begin
-      valid_q2   <= valid_q1;
-      trib_op_q2 <= trib_op;
-      write_q2   <= write_q1;
-      target_q2  <= target;
-      direct_q2  <= direct;
-    end
-  end
-
-  always_comb begin
-    case (target_q2)
-      TGT_DIRECT: rdata = direct_q2;
-      TGT_STATUS: rdata = path_status;
-      TGT_CHANGE: rdata = 32'(path_change);
-      TGT_PM0:    rdata = {path_count[1], path_count[0]};
-      TGT_PM1:    rdata = {path_copy_q[3], path_copy_q[2]};
-      TGT_PM2:    rdata = 32'(path_ds_copy_q);
-      TGT_LINE0:  rdata = {line_count[1], line_count[0]};
-      TGT_LINE1:  rdata = 32'(line_ds_copy_q);
-      TGT_TPM0:   rdata = {trib_count[1], trib_count[0]};
-      TGT_TPM1:   rdata = {trib_copy_q[3], trib_copy_q[2]};
-      TGT_TPM2:   rdata = 32'(trib_ds_copy_q);
-      default:    rdata = '0;
-    endcase
-  end
-
-  // A PM0 read keeps every counter of the entry for the later words
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      path_copy_q    <= '0;
-      path_ds_copy_q <= '0;
-      line_ds_copy_q <= '0;
-      trib_copy_q    <= '0;
-      trib_ds_copy_q <= '0;
-    end else if (valid_q2 && !write_q2) begin
-      if (target_q2 == TGT_PM0) begin
-        path_copy_q    <= path_count[3:2];
-        path_ds_copy_q <= path_ds;
-      end
-      if (target_q2 == TGT_LINE0) begin
-        line_ds_copy_q <= line_ds;
-      end
-      if (target_q2 == TGT_TPM0) begin
-        trib_copy_q    <= trib_count[3:2];
-        trib_ds_copy_q <= trib_ds;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_rsp_o <= '0;
-    end else begin
-      win_rsp_o.ack <= (valid_q2 && !trib_op_q2) || trib_done;
-      win_rsp_o.err <= valid_q2 && !trib_op_q2 && (target_q2 == TGT_ERROR);
-      if (trib_done) begin
-        win_rsp_o.rdata <= write_q1 ? '0 : trib_rdata;
-      end else begin
-        win_rsp_o.rdata <= (valid_q2 && !write_q2 && !trib_op_q2) ? rdata : '0;
-      end
-    end
-  end
-
-  // A request stays high through its acknowledge cycle, so it is not taken
-  // again until the cycle after.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else if (take || win_rsp_o.ack) begin
-      busy_q <= take;
-    end
-  end
+  fzo_dcpm_win #(
+      .STS_NUM(STS_NUM)
+  ) u_win (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .win_req_i          (win_req_i),
+      .win_rsp_o          (win_rsp_o),
+      .mask_rs_o          (mask_rs),
+      .mask_ms_o          (mask_ms),
+      .mask_hp_o          (mask_hp),
+      .mask_lp_o          (mask_lp),
+      .ber_ms_o           (ber_ms),
+      .ber_hp_o           (ber_hp),
+      .ber_lp_o           (ber_lp),
+      .deg_ms_o           (deg_ms),
+      .deg_hp_o           (deg_hp),
+      .deg_lp_o           (deg_lp),
+      .summary_i          (summary_q),
+      .rs_status_i        (rs_status),
+      .ms_status_i        (ms_status),
+      .rs_change_i        (rs_change),
+      .ms_change_i        (ms_change),
+      .line_ais_i         (line_ais),
+      .path_leaf_i        (path_leaf),
+      .trib_next_valid_i  (trib_next_valid),
+      .trib_next_i        (trib_next),
+      .host_rs_clear_o    (host_rs_clear),
+      .host_ms_clear_o    (host_ms_clear),
+      .host_path_clear_o  (host_path_clear),
+      .host_clear_mask_o  (host_clear_mask),
+      .host_table_rd_o    (host_table_rd),
+      .host_table_idx_o   (table_idx),
+      .path_status_i      (path_status),
+      .path_change_i      (path_change),
+      .host_path_pm_rd_o  (host_path_pm_rd),
+      .host_pm_idx_o      (pm_idx),
+      .path_count_i       (path_count),
+      .path_ds_i          (path_ds),
+      .host_line_pm_rd_o  (host_line_pm_rd),
+      .host_line_idx_o    (host_line_idx),
+      .line_count_i       (line_count),
+      .line_ds_i          (line_ds),
+      .host_trib_take_o   (host_trib_take),
+      .host_trib_o        (host_trib),
+      .host_trib_pm_rd_o  (host_trib_pm_rd),
+      .trib_count_i       (trib_count),
+      .trib_ds_i          (trib_ds),
+      .host_trib_op_o     (host_trib_op),
+      .host_trib_write_o  (host_trib_write),
+      .host_trib_change_o (host_trib_change),
+      .host_trib_op_trib_o(host_trib_op_trib),
+      .trib_done_i        (trib_done),
+      .trib_rdata_i       (trib_rdata)
+  );
 
   // ===========================================================================
   // Section and line
@@ -493,7 +204,7 @@ module fzo_dcpm
       .ms_deg_i             (ms_deg),
       .host_rs_clear_i      (host_rs_clear),
       .host_ms_clear_i      (host_ms_clear),
-      .host_clear_mask_i    (wdata_q1[STAT_W-1:0]),
+      .host_clear_mask_i    (host_clear_mask),
       .line_host_rs_status_o(rs_status),
       .line_host_ms_status_o(ms_status),
       .line_host_rs_change_o(rs_change),
@@ -533,10 +244,6 @@ module fzo_dcpm
   logic [LANE_NUM-1:0]                        ds_inc_valid;
   logic [LANE_NUM-1:0][ENTRY_W-1:0]           ds_inc_entry;
   logic [LANE_NUM-1:0][        1:0]           ds_inc_amount;
-  logic                                       host_table_rd;
-
-  assign host_table_rd = valid_q1 && !write_q1 &&
-      ((target == TGT_STATUS) || (target == TGT_CHANGE));
 
   fzo_dcpm_path #(
       .STS_NUM(STS_NUM)
@@ -555,8 +262,8 @@ module fzo_dcpm
       .host_rd_en_i      (host_table_rd),
       .host_idx_i        (table_idx),
       .host_clear_i      (host_path_clear),
-      .host_clear_mask_i (wdata_q1[STAT_W-1:0]),
-      .host_mask_i       (mask_hp_q),
+      .host_clear_mask_i (host_clear_mask),
+      .host_mask_i       (mask_hp),
       .path_host_status_o(path_status),
       .path_host_change_o(path_change),
       .path_es_ais_o     (dcpm_es_ais_o),
@@ -633,9 +340,9 @@ module fzo_dcpm
       .rst_n               (rst_n),
       .sdh_i               (sdh),
       .swap_i              (swap_q),
-      .host_take_i         (take && win_req_i.addr[17]),
-      .host_trib_i         (win_req_i.addr[TRIB_W+1:2]),
-      .host_rd_i           (valid_q1 && !write_q1 && (target == TGT_TPM0)),
+      .host_take_i         (host_trib_take),
+      .host_trib_i         (host_trib),
+      .host_rd_i           (host_trib_pm_rd),
       .trib_host_count_o   (trib_count),
       .trib_host_ds_o      (trib_ds),
       .init_busy_o         (trib_init),
@@ -643,14 +350,14 @@ module fzo_dcpm
       .tu3_server_o        (trib_tu3_server),
       .sys_frame_i         (tick_i.sys_frame),
       .line_live_i         (line_live),
-      .ber_lp_i            (ber_lp_q),
-      .deg_lp_i            (deg_lp_q),
-      .mask_lp_i           (mask_lp_q),
-      .host_op_i           (trib_op),
-      .host_op_write_i     (write_q1),
-      .host_op_change_i    (target == TGT_TCHG),
-      .host_op_trib_i      (addr_q1[TRIB_W-1:0]),
-      .host_op_clear_mask_i(wdata_q1[STAT_W-1:0]),
+      .ber_lp_i            (ber_lp),
+      .deg_lp_i            (deg_lp),
+      .mask_lp_i           (mask_lp),
+      .host_op_i           (host_trib_op),
+      .host_op_write_i     (host_trib_write),
+      .host_op_change_i    (host_trib_change),
+      .host_op_trib_i      (host_trib_op_trib),
+      .host_op_clear_mask_i(host_clear_mask),
       .host_op_done_o      (trib_done),
       .host_op_rdata_o     (trib_rdata),
       .path_busy_i         (path_prot_busy),
@@ -690,12 +397,6 @@ module fzo_dcpm
   // One-second counts
   // ===========================================================================
 
-  logic host_path_pm_rd;
-  logic host_line_pm_rd;
-
-  assign host_path_pm_rd = valid_q1 && !write_q1 && (target == TGT_PM0);
-  assign host_line_pm_rd = valid_q1 && !write_q1 && (target == TGT_LINE0);
-
   fzo_dcpm_pm #(
       .STS_NUM(STS_NUM)
   ) u_pm (
@@ -717,7 +418,7 @@ module fzo_dcpm
       .pm_host_path_count_o(path_count),
       .pm_host_path_ds_o   (path_ds),
       .host_line_rd_i      (host_line_pm_rd),
-      .host_line_idx_i     (offset == REG_MS_PM0),
+      .host_line_idx_i     (host_line_idx),
       .pm_host_line_count_o(line_count),
       .pm_host_line_ds_o   (line_ds),
       .second_valid_o      (second_valid),
@@ -761,8 +462,8 @@ module fzo_dcpm
       .clk         (clk),
       .rst_n       (rst_n),
       .sys_frame_i (tick_i.sys_frame),
-      .exc_x_i     (ber_hp_q[3:0]),
-      .deg_x_i     (ber_hp_q[7:4]),
+      .exc_x_i     (ber_hp[3:0]),
+      .deg_x_i     (ber_hp[7:4]),
       .inc_valid_i (path_inc_valid),
       .inc_chan_i  (path_inc_chan),
       .inc_amount_i(path_inc_bip),
@@ -778,8 +479,8 @@ module fzo_dcpm
   ) u_path_degm (
       .clk           (clk),
       .rst_n         (rst_n),
-      .degthr_i      (deg_hp_q[PM_W-1:0]),
-      .degm_i        (deg_hp_q[DEG_W-1:PM_W]),
+      .degthr_i      (deg_hp[PM_W-1:0]),
+      .degm_i        (deg_hp[DEG_W-1:PM_W]),
       .second_valid_i(second_valid),
       .second_chan_i (second_chan),
       .second_count_i(second_count),
@@ -798,8 +499,8 @@ module fzo_dcpm
       .clk         (clk),
       .rst_n       (rst_n),
       .sys_frame_i (tick_i.sys_frame),
-      .exc_x_i     (ber_ms_q[3:0]),
-      .deg_x_i     (ber_ms_q[7:4]),
+      .exc_x_i     (ber_ms[3:0]),
+      .deg_x_i     (ber_ms[7:4]),
       .inc_valid_i (ms_inc),
       .inc_chan_i  (1'b0),
       .inc_amount_i(line_inc_amount[0][CNT_W-1:0]),
@@ -831,8 +532,8 @@ module fzo_dcpm
   ) u_ms_degm (
       .clk           (clk),
       .rst_n         (rst_n),
-      .degthr_i      (deg_ms_q[PM_W-1:0]),
-      .degm_i        (deg_ms_q[DEG_W-1:PM_W]),
+      .degthr_i      (deg_ms[PM_W-1:0]),
+      .degm_i        (deg_ms[DEG_W-1:PM_W]),
       .second_valid_i(ms_result_q),
       .second_chan_i (1'b0),
       .second_count_i(ms_result_count_q),
@@ -871,8 +572,8 @@ module fzo_dcpm
       summary_q <= '0;
       irq_o     <= 1'b0;
     end else begin
-      rs_leaf_q <= |(rs_change & mask_rs_q);
-      ms_leaf_q <= |(ms_change & mask_ms_q);
+      rs_leaf_q <= |(rs_change & mask_rs);
+      ms_leaf_q <= |(ms_change & mask_ms);
       summary_q <= summary_d;
       irq_o     <= |summary_q;
     end

@@ -110,9 +110,12 @@ module fzo_dcpm_trib_back
     end
   end
 
+  // Every lookup RAM is built from macros, packed by the write mask, in
+  // every build. In flops they would take the lane past its 4,096 bits.
   fzo_ram_1r1w #(
-      .DEPTH(ENTRY_NUM),
-      .WIDTH(1)
+      .DEPTH      (ENTRY_NUM),
+      .WIDTH      (1),
+      .FORCE_MACRO(1'b1)
   ) u_ais_ram (
       .clk      (clk),
       .rd_en_i  (ais_valid_i),
@@ -172,8 +175,9 @@ module fzo_dcpm_trib_back
   end
 
   fzo_ram_1r1w #(
-      .DEPTH(ENTRY_NUM),
-      .WIDTH(REP_W)
+      .DEPTH      (ENTRY_NUM),
+      .WIDTH      (REP_W),
+      .FORCE_MACRO(1'b1)
   ) u_rep_ram (
       .clk      (clk),
       .rd_en_i  (req_valid_i),
@@ -227,8 +231,9 @@ module fzo_dcpm_trib_back
   assign take_wr_data = !init_busy_i && rep.rei_tag;
 
   fzo_ram_1r1w #(
-      .DEPTH(ENTRY_NUM),
-      .WIDTH(1)
+      .DEPTH      (ENTRY_NUM),
+      .WIDTH      (1),
+      .FORCE_MACRO(1'b1)
   ) u_take_ram (
       .clk      (clk),
       .rd_en_i  (req_valid_i),
@@ -240,8 +245,9 @@ module fzo_dcpm_trib_back
   );
 
   fzo_ram_1r1w #(
-      .DEPTH(ENTRY_NUM),
-      .WIDTH(1)
+      .DEPTH      (ENTRY_NUM),
+      .WIDTH      (1),
+      .FORCE_MACRO(1'b1)
   ) u_tag_ram (
       .clk      (clk),
       .rd_en_i  (tag_rd_i),

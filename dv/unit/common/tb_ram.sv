@@ -5,8 +5,9 @@
 `timescale 1ns / 1ps
 
 module tb_ram #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned DEPTH       = 64,
+    parameter int unsigned WIDTH       = 32,
+    parameter bit          FORCE_MACRO = 1'b0
 );
 
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -42,8 +43,9 @@ module tb_ram #(
   );
 
   fzo_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .FORCE_MACRO(FORCE_MACRO)
   ) u_rf (
       .clk      (clk),
       .rd_en_i  (rf_rd_en),
@@ -161,6 +163,10 @@ module tb_ram #(
                u_sp.TILES_DEEP * u_sp.TILES_WIDE);
       $display("FIGURE common_ram_1r1w_macro %s tiles %0d", u_rf.MACRO.name(),
                u_rf.TILES_DEEP * u_rf.TILES_WIDE);
+    end
+    if (FORCE_MACRO) begin
+      $display("FIGURE common_ram_1r1w_packed %s tiles %0d entries a word %0d", u_rf.MACRO.name(),
+               u_rf.TILES_DEEP * u_rf.TILES_WIDE, u_rf.PACK);
     end
     $display("TEST PASSED");
     $finish;

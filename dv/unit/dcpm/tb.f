@@ -14,6 +14,7 @@ rtl/dcpm/fzo_dcpm_trib_back.sv
 rtl/dcpm/fzo_dcpm_trib_lane.sv
 rtl/dcpm/fzo_dcpm_trib_find.sv
 rtl/dcpm/fzo_dcpm_trib.sv
+rtl/dcpm/fzo_dcpm_win.sv
 rtl/dcpm/fzo_dcpm.sv
 dv/chk/fzo_cnt_table_chk.sv
 dv/chk/fzo_dcpm_chk.sv
