@@ -62,22 +62,18 @@ the design against its specification, or by reasoning, and are not fixed yet.
        without records, but the action fields are not, so the low-order path
        monitor's scrub must keep sending them.
    * - Correlator
-     - The tributary AIS RAM and the two take-tag RAMs are 1,344 x 1 bits per
-       lane in the default build, which ``fzo_ram_1r1w`` builds from flops
-       (every RAM of up to 4,096 bits is). With the pending clear and leaf
-       bits that makes 5 x 1,344 flop bits per lane, above the 4,096-bit
-       budget. Each RAM has its own read port (AIS lookup, back-reporting
-       lookup, defect table), so they cannot share a wider macro.
-   * - Correlator
-     - The path defect table (256 paths in the default build, about 50 bits
-       each with the 18 change bits) is held in flops, because every frame
-       pulse ages all paths at once and the path AIS-P, SF and SD vectors are
-       read as a whole by the elastic store and the protection scan. It has
-       not been moved to RAM.
+     - The path defect table (53 bits a path) and the path window detectors
+       (48 bits a path) are held in flops, about 6,500 bits a lane in the
+       default build, because a frame pulse ages every path and a block end
+       closes every path's window in one cycle (correlator specification,
+       section 3.5). Moving them to RAM would need a sweep of every path per
+       frame and a flop copy of the AIS-P, SF and SD vectors.
    * - Correlator
      - Only the 48-slot build of the unit was synthesized after the tributary
        defect table update was split into two stages (worst setup slack
-       +882 ps). ``make synth UNIT=fzo_dcpm STS_NUM=192`` has not been run.
+       +882 ps), and that was before the tributary lookup RAMs were built
+       from packed macros. ``make synth UNIT=fzo_dcpm`` has not been run
+       since, in either build.
    * - Correlator
      - The TU-3 pointer records (``lo_type`` ``TRIB_TU3`` on tributary
        ``28 * p``) are tested in the unit bench only. The low-order path
@@ -383,11 +379,22 @@ and result seen.
      - The TU-3 is in LOP in the model from frame 51 to 57, so TRIB_PM2 of
        the second that ends at frame 56 has NDS set (correlator
        specification, section 8.1: AIS, LOP and SRV of a tributary)
-     - TRIB_PM2 reads 0000_0000 for that second, while TRIB_STATUS shows LOP
-       in every frame compared from frame 53 and TRIB_CHANGE reads
-       0000_5003. TU-3 AIS and LOP in TRIB_STATUS and TU-3 AIS on the drop
-       bus agree with the model. The TU-3 AIS of the test lasts six frames,
-       too short to fill a second, so NDS under TU-3 AIS is not compared
+     - TRIB_PM2 reads 0000_0000 for that second. The test reads TRIB_PM2
+       without a TRIB_PM0 read of the same tributary, and a TRIB_PM2 read
+       returns the holding copy of the latest TRIB_PM0 read (correlator
+       specification, section 9.1), so every TRIB_PM2 read of this test
+       returns 0. With a TRIB_PM0 read added before each TRIB_PM2 read (a
+       local change to the test, not committed), the second that ends at
+       frame 56 reads NDS 1 as expected in the SDH run, and in both tests the
+       second that ends at frame 40 reads NDS 1 where the test expects 0. The record of TU-3 896 is
+       sent at about 69% of each line frame, after the system tick at
+       mid-frame, so the correlator counts the record of frame *k* in the
+       second that ends in frame *k* + 4, and a scrub record sent between the
+       tick of frame 36 and the record of frame 36 still carries the AIS of
+       frame 35. The test places frames *k* - 3 to *k* in the second that
+       ends in frame *k*. The correlator counts as section 8.1 of its
+       specification says, and the test needs the TRIB_PM0 read and a
+       frame-to-second mapping that follows the TU-3's record position
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
