@@ -233,12 +233,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        under a dense run of J2 bytes is covered by reasoning only (the commit
        and the datapath use separate memory ports).
    * - TX low-order
-     - The VC size, and with it J2, K4 and the own pointer, is learnt from
-       the bytes between two V bytes, so the first pointer frame after a reset
-       or a structure change generates no J2 or K4 and a forced unequipped
-       tributary with a failed source is sent as AIS-V until then. The unit
-       bench carries VT1.5 only, so the VT2 and VT6 sizes and the RFI-V rule
-       of section 8.5 of the transmit specification are not run.
+     - The unit bench carries VT1.5 only, so the VT2 and VT6 sizes that
+       ``lo_type`` selects and the RFI-V rule of section 8.5 of the transmit
+       specification are run only by the mixed top-level loop
+       ``top_tx_lo_loop_mixed_sdh``.
    * - TX low-order
      - The unit bench builds its own add stream marks instead of running the
        low-order interpreter instance, and checks the far end by byte
