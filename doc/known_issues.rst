@@ -335,16 +335,6 @@ and result seen.
        J1). The transmit stream carries no mark of a TU-3 sent unequipped,
        so the stage cannot tell it from a live TU-3. The pointer is kept and
        the VC-3s after the release are in place
-   * - ``top_tx_loop_ais_l_sonet``, ``top_tx_loop_ais_l_sdh``
-     - 48-slot loop as above, then forced AIS-L (``TOH_CFG``) for six frames
-     - Line AIS declared and cleared at the receiver, the payload equal to
-       the add side outside the AIS-L frames
-     - At far-end frame 13 path 14 carries a payload byte of all ones where
-       the add side sent 0x15. Frame 13 is the first AIS-L frame. The byte
-       (SPE byte 769) belongs to the SPE whose pointer was sent in frame 12
-       and lies in row 0 of frame 13, which the transmitter sends as all ones
-       (transmit specification, section 10.5). The far end compares that SPE
-       with the add side although part of it falls in an AIS-L frame
    * - ``top_tx_lo_loop_sonet``, ``top_tx_lo_loop_mixed_sdh``,
        ``top_tx_lo_force_sonet``, ``top_tx_lo_reset_core``,
        ``top_tx_lo_reset_host``

@@ -733,6 +733,9 @@ package fzo_tb_tx_pkg;
         @(negedge env.vif.clk);
         if (far_end.frames_checked == last) continue;
         last = far_end.frames_checked;
+        // H1 and H2 of a line AIS frame are all ones (transmit specification,
+        // section 10.5)
+        if (far_end.ais_l_now) continue;
         foreach (far_end.path[h]) begin
           fzo_tb_far_path        p = far_end.path[h];
           int unsigned           f = far_end.frame_number - 1;
