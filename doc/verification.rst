@@ -1249,6 +1249,56 @@ top_tx_lo_reset_host       48     30      VT1.5, host reset over a transmit read
 Every low-order loop test also checks that the low-order generator's
 ``MARK_COUNT`` stays 0, because the add source marks every V1.
 
+The low-order loop checks wait for windows that the test computes for every
+tributary from the add frame of its last configuration write, or of the
+first frame after a core reset. SPE ``n`` of the add stream starts in add
+frame ``n`` or ``n + 1`` and has multiframe phase ``(n + 3) mod 4``, so the
+V2 of superframe ``s`` lies in add frame ``4s + 3`` at the latest and its V3
+in ``4s + 4``. A byte of add frame ``f`` is judged from add frame ``f + 1``.
+A justification word breaks a run of equal pointers, and the test knows the
+justification plan of the add source. The rules are listed in the following
+table in the order in which they apply.
+
+==========================  ==========================================================  ============================
+Step                        Rule                                                        Specification
+==========================  ==========================================================  ============================
+AU/STS pointers             The transmit instance takes three equal pointers, the       Transmit, 6.1
+                            generator sends AIS-P until then, and the receiver takes
+                            three equal pointers after it
+SLOT write                  Applied at the first SPE start after the write, in an SPE   LO pointer, 8
+                            marked from the H2 at which its path was accepted
+Multiframe                  IM after the H4 of the fourth SPE, so the first V1 read     LO pointer, 4.2
+                            in IM lies in SPE ``4s + 1`` at least four SPEs after the
+                            start
+Pending clear               The first V2 read in IM rewrites the record and is not      LO pointer, 8
+                            interpreted
+Transmit LO instance        Three equal pointers                                        LO pointer, 5.3
+Generator                   Source V1 and V2 (``PASS``) from the next V1                Transmit, 8.1
+Receiver                    Three equal pointers from that V1                           LO pointer, 5.3
+Far end                     First whole VC read at the phase-0 SPE two superframes      Section 10.2
+                            after acceptance
+Label                       Five V5 bytes from the pointer frame of acceptance          LO path, 7.1
+RDI-V, SDH, terminated      No hold after the record of the first V3 in NORM, then      Transmit, 8.5, LO path,
+                            five V5 bytes without RDI-V                                 7.3 and 9.1
+RFI-V, terminated VT1.5     Cleared at the close of the tenth second without RDI        Correlator, 11.2, LO path,
+                            (seconds of 4 frames), then 5 (SDH) or 10 (SONET) V5        7.3
+                            bytes without RFI-V
+Forced AIS-V                From the first V1 after the write, three AIS pointers at    Transmit, 8.1, LO pointer,
+                            the receiver                                                5.3
+Forced unequipped           Five V5 bytes of label 000, and after the release five of   LO path, 7.1 and 7.2
+                            label 010. In SDH its UNEQ gives RDI until then
+==========================  ==========================================================  ============================
+
+A check before the RFI window of a terminated VT1.5 tributary ignores its
+RFI, and ``top_tx_lo_loop_sonet`` checks every sampled tributary again after
+the last RFI window. The mode changes of a forced tributary take effect at
+its next V1, so the forced window starts with the first superframe whose V1
+follows the write, and the release is written in the frame before the
+superframe in which the forced tributaries justify. The SPEs of a passed
+path that carry AIS-V bytes of its forced tributary are not compared with
+the add side. ``+lo_clean=N`` can move the clean check later than its
+window, never earlier.
+
 The clean check of the default build is made at add frame 11, the earliest
 frame at which the specification promises a clean loop. Add frame 0 is the
 first frame after the sweeps, which end within the first system frame, so

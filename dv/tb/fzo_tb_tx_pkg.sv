@@ -1745,9 +1745,31 @@ package fzo_tb_tx_pkg;
 
   class test_tx_lo_loop extends fzo_tb_tx_test;
     localparam int unsigned ERROR_SLOT = 2;
-    localparam int unsigned RUNNING = 16;
+
+    // ---- timing rules --------------------------------------------------------------
+    // SPE n of the add stream starts in add frame n or n + 1 and has multiframe
+    // phase (n + 3) mod 4, so superframe s has its V1 in SPE 4s + 1, its V2 in
+    // SPE 4s + 2 and its V3 in SPE 4s + 3.
+    localparam int unsigned SF_FRAMES = 4;
+    localparam int unsigned EQUAL_POINTERS = 3;
+    localparam int unsigned H4_IN_SEQUENCE = 4;
+    localparam int unsigned LABEL_V5 = 5;
+    localparam int unsigned RDI_V5_SDH = 5;
+    localparam int unsigned RDI_V5_SONET = 10;
+    localparam int unsigned SEC_FRAMES = 4;
+    localparam int unsigned RFI_CLEAR_SECONDS = 10;
+    localparam int unsigned HO_JUST_FIRST = 4;
+    localparam int unsigned LO_JUST_FIRST = 2;
+    localparam int unsigned FAR_CLEAR_FRAMES = 8;
+    // A byte of add frame f has reached the receiver and the far end a third
+    // into add frame f + 1, where wait_add_frame returns.
+    localparam int unsigned SEEN_LAG = 1;
+    localparam bit [31:0] STATUS_RFI = 32'h0080_0000;
 
     int unsigned clean;
+    int unsigned clean_min;
+    int unsigned far_ready;
+    int unsigned rfi_last;
     int unsigned error_at;
     int unsigned force_at;
     int unsigned release_at;
@@ -1757,18 +1779,17 @@ package fzo_tb_tx_pkg;
     string        lo_phase;
     int unsigned  trib_ais      [$];
     int unsigned  trib_uneq     [$];
+    // add frame up to which the receiver may still show RFI of a tributary
+    int unsigned  rfi_until     [int unsigned];
 
     function new(fzo_tb_env env);
       super.new(env, "tx_lo_loop");
       lo_phase = "clean";
       void'($value$plusargs("lo_mix=%d", mixed));
       void'($value$plusargs("lo_phase=%s", lo_phase));
-      clean = 36;
-      void'($value$plusargs("lo_clean=%d", clean));
-      error_at   = clean + 1;
-      force_at   = clean + 4;
-      release_at = force_at + 16;
-      settled    = release_at + 24;
+      // +lo_clean moves the clean check later than the computed window only
+      void'($value$plusargs("lo_clean=%d", clean_min));
+      release_at = '1;
       // AIS on a terminated (slot 0) and a passed (slot 1) tributary.
       // Unequipped only where terminated, because a passed V5 after the
       // release carries the source's parity over bytes that were not sent.
@@ -1832,6 +1853,140 @@ package fzo_tb_tx_pkg;
       end
     endfunction
 
+    // ---- windows -------------------------------------------------------------------
+
+    static function int unsigned later(int unsigned a, int unsigned b);
+      return (a > b) ? a : b;
+    endfunction
+
+    // Latest add frames of the V2 and the V3 of superframe s
+    function int unsigned v2_frame(int unsigned s);
+      return SF_FRAMES * s + 3;
+    endfunction
+
+    function int unsigned v3_frame(int unsigned s);
+      return SF_FRAMES * s + 4;
+    endfunction
+
+    // Justifications of the add stream, as justify_all and add_plan make them
+    function bit ho_just(int unsigned head, int unsigned frame);
+      return frame >= HO_JUST_FIRST && (frame + head) % 4 == 0;
+    endfunction
+
+    function bit lo_just(int unsigned index, int unsigned sf);
+      if (special(index))
+        return lo_phase == "force" && release_at % SF_FRAMES == 0 && sf == release_at / SF_FRAMES &&
+            index != trib_ais[0];
+      return sf >= LO_JUST_FIRST && (sf + index / TRIBS_PER_SLOT + index % TRIBS_PER_SLOT) % 4 == 0;
+    endfunction
+
+    // Reading of the third equal pointer from reading `first` on. A
+    // justification word differs from the pointers around it, so the run
+    // starts again after it (pointer interpreter, section 5.3).
+    function int unsigned ho_accept(int unsigned head, int unsigned first);
+      int unsigned at = first;
+      for (int unsigned n = first; n < at + EQUAL_POINTERS; n++) if (ho_just(head, n)) at = n + 1;
+      return at + EQUAL_POINTERS - 1;
+    endfunction
+
+    function int unsigned lo_accept(int unsigned index, int unsigned first);
+      int unsigned at = first;
+      for (int unsigned s = first; s < at + EQUAL_POINTERS; s++) if (lo_just(index, s)) at = s + 1;
+      return at + EQUAL_POINTERS - 1;
+    endfunction
+
+    // First superframe read in multiframe by a machine started at SPE s0. It
+    // is in IM after the H4 of SPE s0 + 3 (LO pointer, section 4.2), so the
+    // first V1 read in IM is in SPE 4s + 1 >= s0 + 4.
+    function int unsigned first_read(int unsigned s0);
+      return (s0 + H4_IN_SEQUENCE - 1 + SF_FRAMES - 1) / SF_FRAMES;
+    endfunction
+
+    // Superframe of the V2 at which the receiver, and the far end, accept
+    // tributary `index` after the add stream restarted in add frame `start`
+    // with both SLOT registers written by add frame `configured`.
+    //  - the transmit HO instance takes three equal pointers from `start`,
+    //    the generator sends AIS-P until then, and the receiver takes three
+    //    equal pointers after it (transmit specification, section 6.1)
+    //  - a SLOT write applies at the first SPE start after it, and an SPE
+    //    is marked from the H2 at which its path was accepted
+    //  - the first V2 read in IM takes the pending clear of the new
+    //    structure without interpreting it (LO pointer, section 8)
+    //  - the transmit LO instance then takes three equal pointers, and the
+    //    generator sends the source V1 and V2 from the next V1 (transmit
+    //    specification, section 8.1)
+    //  - the receiver takes three equal pointers from that V1 on
+    function int unsigned rx_accept(int unsigned index, int unsigned start,
+                                    int unsigned configured);
+      int unsigned head = index / TRIBS_PER_SLOT;
+      int unsigned tx_ho = ho_accept(head, start);
+      int unsigned rx_ho = ho_accept(head, tx_ho + 1);
+      int unsigned tx_first = first_read(later(configured + 1, tx_ho));
+      int unsigned rx_first = first_read(later(configured + 1, rx_ho));
+      int unsigned tx_lo = lo_accept(index, tx_first + 1);
+      return lo_accept(index, later(tx_lo + 1, rx_first + 1));
+    endfunction
+
+    // The far end reads a pointer frame at the phase-0 SPE after it, and its
+    // first whole VC ends at the V5 of the pointer frame after acceptance.
+    function int unsigned far_window(int unsigned accept);
+      return SF_FRAMES * (accept + 2) + 2 + SEEN_LAG;
+    endfunction
+
+    // Five equal labels in the V5 bytes of the pointer frames from `first`
+    // on (LO path, section 7.1)
+    function int unsigned label_window(int unsigned first);
+      return v2_frame(first + LABEL_V5) + SEEN_LAG;
+    endfunction
+
+    // A defect of the receiver that gives RDI ends with the record of the V3
+    // of superframe `last_bad` (LO path, section 9.1). In SDH the generator
+    // holds RDI-V for no further V5 (transmit specification, section 8.5), so
+    // the V5 bytes of the pointer frames from last_bad + 1 on carry none, and
+    // the receiver clears RDI after five of them (LO path, section 7.3).
+    function int unsigned rdi_window(int unsigned last_bad);
+      return sdh ? v2_frame(last_bad + 1 + RDI_V5_SDH) + SEEN_LAG : 0;
+    endfunction
+
+    // RFI of a tributary is cleared at the close of the tenth second in a row
+    // without RDI (correlator specification, section 11.2). The last bad
+    // second closes at most one second after `last_bad`. The V5 bytes of the
+    // pointer frames that start after the clear carry no RFI-V, and the
+    // receiver's RFI filter clears after 5 (SDH) or 10 (SONET) of them.
+    function int unsigned rfi_window(int unsigned last_bad);
+      int unsigned off = v3_frame(last_bad) + SEC_FRAMES * (1 + RFI_CLEAR_SECONDS);
+      int unsigned first = (off - 2) / SF_FRAMES + 1;
+      return v2_frame(first + (sdh ? RDI_V5_SDH : RDI_V5_SONET)) + SEEN_LAG;
+    endfunction
+
+    // Only a terminated VT1.5 carries RFI-V
+    function bit carries_rfi(int unsigned index);
+      return terminated(index / TRIBS_PER_SLOT) && add_trib(index).kind == 0;
+    endfunction
+
+    // Windows of every tributary after a start. Sets clean (every receiver
+    // check), far_ready (every far-end check) and rfi_until.
+    function void startup_windows(int unsigned start, int unsigned configured);
+      clean     = 0;
+      far_ready = 0;
+      rfi_last  = 0;
+      foreach (add.gen.path[h])
+      foreach (add.gen.path[h].trib[k]) begin
+        int unsigned index = TRIBS_PER_SLOT * h + k;
+        int unsigned accept = rx_accept(index, start, configured);
+        far_ready = later(far_ready, far_window(accept));
+        clean     = later(clean, later(far_window(accept), label_window(accept)));
+        if (terminated(h)) clean = later(clean, rdi_window(accept));
+        if (carries_rfi(index)) begin
+          rfi_until[index] = rfi_window(accept);
+          rfi_last = later(rfi_last, rfi_until[index]);
+        end
+      end
+      clean = later(clean, clean_min);
+      $display("FIGURE top_%s_windows start %0d configured %0d far %0d clean %0d rfi %0d", name,
+               start, configured, far_ready, clean, rfi_last);
+    endfunction
+
     // ---- registers -----------------------------------------------------------------
 
     function int unsigned trib_addr(int unsigned index);
@@ -1839,8 +1994,8 @@ package fzo_tb_tx_pkg;
     endfunction
 
     // Every STS-1 is terminated, so that B3 covers the tributary bytes the
-    // generator changes.
-    task configure_lo();
+    // generator changes. Returns the add frame of the last write.
+    task configure_lo(output int unsigned configured);
       foreach (add.gen.path[h]) begin
         fzo_tb_path p = add.gen.path[h];
         tx_write(TX_LPI + LPI_SLOT + h, p.slot_word());
@@ -1855,6 +2010,7 @@ package fzo_tb_tx_pkg;
           env.apb.write(U_LPM, LPM_CFG + trib_addr(t), 3'b010 << 4);
         end
       end
+      configured = add.frames;
     endtask
 
     task force_trib(int unsigned index, bit [31:0] bits);
@@ -1865,7 +2021,8 @@ package fzo_tb_tx_pkg;
     // ---- receiver checks -----------------------------------------------------------
 
     // Pointer state, label and defects of one tributary at the receiver. RDI
-    // is left out in SONET, where start-up RDI-V lasts 20 V5 bytes.
+    // is left out in SONET, where start-up RDI-V lasts 20 V5 bytes, and RFI
+    // until the tributary's RFI window has passed.
     task check_rx_trib(string where, int unsigned index, int unsigned state, bit uneq);
       bit [31:0] value;
       bit [31:0] defects;
@@ -1877,6 +2034,7 @@ package fzo_tb_tx_pkg;
       env.apb.read(U_LPM, LPM_STATUS + trib_addr(index), value);
       defects = value & 32'h0FF8_0000;
       if (!sdh) defects &= ~32'h0F00_0000;
+      if (rfi_until.exists(index) && add.frames < rfi_until[index]) defects &= ~STATUS_RFI;
       if (uneq) begin
         if (!value[19]) check_fail($sformatf("%s: tributary %0d status %08h without UNEQ", where, index,
                                         value));
@@ -1956,19 +2114,49 @@ package fzo_tb_tx_pkg;
               where, bip, illegal, label, silent));
     endfunction
 
+    // Windows of the forced tributaries after a release at the V1 of
+    // superframe `released`, the frame by which every check after it holds
+    //  - a forced AIS tributary is accepted after three equal pointers. The
+    //    receiver keeps its accepted label through AIS-V, and in SDH a
+    //    terminated one clears the RDI-V of its AIS-V as at start-up
+    //  - a forced unequipped tributary needs five V5 bytes of its label. In
+    //    SDH its UNEQ gives RDI until then (correlator specification, section
+    //    11.2)
+    function int unsigned release_windows(int unsigned released);
+      int unsigned done = 0;
+      foreach (trib_ais[i]) begin
+        int unsigned index = trib_ais[i];
+        int unsigned accept = lo_accept(index, released);
+        done = later(done, later(v2_frame(accept) + SEEN_LAG, far_window(accept)));
+        if (terminated(index / TRIBS_PER_SLOT)) done = later(done, rdi_window(accept));
+        if (carries_rfi(index)) rfi_until[index] = rfi_window(accept);
+      end
+      foreach (trib_uneq[i]) begin
+        int unsigned index = trib_uneq[i];
+        done = later(done, label_window(released));
+        if (sdh) begin
+          done = later(done, rdi_window(released + LABEL_V5));
+          if (carries_rfi(index)) rfi_until[index] = rfi_window(released + LABEL_V5);
+        end
+      end
+      return done;
+    endfunction
+
     // ---- phases --------------------------------------------------------------------
 
     task run();
-      bit [31:0] value;
+      bit          [31:0] value;
+      int unsigned        configured;
       if (!line_loop) env.fail("tx_lo_loop needs +tx_loop=1");
       tx_bring_up(0);
-      env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
-      configure_lo();
+      env.apb.write(U_GLOB, G_SEC_LEN, 32'(SEC_FRAMES));
+      configure_lo(configured);
+      startup_windows(0, configured);
       if (lo_phase == "reset_core" || lo_phase == "reset_host") begin
-        wait_add_frame(RUNNING - 6);
+        wait_add_frame(far_ready - FAR_CLEAR_FRAMES);
         far_clear();
         compare_passed();
-        wait_add_frame(RUNNING);
+        wait_add_frame(far_ready);
         check_far("running");
         check_clean("running");
         if (lo_phase == "reset_core") run_reset_core();
@@ -1976,7 +2164,7 @@ package fzo_tb_tx_pkg;
         finish_tx();
         return;
       end
-      wait_add_frame(clean - 8);
+      wait_add_frame(clean - FAR_CLEAR_FRAMES);
       far_clear();
       compare_passed();
       wait_add_frame(clean);
@@ -2006,6 +2194,7 @@ package fzo_tb_tx_pkg;
       int unsigned    at;
       fzo_tb_far_path p = far_end.path[ERROR_SLOT];
       int unsigned    frame_words = env.sts_num * 810 / 4;
+      error_at = clean + 1;
       wait_add_frame(error_at);
       for (int unsigned row = 1; row < ROWS; row++) begin
         offset = (p.ptr + row * SPE_COLS + 10) % SPE_POS;
@@ -2032,6 +2221,10 @@ package fzo_tb_tx_pkg;
               "one bit error in slot %0d: %0d errored blocks, %0d REI-V received, %0d REI-V sent, expected 1 each",
               ERROR_SLOT, ne_sum, fe_sum, rei_sum));
       check_far("error");
+
+      // start-up RFI-V cleared at the receiver
+      wait_add_frame(later(rfi_last, add.frames + 1));
+      check_rx_all("after the RFI window");
     endtask
 
     // ---- resets of one domain ------------------------------------------------------
@@ -2042,6 +2235,8 @@ package fzo_tb_tx_pkg;
       bit          [31:0] rdata;
       bit                 err;
       int unsigned        busy = 0;
+      int unsigned        restart;
+      int unsigned        configured;
       env.wait_cycles(env.frame_cycles / 3);
       env.vif.rst_n = 0;
       fork
@@ -2061,6 +2256,7 @@ package fzo_tb_tx_pkg;
       join
       @(negedge env.vif.clk);
       env.vif.rst_n = 1;
+      restart = add.frames + 1;
       env.reset_models();
       env.tick_q.push_back(env.vif.cycle + 2);
       far_end.restart();
@@ -2081,13 +2277,15 @@ package fzo_tb_tx_pkg;
 
       // configuration again, and the far end back in step
       env.set_mode(sdh);
-      configure_lo();
+      configure_lo(configured);
+      startup_windows(restart, configured);
       wait_far_frames(3);
       far_end.b1_viol = 0;
       far_end.b2_viol = 0;
       foreach (far_end.path[h]) far_end.path[h].b3_viol = 0;
+      wait_add_frame(later(far_ready - FAR_CLEAR_FRAMES, add.frames));
       far_clear();
-      wait_far_frames(12);
+      wait_add_frame(far_ready);
       check_far("after core reset");
       check_clean("after core reset");
     endtask
@@ -2127,19 +2325,49 @@ package fzo_tb_tx_pkg;
     task run_force();
       int unsigned accepted[int unsigned];
       int unsigned moves   [int unsigned];
+      int unsigned forced;
+      int unsigned released;
+      int unsigned forced_check;
       foreach (trib_ais[i]) begin
         fzo_tb_far_trib t = far_end.path[trib_ais[i]/TRIBS_PER_SLOT].trib[trib_ais[i]%TRIBS_PER_SLOT];
         accepted[trib_ais[i]] = t.accept_count;
       end
+      force_at = clean + 4;
       wait_add_frame(force_at - 1);
       foreach (trib_ais[i]) force_trib(trib_ais[i], LPG_FORCE_AIS);
       foreach (trib_uneq[i]) force_trib(trib_uneq[i], LPG_FORCE_UNEQ);
-      wait_add_frame(release_at - 2);
+
+      // The force applies from the first V1 after the writes (transmit
+      // specification, section 8.1). AIS-V needs three AIS pointers at the
+      // receiver and the unequipped label five V5 bytes.
+      forced = (add.frames + SF_FRAMES - 1) / SF_FRAMES;
+      forced_check = later(v2_frame(forced + EQUAL_POINTERS - 1) + SEEN_LAG, label_window(forced));
+
+      // The release is written in the frame before a superframe whose V1 carries
+      // the source justification of the forced tributaries.
+      release_at = (forced_check + 2 + SF_FRAMES - 1) / SF_FRAMES * SF_FRAMES;
+      released   = release_at / SF_FRAMES;
+      settled    = release_windows(released);
+
+      // A passed SPE carries the AIS-V bytes of its forced tributary from the
+      // SPE of the first forced V1 to the SPE before the V1 of the release.
+      foreach (trib_ais[i])
+      if (!terminated(trib_ais[i] / TRIBS_PER_SLOT)) begin
+        fzo_tb_far_path p = far_end.path[trib_ais[i]/TRIBS_PER_SLOT];
+        p.skip_from = SF_FRAMES * forced + 1;
+        p.skip_to   = SF_FRAMES * released;
+        p.skip_zero = 0;
+      end
+      $display("FIGURE top_%s_force_windows force %0d check %0d release %0d settled %0d", name,
+               forced, forced_check, release_at, settled);
+      wait_add_frame(forced_check);
       foreach (trib_ais[i]) check_rx_trib("forced AIS", trib_ais[i], P_AIS, 0);
       foreach (trib_uneq[i]) check_rx_trib("forced unequipped", trib_uneq[i], P_NORM, 1);
       wait_add_frame(release_at - 1);
       foreach (trib_ais[i]) force_trib(trib_ais[i], 0);
       foreach (trib_uneq[i]) force_trib(trib_uneq[i], 0);
+      if (add.frames > release_at)
+        env.fail($sformatf("release written in add frame %0d", add.frames));
       far_clear();
       foreach (trib_uneq[i]) begin
         fzo_tb_far_trib t = far_end.path[trib_uneq[i]/TRIBS_PER_SLOT].trib[trib_uneq[i]%TRIBS_PER_SLOT];
