@@ -1223,25 +1223,25 @@ top_tx_loop_path_sdh       48     35      The same in SDH mode
 top_tx_loop_ais_l_sonet    48     27      Forced line AIS for six frames, AIS-L declared and cleared by the
                                           receiver
 top_tx_loop_ais_l_sdh      48     27      The same in SDH mode
-top_tx_lo_loop_sonet       48     56      Every STS-1 with 28 VT1.5, every tributary justifying once in
+top_tx_lo_loop_sonet       48     140     Every STS-1 with 28 VT1.5, every tributary justifying once in
                                           four superframes, the even slots terminated: every sampled
                                           tributary in NORM with its label and no defect, no far-end BIP-2
                                           error, then one bit error in a VC of slot 2 counted as one errored
-                                          block and one REI-V, sent once
-top_tx_lo_loop_mixed_sdh   48     80      VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
+                                          block and one REI-V, sent once, and no RFI after the RFI window
+top_tx_lo_loop_mixed_sdh   48     156     VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
                                           clean loop, then forced AIS on a terminated and a passed
                                           tributary and forced unequipped on two terminated ones, released
                                           while the source justifies in the release superframe: AIS-V and
                                           UNEQ seen and cleared, the pointer accepted again, the release
                                           justification sent, RDI-V from the terminated tributary in one
                                           run of 1 to 6 V5 bytes
-top_tx_lo_force_sonet      48     80      The same with 28 VT1.5 in SONET mode, where the RDI-V run must
+top_tx_lo_force_sonet      48     128     The same with 28 VT1.5 in SONET mode, where the RDI-V run must
                                           still be open at the end
-top_tx_lo_reset_core       48     32      Mixed VT structure, core reset in mid-frame: no add request,
+top_tx_lo_reset_core       48     119     Mixed VT structure, core reset in mid-frame: no add request,
                                           ``line_tx_valid`` or ``irq`` in reset, transmit read and write
                                           answered with PSLVERR in reset and in the sweep, the write without
                                           effect, a clean far end after reconfiguration
-top_tx_lo_reset_host       48     30      VT1.5, host reset over a transmit read in flight: the read is
+top_tx_lo_reset_host       48     71      VT1.5, host reset over a transmit read in flight: the read is
                                           aborted, PREADY stays low in reset, a read in the first pclk
                                           cycle after it is answered, the far end stays clean
 =========================  =====  ======  ==================================================================
@@ -1490,4 +1490,34 @@ top_tx_lo_loop_sonet       fail    233 s     1,005 far-end tributaries still in 
                                              NORM by frame 55 and the bit error counted
                                              once (known issues, section 3). Run by hand
                                              with the check at frame 52 and 68 as well
+=========================  ======  ========  ==============================================
+
+The low-order loop tests were then given the windows of section 10.4, the
+AIS-L loop tests a far end that leaves the pointers of AIS-L frames out, and
+both sets were run on this tree (seed 1) with ``scripts/run_tests.py`` at
+one or two jobs on a machine shared with other runs. ``top_tx_lo_reset_core``
+ran on the tree as committed, and the other low-order loop tests on a binary
+built before its last change, which only switches the payload compare off
+between the core reset and the far-end window. The results are given in the
+following table.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_loop_ais_l_sonet    pass    100 s     248 SPEs matched, AIS-L declared and cleared
+top_tx_loop_ais_l_sdh      pass    104 s     The same in SDH mode
+top_tx_loop_sonet_48       pass    35 s      170 SPEs matched
+top_tx_lo_loop_sonet       pass    431 s     Configuration written by add frame 4, clean
+                                             check at frame 72, one errored block, one
+                                             REI-V received and one sent, no RFI-V left
+                                             at frame 140
+top_tx_lo_loop_mixed_sdh   pass    710 s     Clean check at frame 76, forced from
+                                             superframe 20, released at frame 108 and
+                                             settled at 156, one RDI-V run of 3 V5 bytes
+top_tx_lo_force_sonet      pass    637 s     Clean check at frame 72, released at frame 104
+                                             and settled at 128, the RDI-V run still open
+top_tx_lo_reset_core       pass    329 s     Far end clean at frame 59, and at frame 119
+                                             after the core reset in frame 60
+top_tx_lo_reset_host       pass    154 s     Far end clean at frame 59 and 12 frames after
+                                             the host reset
 =========================  ======  ========  ==============================================

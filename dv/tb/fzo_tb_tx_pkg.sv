@@ -2260,6 +2260,10 @@ package fzo_tb_tx_pkg;
       env.reset_models();
       env.tick_q.push_back(env.vif.cycle + 2);
       far_end.restart();
+      // The restarted generator sends AIS-V until its instance accepts the
+      // source pointers again, so the passed payload is compared from the
+      // far-end window on.
+      foreach (far_end.path[h]) far_end.path[h].compare_on = 0;
 
       // first access in the first cycle after the release, then the sweep
       while (1) begin
@@ -2285,6 +2289,7 @@ package fzo_tb_tx_pkg;
       foreach (far_end.path[h]) far_end.path[h].b3_viol = 0;
       wait_add_frame(later(far_ready - FAR_CLEAR_FRAMES, add.frames));
       far_clear();
+      compare_passed();
       wait_add_frame(far_ready);
       check_far("after core reset");
       check_clean("after core reset");
