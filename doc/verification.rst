@@ -1495,11 +1495,9 @@ top_tx_lo_loop_sonet       fail    233 s     1,005 far-end tributaries still in 
 The low-order loop tests were then given the windows of section 10.4, the
 AIS-L loop tests a far end that leaves the pointers of AIS-L frames out, and
 both sets were run on this tree (seed 1) with ``scripts/run_tests.py`` at
-one or two jobs on a machine shared with other runs. ``top_tx_lo_reset_core``
-ran on the tree as committed, and the other low-order loop tests on a binary
-built before its last change, which only switches the payload compare off
-between the core reset and the far-end window. The results are given in the
-following table.
+one or two jobs on a machine shared with other runs, the low-order loop
+tests on the tree as committed. The results are given in the following
+table.
 
 =========================  ======  ========  ==============================================
 Test                       Result  Run time  Note
@@ -1507,17 +1505,17 @@ Test                       Result  Run time  Note
 top_tx_loop_ais_l_sonet    pass    100 s     248 SPEs matched, AIS-L declared and cleared
 top_tx_loop_ais_l_sdh      pass    104 s     The same in SDH mode
 top_tx_loop_sonet_48       pass    35 s      170 SPEs matched
-top_tx_lo_loop_sonet       pass    431 s     Configuration written by add frame 4, clean
+top_tx_lo_loop_sonet       pass    472 s     Configuration written by add frame 4, clean
                                              check at frame 72, one errored block, one
                                              REI-V received and one sent, no RFI-V left
                                              at frame 140
-top_tx_lo_loop_mixed_sdh   pass    710 s     Clean check at frame 76, forced from
+top_tx_lo_loop_mixed_sdh   pass    576 s     Clean check at frame 76, forced from
                                              superframe 20, released at frame 108 and
                                              settled at 156, one RDI-V run of 3 V5 bytes
-top_tx_lo_force_sonet      pass    637 s     Clean check at frame 72, released at frame 104
+top_tx_lo_force_sonet      pass    500 s     Clean check at frame 72, released at frame 104
                                              and settled at 128, the RDI-V run still open
 top_tx_lo_reset_core       pass    329 s     Far end clean at frame 59, and at frame 119
                                              after the core reset in frame 60
-top_tx_lo_reset_host       pass    154 s     Far end clean at frame 59 and 12 frames after
+top_tx_lo_reset_host       pass    293 s     Far end clean at frame 59 and 12 frames after
                                              the host reset
 =========================  ======  ========  ==============================================
