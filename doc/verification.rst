@@ -1223,31 +1223,81 @@ top_tx_loop_path_sdh       48     35      The same in SDH mode
 top_tx_loop_ais_l_sonet    48     27      Forced line AIS for six frames, AIS-L declared and cleared by the
                                           receiver
 top_tx_loop_ais_l_sdh      48     27      The same in SDH mode
-top_tx_lo_loop_sonet       48     56      Every STS-1 with 28 VT1.5, every tributary justifying once in
+top_tx_lo_loop_sonet       48     140     Every STS-1 with 28 VT1.5, every tributary justifying once in
                                           four superframes, the even slots terminated: every sampled
                                           tributary in NORM with its label and no defect, no far-end BIP-2
                                           error, then one bit error in a VC of slot 2 counted as one errored
-                                          block and one REI-V, sent once
-top_tx_lo_loop_mixed_sdh   48     80      VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
+                                          block and one REI-V, sent once, and no RFI after the RFI window
+top_tx_lo_loop_mixed_sdh   48     156     VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
                                           clean loop, then forced AIS on a terminated and a passed
                                           tributary and forced unequipped on two terminated ones, released
                                           while the source justifies in the release superframe: AIS-V and
                                           UNEQ seen and cleared, the pointer accepted again, the release
                                           justification sent, RDI-V from the terminated tributary in one
                                           run of 1 to 6 V5 bytes
-top_tx_lo_force_sonet      48     80      The same with 28 VT1.5 in SONET mode, where the RDI-V run must
+top_tx_lo_force_sonet      48     128     The same with 28 VT1.5 in SONET mode, where the RDI-V run must
                                           still be open at the end
-top_tx_lo_reset_core       48     32      Mixed VT structure, core reset in mid-frame: no add request,
+top_tx_lo_reset_core       48     119     Mixed VT structure, core reset in mid-frame: no add request,
                                           ``line_tx_valid`` or ``irq`` in reset, transmit read and write
                                           answered with PSLVERR in reset and in the sweep, the write without
                                           effect, a clean far end after reconfiguration
-top_tx_lo_reset_host       48     30      VT1.5, host reset over a transmit read in flight: the read is
+top_tx_lo_reset_host       48     71      VT1.5, host reset over a transmit read in flight: the read is
                                           aborted, PREADY stays low in reset, a read in the first pclk
                                           cycle after it is answered, the far end stays clean
 =========================  =====  ======  ==================================================================
 
 Every low-order loop test also checks that the low-order generator's
 ``MARK_COUNT`` stays 0, because the add source marks every V1.
+
+The low-order loop checks wait for windows that the test computes for every
+tributary from the add frame of its last configuration write, or of the
+first frame after a core reset. SPE ``n`` of the add stream starts in add
+frame ``n`` or ``n + 1`` and has multiframe phase ``(n + 3) mod 4``, so the
+V2 of superframe ``s`` lies in add frame ``4s + 3`` at the latest and its V3
+in ``4s + 4``. A byte of add frame ``f`` is judged from add frame ``f + 1``.
+A justification word breaks a run of equal pointers, and the test knows the
+justification plan of the add source. The rules are listed in the following
+table in the order in which they apply.
+
+==========================  ==========================================================  ============================
+Step                        Rule                                                        Specification
+==========================  ==========================================================  ============================
+AU/STS pointers             The transmit instance takes three equal pointers, the       Transmit, 6.1
+                            generator sends AIS-P until then, and the receiver takes
+                            three equal pointers after it
+SLOT write                  Applied at the first SPE start after the write, in an SPE   LO pointer, 8
+                            marked from the H2 at which its path was accepted
+Multiframe                  IM after the H4 of the fourth SPE, so the first V1 read     LO pointer, 4.2
+                            in IM lies in SPE ``4s + 1`` at least four SPEs after the
+                            start
+Pending clear               The first V2 read in IM rewrites the record and is not      LO pointer, 8
+                            interpreted
+Transmit LO instance        Three equal pointers                                        LO pointer, 5.3
+Generator                   Source V1 and V2 (``PASS``) from the next V1                Transmit, 8.1
+Receiver                    Three equal pointers from that V1                           LO pointer, 5.3
+Far end                     First whole VC read at the phase-0 SPE two superframes      Section 10.2
+                            after acceptance
+Label                       Five V5 bytes from the pointer frame of acceptance          LO path, 7.1
+RDI-V, SDH, terminated      No hold after the record of the first V3 in NORM, then      Transmit, 8.5, LO path,
+                            five V5 bytes without RDI-V                                 7.3 and 9.1
+RFI-V, terminated VT1.5     Cleared at the close of the tenth second without RDI        Correlator, 11.2, LO path,
+                            (seconds of 4 frames), then 5 (SDH) or 10 (SONET) V5        7.3
+                            bytes without RFI-V
+Forced AIS-V                From the first V1 after the write, three AIS pointers at    Transmit, 8.1, LO pointer,
+                            the receiver                                                5.3
+Forced unequipped           Five V5 bytes of label 000, and after the release five of   LO path, 7.1 and 7.2
+                            label 010. In SDH its UNEQ gives RDI until then
+==========================  ==========================================================  ============================
+
+A check before the RFI window of a terminated VT1.5 tributary ignores its
+RFI, and ``top_tx_lo_loop_sonet`` checks every sampled tributary again after
+the last RFI window. The mode changes of a forced tributary take effect at
+its next V1, so the forced window starts with the first superframe whose V1
+follows the write, and the release is written in the frame before the
+superframe in which the forced tributaries justify. The SPEs of a passed
+path that carry AIS-V bytes of its forced tributary are not compared with
+the add side. ``+lo_clean=N`` can move the clean check later than its
+window, never earlier.
 
 The clean check of the default build is made at add frame 11, the earliest
 frame at which the specification promises a clean loop. Add frame 0 is the
@@ -1440,4 +1490,32 @@ top_tx_lo_loop_sonet       fail    233 s     1,005 far-end tributaries still in 
                                              NORM by frame 55 and the bit error counted
                                              once (known issues, section 3). Run by hand
                                              with the check at frame 52 and 68 as well
+=========================  ======  ========  ==============================================
+
+The low-order loop tests were then given the windows of section 10.4, the
+AIS-L loop tests a far end that leaves the pointers of AIS-L frames out, and
+both sets were run on this tree (seed 1) with ``scripts/run_tests.py`` at
+one or two jobs on a machine shared with other runs, the low-order loop
+tests on the tree as committed. The results are given in the following
+table.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_loop_ais_l_sonet    pass    100 s     248 SPEs matched, AIS-L declared and cleared
+top_tx_loop_ais_l_sdh      pass    104 s     The same in SDH mode
+top_tx_loop_sonet_48       pass    35 s      170 SPEs matched
+top_tx_lo_loop_sonet       pass    472 s     Configuration written by add frame 4, clean
+                                             check at frame 72, one errored block, one
+                                             REI-V received and one sent, no RFI-V left
+                                             at frame 140
+top_tx_lo_loop_mixed_sdh   pass    576 s     Clean check at frame 76, forced from
+                                             superframe 20, released at frame 108 and
+                                             settled at 156, one RDI-V run of 3 V5 bytes
+top_tx_lo_force_sonet      pass    500 s     Clean check at frame 72, released at frame 104
+                                             and settled at 128, the RDI-V run still open
+top_tx_lo_reset_core       pass    329 s     Far end clean at frame 59, and at frame 119
+                                             after the core reset in frame 60
+top_tx_lo_reset_host       pass    293 s     Far end clean at frame 59 and 12 frames after
+                                             the host reset
 =========================  ======  ========  ==============================================
