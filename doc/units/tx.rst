@@ -202,8 +202,9 @@ Select   Unit address    Sub-unit
 -------------------
 
 ``init_busy_o`` and ``irq_o`` are the OR of the stages' own outputs.
-``tx_es_busy_o`` equals ``init_busy_o`` and holds the elastic store's add
-requests, so no add word is requested while any transmit stage sweeps. The
+``init_busy_o`` is one input of the elastic store's core-busy OR at the top
+and holds its add requests, so no add word is requested while any transmit
+stage sweeps. The
 elastic store also holds them during its own sweep and while the core is in
 reset. The front drops every word until its first frame-start request
 (section 4.1), so after a reset ``line_tx_valid`` stays low until the first

@@ -8,8 +8,6 @@ module fzo_tx_chk (
 
     input logic                  es_tx_req,
     input logic                  es_tx_fs_req,
-    input logic                  tx_es_busy,
-    input logic                  init_busy,
     input fzo_pkg::fzo_tx_word_t add_hpi_word,
     input fzo_pkg::fzo_tx_word_t lpi_hptr_word,
     input fzo_pkg::fzo_tx_word_t hptr_hpoh_word,
@@ -29,9 +27,6 @@ module fzo_tx_chk (
   // ===========================================================================
   // Requests and sweep
   // ===========================================================================
-
-  a_busy_is_init :
-  assert property (tx_es_busy == init_busy);
 
   a_fs_with_req :
   assert property (es_tx_fs_req |-> es_tx_req);
@@ -94,8 +89,6 @@ bind fzo_tx fzo_tx_chk u_fzo_tx_chk (
     .rst_n         (rst_n),
     .es_tx_req     (es_tx_req_i),
     .es_tx_fs_req  (es_tx_fs_req_i),
-    .tx_es_busy    (tx_es_busy_o),
-    .init_busy     (init_busy_o),
     .add_hpi_word  (add_hpi_word),
     .lpi_hptr_word (lpi_hptr_word),
     .hptr_hpoh_word(hptr_hpoh_word),

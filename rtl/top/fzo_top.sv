@@ -454,7 +454,6 @@ module fzo_top #(
       .tx_soh_aps_o          (tx_soh_aps),
       .line_tx_data_o        (line_tx_data),
       .line_tx_valid_o       (line_tx_valid),
-      .tx_es_busy_o          (),
       .dcc_add_req_o         (dcc_add_req),
       .dcc_add_index_o       (dcc_add_index),
       .dcc_add_data_i        (dcc_add_data),

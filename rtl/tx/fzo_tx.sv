@@ -39,7 +39,6 @@ module fzo_tx
     // line
     output fzo_data_t line_tx_data_o,
     output logic      line_tx_valid_o,
-    output logic      tx_es_busy_o,
 
     // DCC and order-wire add
     output logic            dcc_add_req_o,
@@ -403,6 +402,5 @@ module fzo_tx
   assign init_busy_o = hpi_init_busy || lpi_init_busy || lpg_init_busy || hptr_init_busy ||
       hpoh_init_busy || toh_init_busy;
   assign irq_o = hpi_irq || lpi_irq || lpg_irq || hptr_irq || hpoh_irq || toh_irq;
-  assign tx_es_busy_o = init_busy_o;
 
 endmodule

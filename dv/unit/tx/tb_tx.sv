@@ -38,7 +38,6 @@ module tb_tx;
   fzo_win_rsp_t                 win_rsp;
   logic                         init_busy;
   logic                         irq;
-  logic                         tx_es_busy;
   fzo_back_req_t [LANE_NUM-1:0] path_req;
   fzo_back_req_t [LANE_NUM-1:0] trib_req;
   fzo_data_t                    line_data;
@@ -81,7 +80,6 @@ module tb_tx;
       .tx_soh_aps_o          (tx_aps),
       .line_tx_data_o        (line_data),
       .line_tx_valid_o       (line_valid),
-      .tx_es_busy_o          (tx_es_busy),
       .dcc_add_req_o         (dcc_req),
       .dcc_add_index_o       (dcc_index),
       .dcc_add_data_i        (8'hFF),
@@ -520,7 +518,7 @@ module tb_tx;
       end
     end else begin
       automatic bit        word_on = ((81 * (cyc % 100)) % 100) < 81;
-      automatic bit        req = word_on && !tx_es_busy;
+      automatic bit        req = word_on && !init_busy;
       logic         [31:0] d;
       logic         [ 3:0] s;
       logic         [ 3:0] j;
@@ -894,11 +892,11 @@ module tb_tx;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    if (!tx_es_busy) $fatal(1, "TEST FAILED: no transmit sweep after reset");
+    if (!init_busy) $fatal(1, "TEST FAILED: no transmit sweep after reset");
 
     // Registers answer during the sweep
     reg_read('h0, r);
-    wait (!tx_es_busy);
+    wait (!init_busy);
 
     if (test_name == "h4") begin
       for (int p = 0; p < STS_NUM; p += 3) begin
@@ -915,7 +913,7 @@ module tb_tx;
       model_reset();
       rst_n <= 1'b1;
       @(posedge clk);
-      if (!tx_es_busy) $fatal(1, "TEST FAILED: no transmit sweep after the second reset");
+      if (!init_busy) $fatal(1, "TEST FAILED: no transmit sweep after the second reset");
       reg_read('h0, r);
       if (!r[0]) $fatal(1, "TEST FAILED: STATUS.INIT clear in the count table sweep");
     end
