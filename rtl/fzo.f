@@ -50,6 +50,7 @@ rtl/hpm/fzo_rx_hpm_host.sv
 rtl/hpm/fzo_rx_hpm.sv
 rtl/lpm/fzo_rx_lpm_pkg.sv
 rtl/lpm/fzo_rx_lpm_upd.sv
+rtl/lpm/fzo_rx_lpm_record.sv
 rtl/lpm/fzo_rx_lpm_lane.sv
 rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv

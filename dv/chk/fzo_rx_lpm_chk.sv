@@ -206,35 +206,35 @@ bind fzo_rx_lpm fzo_rx_lpm_chk #(
     .init_busy_o(init_busy_o),
     .irq_o(irq_o),
     .upd_valid_i({
-      g_lane[3].u_lane.ev_q4.valid,
-      g_lane[2].u_lane.ev_q4.valid,
-      g_lane[1].u_lane.ev_q4.valid,
-      g_lane[0].u_lane.ev_q4.valid
+      g_lane[3].u_lane.u_record.ev_q4.valid,
+      g_lane[2].u_lane.u_record.ev_q4.valid,
+      g_lane[1].u_lane.u_record.ev_q4.valid,
+      g_lane[0].u_lane.u_record.ev_q4.valid
     }),
     .sdh_i(sdh_q),
     .upd_ev_i({
-      g_lane[3].u_lane.ev_q4.ev,
-      g_lane[2].u_lane.ev_q4.ev,
-      g_lane[1].u_lane.ev_q4.ev,
-      g_lane[0].u_lane.ev_q4.ev
+      g_lane[3].u_lane.u_record.ev_q4.ev,
+      g_lane[2].u_lane.u_record.ev_q4.ev,
+      g_lane[1].u_lane.u_record.ev_q4.ev,
+      g_lane[0].u_lane.u_record.ev_q4.ev
     }),
     .upd_old_i({
-      g_lane[3].u_lane.rec_q4,
-      g_lane[2].u_lane.rec_q4,
-      g_lane[1].u_lane.rec_q4,
-      g_lane[0].u_lane.rec_q4
+      g_lane[3].u_lane.u_record.rec_q4,
+      g_lane[2].u_lane.u_record.rec_q4,
+      g_lane[1].u_lane.u_record.rec_q4,
+      g_lane[0].u_lane.u_record.rec_q4
     }),
     .upd_new_i({
-      g_lane[3].u_lane.rec_upd_q4,
-      g_lane[2].u_lane.rec_upd_q4,
-      g_lane[1].u_lane.rec_upd_q4,
-      g_lane[0].u_lane.rec_upd_q4
+      g_lane[3].u_lane.u_record.rec_upd_q4,
+      g_lane[2].u_lane.u_record.rec_upd_q4,
+      g_lane[1].u_lane.u_record.rec_upd_q4,
+      g_lane[0].u_lane.u_record.rec_upd_q4
     }),
     .upd_clear_i({
-      g_lane[3].u_lane.ev_q4.clear,
-      g_lane[2].u_lane.ev_q4.clear,
-      g_lane[1].u_lane.ev_q4.clear,
-      g_lane[0].u_lane.ev_q4.clear
+      g_lane[3].u_lane.u_record.ev_q4.clear,
+      g_lane[2].u_lane.u_record.ev_q4.clear,
+      g_lane[1].u_lane.u_record.ev_q4.clear,
+      g_lane[0].u_lane.u_record.ev_q4.clear
     }),
     .trace_swap_i({
       g_lane[3].u_lane.lane_trace_swap_o,
@@ -243,15 +243,15 @@ bind fzo_rx_lpm fzo_rx_lpm_chk #(
       g_lane[0].u_lane.lane_trace_swap_o
     }),
     .trace_crc_bad_i({
-      g_lane[3].u_lane.j2_crc_bad_q5,
-      g_lane[2].u_lane.j2_crc_bad_q5,
-      g_lane[1].u_lane.j2_crc_bad_q5,
-      g_lane[0].u_lane.j2_crc_bad_q5
+      g_lane[3].u_lane.u_record.j2_crc_bad_q5,
+      g_lane[2].u_lane.u_record.j2_crc_bad_q5,
+      g_lane[1].u_lane.u_record.j2_crc_bad_q5,
+      g_lane[0].u_lane.u_record.j2_crc_bad_q5
     }),
     .trace_rec_i({
-      g_lane[3].u_lane.rec_fin_q5,
-      g_lane[2].u_lane.rec_fin_q5,
-      g_lane[1].u_lane.rec_fin_q5,
-      g_lane[0].u_lane.rec_fin_q5
+      g_lane[3].u_lane.u_record.rec_fin_q5,
+      g_lane[2].u_lane.u_record.rec_fin_q5,
+      g_lane[1].u_lane.u_record.rec_fin_q5,
+      g_lane[0].u_lane.u_record.rec_fin_q5
     })
 );

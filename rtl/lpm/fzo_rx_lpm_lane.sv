@@ -62,10 +62,23 @@ module fzo_rx_lpm_lane
   localparam int unsigned CFG_W = $bits(lpm_cfg_t);
   localparam int unsigned BT_W = $bits(lpm_byte_t);
   localparam int unsigned GROUP_NUM = STS_NUM / 3;
+  localparam int unsigned FLIGHT_NUM = 4;
 
   function automatic logic [ENTRY_W-1:0] entry_of(logic [TRIB_K_W-1:0] k, logic [WORD_IW-1:0] word);
     return ENTRY_W'(k) * ENTRY_W'(WORD_NUM) + ENTRY_W'(word);
   endfunction
+
+  // Record read, stage 3
+  typedef struct packed {
+    logic                valid;
+    lpm_ev_t             ev;
+    logic                clear;
+    logic [ENTRY_W-1:0]  entry;
+    logic [TRIB_K_W-1:0] k;
+    logic [WORD_IW-1:0]  word;
+    logic                slot_fail;
+    lpm_info_t           info;
+  } ev_info_t;
 
   // ===========================================================================
   // Initialization sweep of the byte and configuration tables
@@ -211,6 +224,21 @@ module fzo_rx_lpm_lane
   logic ev_any_q2;
   assign ev_any_q2 = ev_q2.v5 || ev_q2.j2 || ev_q2.k4 || ev_q2.rep;
 
+  lpm_info_t info_q2;
+
+  assign info_q2 = '{
+          data: s2_q.data,
+          size: size_q2,
+          lo_type: s2_q.mark.lo_type,
+          whole: whole_q2,
+          bip_diff: bip_diff_q2,
+          lo_state: s2_q.mark.lo_ptr_state,
+          ho_state: s2_q.mark.ptr_state,
+          srv_fail: s2_q.mark.lo_srv_fail,
+          lo_inc: s2_q.mark.lo_inc,
+          lo_dec: s2_q.mark.lo_dec
+      };
+
   // Server fail of every slot's parent path, for the scrub
   logic [WORD_NUM-1:0] slot_fail_q;
 
@@ -354,31 +382,58 @@ module fzo_rx_lpm_lane
   end
 
   // A clear waits in clear_pend_q until the next accepted read of the entry.
-  // A scrub that takes it leaves clear_fly_q set until its writeback, so a
-  // real read that cancels the scrub applies the clear as well.
-  logic [ENTRY_NUM-1:0] clear_pend_q;
-  logic [ENTRY_NUM-1:0] clear_fly_q;
-  logic [ENTRY_NUM-1:0] rd_hit;
-  logic [ENTRY_NUM-1:0] fly_set;
-  logic [ENTRY_NUM-1:0] fly_done;
-  logic                 clear_q2;
-  logic                 wb_valid_q6;
-  logic                 wb_scrub_q6;
-  logic [  ENTRY_W-1:0] wb_entry_q6;
+  // These bits stay in flops because one clear marks up to 84 entries in a
+  // cycle. A scrub that takes a clear carries it down the update stages to
+  // its writeback, and a real read that cancels the scrub finds it there and
+  // applies it as well.
+  ev_info_t                               ev_q3;
+  logic                                   record_lane_valid_q4;
+  logic                                   record_lane_scrub_q4;
+  logic                                   record_lane_clear_q4;
+  logic     [   ENTRY_W-1:0]              record_lane_entry_q4;
+  logic                                   record_lane_valid_q5;
+  logic                                   record_lane_scrub_q5;
+  logic                                   record_lane_clear_q5;
+  logic     [   ENTRY_W-1:0]              record_lane_entry_q5;
+  logic                                   wb_valid_q6;
+  logic                                   wb_scrub_q6;
+  logic                                   wb_clear_q6;
+  logic     [   ENTRY_W-1:0]              wb_entry_q6;
+  logic     [ ENTRY_NUM-1:0]              clear_pend_q;
+  logic     [ ENTRY_NUM-1:0]              rd_hit;
+  logic     [FLIGHT_NUM-1:0]              flight_clear;
+  logic     [FLIGHT_NUM-1:0][ENTRY_W-1:0] flight_entry;
+  logic                                   clear_fly_rd;
+  logic                                   clear_fly_host;
+  logic                                   clear_q2;
 
-  assign clear_q2 = clear_pend_q[rd_entry] || clear_fly_q[rd_entry];
+  // Scrubs with a clear in stages 3 to 6
+  assign flight_clear = {
+    wb_valid_q6 && wb_scrub_q6 && wb_clear_q6,
+    record_lane_valid_q5 && record_lane_scrub_q5 && record_lane_clear_q5,
+    record_lane_valid_q4 && record_lane_scrub_q4 && record_lane_clear_q4,
+    ev_q3.valid && ev_q3.ev.scrub && ev_q3.clear
+  };
+  assign flight_entry = {wb_entry_q6, record_lane_entry_q5, record_lane_entry_q4, ev_q3.entry};
+
+  always_comb begin
+    clear_fly_rd   = 1'b0;
+    clear_fly_host = 1'b0;
+    for (int s = 0; s < FLIGHT_NUM; s++) begin
+      clear_fly_rd   = clear_fly_rd || (flight_clear[s] && flight_entry[s] == rd_entry);
+      clear_fly_host = clear_fly_host || (flight_clear[s] && flight_entry[s] == host_lane_entry_i);
+    end
+  end
+
+  assign clear_q2 = clear_pend_q[rd_entry] || clear_fly_rd;
   assign rd_hit   = rd_fire ? ENTRY_NUM'(1) << rd_entry : '0;
-  assign fly_set  = (scrub_fire && clear_q2) ? rd_hit : '0;
-  assign fly_done = (wb_valid_q6 && wb_scrub_q6) ? ENTRY_NUM'(1) << wb_entry_q6 : '0;
 
   // A new clear wins over the read that would retire the old one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pend_q <= '0;
-      clear_fly_q  <= '0;
     end else begin
       clear_pend_q <= clr_entry | (clear_pend_q & ~rd_hit);
-      clear_fly_q  <= fly_set | (clear_fly_q & ~fly_done);
     end
   end
 
@@ -478,30 +533,6 @@ module fzo_rx_lpm_lane
   // Stage 3: record read
   // ===========================================================================
 
-  typedef struct packed {
-    logic                valid;
-    lpm_ev_t             ev;
-    logic                clear;
-    logic [ENTRY_W-1:0]  entry;
-    logic [TRIB_K_W-1:0] k;
-    logic [WORD_IW-1:0]  word;
-    fzo_byte_t           data;
-    logic [1:0]          size;
-    fzo_trib_type_e      lo_type;
-    logic                whole;
-    logic [1:0]          bip_diff;
-    fzo_ptr_state_e      lo_state;
-    fzo_ptr_state_e      ho_state;
-    logic                srv_fail;
-    logic                slot_fail;
-    logic                lo_inc;
-    logic                lo_dec;
-  } ev_info_t;
-
-  ev_info_t ev_q3;
-  ev_info_t ev_q4;
-  ev_info_t ev_q5;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_q3 <= '0;
@@ -513,297 +544,58 @@ module fzo_rx_lpm_lane
         ev_q3.entry     <= rd_entry;
         ev_q3.k         <= rd_k;
         ev_q3.word      <= rd_word;
-        ev_q3.data      <= s2_q.data;
-        ev_q3.size      <= size_q2;
-        ev_q3.lo_type   <= s2_q.mark.lo_type;
-        ev_q3.whole     <= whole_q2;
-        ev_q3.bip_diff  <= bip_diff_q2;
-        ev_q3.lo_state  <= s2_q.mark.lo_ptr_state;
-        ev_q3.ho_state  <= s2_q.mark.ptr_state;
-        ev_q3.srv_fail  <= s2_q.mark.lo_srv_fail;
         ev_q3.slot_fail <= slot_fail_q[rd_word];
-        ev_q3.lo_inc    <= s2_q.mark.lo_inc;
-        ev_q3.lo_dec    <= s2_q.mark.lo_dec;
+        ev_q3.info      <= info_q2;
       end
     end
   end
 
   // ===========================================================================
-  // Stage 4: update and trace access
+  // Stages 4 to 6: update, trace check and report
   // ===========================================================================
 
-  lpm_rec_t rec_q4;
-  lpm_cfg_t cfg_q4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_q4 <= '0;
-    end else begin
-      ev_q4.valid <= ev_q3.valid;
-      if (ev_q3.valid) begin
-        ev_q4 <= ev_q3;
-      end
-    end
-  end
-
-  // record and configuration data need no reset, ev_q4.valid qualifies them
-  always_ff @(posedge clk) begin
-    if (ev_q3.valid) begin
-      rec_q4 <= lpm_rec_t'(rec_rdata);
-      cfg_q4 <= cfg_rdata;
-    end
-  end
-
-  lpm_rec_t                   rec_upd_q4;
-  logic                       pend_q4;
-  logic     [     PEND_W-1:0] bip_q4;
-  logic     [     PEND_W-1:0] rei_q4;
-  logic                       j2_store_q4;
-  logic     [TRACE_POS_W-1:0] j2_at_q4;
-  logic                       j2_end_q4;
-  logic                       j2_crc_bad_q4;
-  lpm_ev_t                    ev_upd_q4;
-
-  assign ev_upd_q4 = ev_q4.valid ? ev_q4.ev : '0;
-
-  fzo_rx_lpm_upd u_upd (
-      .ev_i        (ev_upd_q4),
-      .rec_i       (rec_q4),
-      .clear_i     (ev_q4.clear),
-      .byte_i      (ev_q4.data),
-      .cfg_i       (cfg_q4),
-      .sdh_i       (sdh_i),
-      .size_i      (ev_q4.size),
-      .bip_diff_i  (ev_q4.bip_diff),
-      .whole_i     (ev_q4.whole),
-      .srv_fail_i  (ev_q4.srv_fail),
-      .rec_o       (rec_upd_q4),
-      .pend_o      (pend_q4),
-      .bip_o       (bip_q4),
-      .rei_o       (rei_q4),
-      .j2_store_o  (j2_store_q4),
-      .j2_at_o     (j2_at_q4),
-      .j2_end_o    (j2_end_q4),
-      .j2_crc_bad_o(j2_crc_bad_q4)
+  fzo_rx_lpm_record #(
+      .STS_NUM(STS_NUM),
+      .LANE   (LANE)
+  ) u_record (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sdh_i                     (sdh_i),
+      .lane_record_valid_q3_i    (ev_q3.valid),
+      .lane_record_ev_q3_i       (ev_q3.ev),
+      .lane_record_clear_q3_i    (ev_q3.clear),
+      .lane_record_entry_q3_i    (ev_q3.entry),
+      .lane_record_k_q3_i        (ev_q3.k),
+      .lane_record_word_q3_i     (ev_q3.word),
+      .lane_record_slot_fail_q3_i(ev_q3.slot_fail),
+      .lane_record_info_q3_i     (ev_q3.info),
+      .lane_record_rec_q3_i      (lpm_rec_t'(rec_rdata)),
+      .lane_record_cfg_q3_i      (cfg_rdata),
+      .record_trace_valid_o      (lane_trace_valid_o),
+      .record_trace_entry_o      (lane_trace_entry_o),
+      .record_trace_pos_o        (lane_trace_pos_o),
+      .trace_record_exp_i        (trace_lane_exp_i),
+      .trace_record_acc_i        (trace_lane_acc_i),
+      .trace_record_cand_i       (trace_lane_cand_i),
+      .record_trace_store_o      (lane_trace_store_o),
+      .record_trace_byte_o       (lane_trace_byte_o),
+      .record_trace_swap_o       (lane_trace_swap_o),
+      .record_lane_valid_q4_o    (record_lane_valid_q4),
+      .record_lane_scrub_q4_o    (record_lane_scrub_q4),
+      .record_lane_clear_q4_o    (record_lane_clear_q4),
+      .record_lane_entry_q4_o    (record_lane_entry_q4),
+      .record_lane_valid_q5_o    (record_lane_valid_q5),
+      .record_lane_scrub_q5_o    (record_lane_scrub_q5),
+      .record_lane_clear_q5_o    (record_lane_clear_q5),
+      .record_lane_entry_q5_o    (record_lane_entry_q5),
+      .record_lane_wb_valid_q6_o (wb_valid_q6),
+      .record_lane_wb_scrub_q6_o (wb_scrub_q6),
+      .record_lane_wb_clear_q6_o (wb_clear_q6),
+      .record_lane_wb_entry_q6_o (wb_entry_q6),
+      .record_lane_wb_rec_q6_o   (wb_rec_q6),
+      .record_dcpm_event_o       (lane_dcpm_event_o),
+      .record_irq_change_o       (lane_irq_change_o)
   );
-
-  assign lane_trace_valid_o = ev_q4.valid && j2_store_q4;
-  assign lane_trace_entry_o = ev_q4.entry;
-  assign lane_trace_pos_o   = j2_at_q4;
-
-  // ===========================================================================
-  // Stage 5: trace compare and record
-  // ===========================================================================
-
-  lpm_rec_t                    rec_q5;
-  lpm_cfg_t                    cfg_q5;
-  logic                        pend_q5;
-  logic      [     PEND_W-1:0] bip_q5;
-  logic      [     PEND_W-1:0] rei_q5;
-  logic                        j2_q5;
-  logic                        j2_store_q5;
-  logic      [TRACE_POS_W-1:0] j2_at_q5;
-  logic                        j2_end_q5;
-  logic                        j2_crc_bad_q5;
-  lpm_def_t                    def_old_q5;
-  logic      [            2:0] label_old_q5;
-  logic                        label_ok_old_q5;
-  fzo_byte_t                   ext_old_q5;
-  logic                        ext_ok_old_q5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_q5 <= '0;
-    end else begin
-      ev_q5.valid <= ev_q4.valid;
-      if (ev_q4.valid) begin
-        ev_q5 <= ev_q4;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ev_q4.valid) begin
-      rec_q5          <= rec_upd_q4;
-      cfg_q5          <= cfg_q4;
-      pend_q5         <= pend_q4;
-      bip_q5          <= bip_q4;
-      rei_q5          <= rei_q4;
-      j2_q5           <= ev_q4.ev.j2 && !ev_q4.srv_fail;
-      j2_store_q5     <= j2_store_q4;
-      j2_at_q5        <= j2_at_q4;
-      j2_end_q5       <= j2_end_q4;
-      j2_crc_bad_q5   <= j2_crc_bad_q4;
-      def_old_q5      <= rec_q4.def;
-      label_old_q5    <= rec_q4.label_acc;
-      label_ok_old_q5 <= rec_q4.label_ok;
-      ext_old_q5      <= rec_q4.ext_acc;
-      ext_ok_old_q5   <= rec_q4.ext_ok;
-    end
-  end
-
-  lpm_rec_t   rec_fin_q5;
-  logic       trace_swap_q5;
-  logic       trace_change_q5;
-
-  fzo_trace_t j2_fin_q5;
-  logic       tim_fin_q5;
-
-  fzo_trace_check u_trace (
-      .valid_i  (ev_q5.valid && j2_q5),
-      .tim_en_i (cfg_q5.tim_en),
-      .tim_i    (rec_q5.def.tim),
-      .trc_i    (rec_q5.j2),
-      .store_i  (j2_store_q5),
-      .at_i     (MSG_POS_W'(j2_at_q5)),
-      .end_i    (j2_end_q5),
-      .crc_bad_i(j2_crc_bad_q5),
-      .byte_i   (ev_q5.data),
-      .exp_i    (trace_lane_exp_i),
-      .acc_i    (trace_lane_acc_i),
-      .cand_i   (trace_lane_cand_i),
-      .trc_o    (j2_fin_q5),
-      .tim_o    (tim_fin_q5),
-      .swap_o   (trace_swap_q5),
-      .change_o (trace_change_q5)
-  );
-
-  always_comb begin
-    rec_fin_q5         = rec_q5;
-    rec_fin_q5.j2      = j2_fin_q5;
-    rec_fin_q5.def.tim = tim_fin_q5;
-  end
-
-  assign lane_trace_store_o = ev_q5.valid && j2_q5 && j2_store_q5;
-  assign lane_trace_byte_o  = ev_q5.data;
-  assign lane_trace_swap_o  = ev_q5.valid && j2_q5 && trace_swap_q5;
-
-  // ===========================================================================
-  // Stage 6: writeback and event record
-  // ===========================================================================
-
-  lpm_rec_t                     rec_wb;
-  fzo_event_t                   event_d;
-  fzo_event_t                   event_q6;
-  logic           [IRQ_NUM-1:0] change_d;
-  logic           [IRQ_NUM-1:0] change_q6;
-  fzo_defect_t                  defect_d;
-  fzo_ptr_state_e               rep_state;
-  logic                         rep_srv;
-
-  // The report keeps its pointer state, and every real byte the type, for
-  // the scrub
-  always_comb begin
-    rec_wb = rec_fin_q5;
-    if (!ev_q5.ev.scrub) begin
-      rec_wb.lo_type = ev_q5.lo_type;
-    end
-    if (ev_q5.ev.rep) begin
-      rec_wb.ptr_state = ev_q5.lo_state;
-      rec_wb.srv_fail  = ev_q5.srv_fail;
-    end
-  end
-
-  always_comb begin
-    if (ev_q5.ev.rep) begin
-      rep_state = ev_q5.lo_state;
-      rep_srv   = ev_q5.srv_fail;
-    end else begin
-      rep_state = rec_fin_q5.ptr_state;
-      rep_srv   = rec_fin_q5.srv_fail || ev_q5.slot_fail;
-    end
-  end
-
-  always_comb begin
-    defect_d               = '0;
-    defect_d[DEF_LP_AIS]   = rep_state == PTR_AIS;
-    defect_d[DEF_LP_LOP]   = rep_state == PTR_LOP;
-    defect_d[DEF_LP_SRV]   = rep_srv;
-    defect_d[DEF_LP_INIT]  = ev_q5.ev.rep && ev_q5.ho_state == PTR_INIT;
-    defect_d[DEF_LP_UNEQ]  = rec_fin_q5.def.uneq;
-    defect_d[DEF_LP_PLM]   = rec_fin_q5.def.plm;
-    defect_d[DEF_LP_TIM]   = rec_fin_q5.def.tim;
-    defect_d[DEF_LP_VCAIS] = rec_fin_q5.def.vcais;
-    defect_d[DEF_LP_RFI]   = rec_fin_q5.def.rfi;
-    defect_d[DEF_LP_RDI]   = rec_fin_q5.def.rdi;
-    defect_d[DEF_LP_RDIS]  = rec_fin_q5.def.rdis;
-    defect_d[DEF_LP_RDIC]  = rec_fin_q5.def.rdic;
-    defect_d[DEF_LP_RDIP]  = rec_fin_q5.def.rdip;
-  end
-
-  logic      [WORD_IW+LANE_W-1:0] slot_q5;
-  fzo_trib_t                      trib_q5;
-
-  assign slot_q5 = {ev_q5.word, LANE_W'(LANE)};
-  assign trib_q5 = TRIB_W'(slot_q5) * TRIB_W'(TRIB_PER_STS) + TRIB_W'(ev_q5.k);
-
-  always_comb begin
-    event_d = '0;
-    if (ev_q5.valid && (ev_q5.ev.rep || (ev_q5.ev.scrub && rec_fin_q5.live))) begin
-      event_d.valid = 1'b1;
-      event_d.layer = LAYER_LP;
-      event_d.chan = CHAN_W'(trib_q5);
-      event_d.lo_type = rec_wb.lo_type;
-      event_d.prov = '{
-          plm_ais: cfg_q5.plm_ais,
-          uneq_ais: cfg_q5.uneq_ais,
-          tim_ais: cfg_q5.tim_ais,
-          nim: cfg_q5.nim
-      };
-      event_d.defect = defect_d;
-      event_d.scrub = ev_q5.ev.scrub;
-      if (ev_q5.ev.rep) begin
-        event_d.pj_inc    = {1'b0, ev_q5.lo_inc};
-        event_d.pj_dec    = {1'b0, ev_q5.lo_dec};
-        event_d.bip_valid = pend_q5;
-        event_d.bip_err   = pend_q5 ? CNT_W'(bip_q5) : '0;
-        event_d.rei_valid = pend_q5;
-        event_d.rei       = pend_q5 ? CNT_W'(rei_q5) : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    change_d = '0;
-    if (ev_q5.valid) begin
-      change_d[IRQ_UNEQ] = rec_fin_q5.def.uneq != def_old_q5.uneq;
-      change_d[IRQ_PLM] = rec_fin_q5.def.plm != def_old_q5.plm;
-      change_d[IRQ_TIM] = rec_fin_q5.def.tim != def_old_q5.tim;
-      change_d[IRQ_VCAIS] = rec_fin_q5.def.vcais != def_old_q5.vcais;
-      change_d[IRQ_RFI] = rec_fin_q5.def.rfi != def_old_q5.rfi;
-      change_d[IRQ_RDI] = rec_fin_q5.def.rdi != def_old_q5.rdi;
-      change_d[IRQ_ERDI]  = {rec_fin_q5.def.rdis, rec_fin_q5.def.rdic, rec_fin_q5.def.rdip}
-                         != {def_old_q5.rdis, def_old_q5.rdic, def_old_q5.rdip};
-      change_d[IRQ_LABEL] = rec_fin_q5.label_acc != label_old_q5
-                         || rec_fin_q5.label_ok != label_ok_old_q5;
-      change_d[IRQ_EXT] = rec_fin_q5.ext_acc != ext_old_q5 || rec_fin_q5.ext_ok != ext_ok_old_q5;
-      change_d[IRQ_J2] = trace_change_q5;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q6 <= 1'b0;
-      wb_scrub_q6 <= 1'b0;
-      wb_entry_q6 <= '0;
-      event_q6    <= '0;
-      change_q6   <= '0;
-    end else begin
-      wb_valid_q6 <= ev_q5.valid;
-      event_q6    <= event_d;
-      change_q6   <= change_d;
-      if (ev_q5.valid) begin
-        wb_scrub_q6 <= ev_q5.ev.scrub;
-        wb_entry_q6 <= ev_q5.entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ev_q5.valid) begin
-      wb_rec_q6 <= rec_wb;
-    end
-  end
 
   // ===========================================================================
   // Host record read
@@ -819,13 +611,13 @@ module fzo_rx_lpm_lane
   logic       host_clear_d;
 
   assign host_hit[0] = ev_q3.valid && ev_q3.entry == host_lane_entry_i;
-  assign host_hit[1] = ev_q4.valid && ev_q4.entry == host_lane_entry_i;
-  assign host_hit[2] = ev_q5.valid && ev_q5.entry == host_lane_entry_i;
+  assign host_hit[1] = record_lane_valid_q4 && record_lane_entry_q4 == host_lane_entry_i;
+  assign host_hit[2] = record_lane_valid_q5 && record_lane_entry_q5 == host_lane_entry_i;
   assign host_rec_busy = |host_hit;
   assign host_rec_req = host_lane_rec_req_i && (host_rec_held_q || !host_rec_busy);
-  assign host_clear_d = clear_pend_q[host_lane_entry_i] || clear_fly_q[host_lane_entry_i]
-                     || (host_hit[0] && ev_q3.clear) || (host_hit[1] && ev_q4.clear)
-                     || (host_hit[2] && ev_q5.clear);
+  assign host_clear_d = clear_pend_q[host_lane_entry_i] || clear_fly_host
+                     || (host_hit[0] && ev_q3.clear) || (host_hit[1] && record_lane_clear_q4)
+                     || (host_hit[2] && record_lane_clear_q5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -837,14 +629,10 @@ module fzo_rx_lpm_lane
     end
   end
 
-  assign lane_dcpm_event_o = event_q6;
-  assign lane_irq_change_o = change_q6;
-
   // A dropped scrub writeback needs no action, the next round visits the
   // record again. Most marks are not needed here.
   logic unused_lane;
-  assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, ev_q5.bip_diff, ev_q5.whole,
-                         ev_q5.size, top_lane_lpi_clr_i.group,
-                         top_lane_hpi_clr_i.group, mark_q1, cfg_q5, top_lane_word_q1_i};
+  assign unused_lane = ^{rd_valid_q3, wb_drop, wb_drop_entry, s2_q.mark, top_lane_lpi_clr_i.group,
+                         top_lane_hpi_clr_i.group, mark_q1, top_lane_word_q1_i};
 
 endmodule

@@ -80,6 +80,20 @@ package fzo_rx_lpm_pkg;
     logic scrub;
   } lpm_ev_t;
 
+  // Byte fields that follow a record read through the update stages
+  typedef struct packed {
+    fzo_byte_t      data;
+    logic [1:0]     size;
+    fzo_trib_type_e lo_type;
+    logic           whole;
+    logic [1:0]     bip_diff;
+    fzo_ptr_state_e lo_state;
+    fzo_ptr_state_e ho_state;
+    logic           srv_fail;
+    logic           lo_inc;
+    logic           lo_dec;
+  } lpm_info_t;
+
   // Host-written tributary configuration, the only copy of its provisioning
   typedef struct packed {
     fzo_ais_mode_e plm_ais;

@@ -11,6 +11,7 @@ rtl/common/fzo_irq_reg.sv
 rtl/hpm/fzo_rx_hpm_filt.sv
 rtl/lpm/fzo_rx_lpm_pkg.sv
 rtl/lpm/fzo_rx_lpm_upd.sv
+rtl/lpm/fzo_rx_lpm_record.sv
 rtl/lpm/fzo_rx_lpm_lane.sv
 rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv
