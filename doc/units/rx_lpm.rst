@@ -594,8 +594,27 @@ Trace memory           3 x 2,688     64       Expected trace, two message buffer
 =====================  ============  =======  ====================================
 
 RAM use is 745,920 bits per lane and 2,983,680 bits for the unit, of which
-the trace memory takes 69%. The pending clears (two bits per record) and the
-per-slot server fail are flops.
+the trace memory takes 69%.
+
+The per-channel state held in flops is listed in the following table, with
+the sizes of the default build and, in parentheses, of the 48-slot build.
+
+=====================  ==============  ==============================================
+Storage                Bits per lane   Contents
+=====================  ==============  ==============================================
+Pending clears         1,344 (336)     One bit per record, set by a clear and taken
+                                       by the next read of the record
+Slot server fail       48 (12)         Last ``ho_srv_fail`` of each slot, for the
+                                       scrub
+=====================  ==============  ==============================================
+
+The pending clears are kept in flops although they exceed 1,024 bits per
+lane, because one ``CLR_STS3`` marks up to 84 records of a lane in one cycle
+(the 28 tributaries of each of its three slots, which all lie in the same
+lane), and a RAM takes one write a cycle. A clear taken by a scrub has no bit
+of its own. It travels with the scrub's update to the writeback, and a read
+or host access of the same record finds it by comparing its entry with the
+four update stages (section 10.1).
 
 12 Host window
 ==============
