@@ -502,6 +502,9 @@ CLR_TUG3 s     The 28 tributaries of slot ``s``
 CLR_VTG s, n   Tributaries ``28 * s + 4 * n`` to ``+ 3``
 =============  =========================================================
 
+Both ports can carry a clear in the same cycle, and each clear then marks
+exactly its own records.
+
 A pending record is set to its initial state by the next read of it, a real
 byte or a scrub, before that byte is applied. A host read of its status or
 CRC count returns the initial state while the clear is pending. A clear on the input in cycle
@@ -849,7 +852,7 @@ specification, and its tests are listed in the verification plan. The tests
 of the tributary size, the pointer jump, the channel clear and the TU-3
 records are given in the following table with their run times on one core.
 The tests that use the bench's own model, ``lpm_ext_sdh`` included, and the
-bring-up tests, 35 in all, pass with this specification.
+bring-up tests, 36 in all, pass with this specification.
 
 ==========================  =========  =============================================  ======  =========
 Test                        Build      Scenario                                       Result  Run time
@@ -864,6 +867,10 @@ Test                        Build      Scenario                                 
                                        slot moved, a new label on three tributaries
 ``lpm_clear``               48 slots   Status of a cleared tributary read before      pass    5 s
                                        the clear is applied reads 0
+``lpm_clear_both``          48 slots   ``CLR_VTG`` of slot 0 group 1 and              pass    3 s
+                                       ``CLR_STS3`` of group 4 (slots 4, 20, 36, all
+                                       in the lane of slot 0) in one cycle. The
+                                       other groups of slot 0 keep their records
 ``lpm_first_v5_sonet``      48 slots   Tributaries whose V5 lies between V1 and V2    pass    7 s
                                        from the first frame after the reset, and
                                        group 1 of slot 0 turned into VT2 with its V5

@@ -339,25 +339,30 @@ module fzo_rx_lpm_lane
   // Pending clears
   // ===========================================================================
 
-  // A clear marks a set of words (slots of this lane) and tributary columns
-  logic      [    WORD_NUM-1:0] clr_word;
-  logic      [TRIB_PER_STS-1:0] clr_col;
+  // A clear of the low-order interpreter marks one word (a slot of this lane)
+  // and a set of tributary columns, and a clear of the high-order interpreter
+  // marks whole words. The two ports can carry a clear in the same cycle, so
+  // each keeps its own mask.
+  logic      [    WORD_NUM-1:0] lpi_clr_word;
+  logic      [TRIB_PER_STS-1:0] lpi_clr_col;
+  logic      [    WORD_NUM-1:0] hpi_clr_word;
   logic      [   ENTRY_NUM-1:0] clr_entry;
   fzo_slot_t                    member_slot;
 
   always_comb begin
-    clr_word    = '0;
-    clr_col     = '0;
-    member_slot = '0;
+    lpi_clr_word = '0;
+    lpi_clr_col  = '0;
+    hpi_clr_word = '0;
+    member_slot  = '0;
     if (top_lane_lpi_clr_i.valid && top_lane_lpi_clr_i.slot < SLOT_W'(STS_NUM)
         && top_lane_lpi_clr_i.slot[LANE_W-1:0] == LANE_W'(LANE)) begin
       if (top_lane_lpi_clr_i.kind == CLR_TUG3) begin
-        clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
-        clr_col                                             = '1;
+        lpi_clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
+        lpi_clr_col = '1;
       end else if (top_lane_lpi_clr_i.kind == CLR_VTG && top_lane_lpi_clr_i.group < 3'd7) begin
-        clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
+        lpi_clr_word[WORD_IW'(top_lane_lpi_clr_i.slot>>LANE_W)] = 1'b1;
         for (int m = 0; m < 4; m++) begin
-          clr_col[4*int'(top_lane_lpi_clr_i.group)+m] = 1'b1;
+          lpi_clr_col[4*int'(top_lane_lpi_clr_i.group)+m] = 1'b1;
         end
       end
     end
@@ -366,18 +371,15 @@ module fzo_rx_lpm_lane
       for (int r = 0; r < 3; r++) begin
         member_slot = top_lane_hpi_clr_i.slot + SLOT_W'(r * GROUP_NUM);
         if (member_slot[LANE_W-1:0] == LANE_W'(LANE)) begin
-          clr_word[WORD_IW'(member_slot>>LANE_W)] = 1'b1;
-          clr_col                                 = '1;
+          hpi_clr_word[WORD_IW'(member_slot>>LANE_W)] = 1'b1;
         end
       end
     end
   end
 
-  // Only the lane that holds the slot sees a clear, and a CLR_STS3 marks
-  // whole slots, so word and column masks never mix two clears.
   always_comb begin
     for (int k = 0; k < TRIB_PER_STS; k++) begin
-      clr_entry[k*WORD_NUM+:WORD_NUM] = clr_col[k] ? clr_word : '0;
+      clr_entry[k*WORD_NUM+:WORD_NUM] = (lpi_clr_col[k] ? lpi_clr_word : '0) | hpi_clr_word;
     end
   end
 

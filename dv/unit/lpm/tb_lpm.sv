@@ -597,19 +597,30 @@ module tb_lpm
     endcase
   endtask
 
-  task automatic clear_group(int unsigned p, int unsigned g);
+  function automatic void model_clear(int unsigned t);
+    if (model.rec.exists(t)) model.rec[t].clear();
+    first_rep.delete(t);
+  endfunction
+
+  // A VT group clear, and with both set an STS-3 group clear in the same cycle
+  task automatic clear_group(int unsigned p, int unsigned g, bit sts3_too = 0,
+                             int unsigned sts3 = 0);
     @(negedge clk);
     lpi_clr.valid = 1;
     lpi_clr.kind  = CLR_VTG;
     lpi_clr.slot  = fzo_slot_t'(p);
     lpi_clr.group = 3'(g);
-    for (int unsigned m = 0; m < 4; m++) begin
-      int unsigned t = 28 * p + 4 * g + m;
-      if (model.rec.exists(t)) model.rec[t].clear();
-      first_rep.delete(t);
+    for (int unsigned m = 0; m < 4; m++) model_clear(28 * p + 4 * g + m);
+    if (sts3_too) begin
+      hpi_clr.valid = 1;
+      hpi_clr.kind  = CLR_STS3;
+      hpi_clr.slot  = fzo_slot_t'(sts3);
+      for (int unsigned r = 0; r < 3; r++)
+        for (int unsigned k = 0; k < 28; k++) model_clear(28 * (sts3 + r * STS_NUM / 3) + k);
     end
     @(negedge clk);
     lpi_clr = '0;
+    hpi_clr = '0;
   endtask
 
   // The model must have reached the states each test is written for
@@ -638,6 +649,8 @@ module tb_lpm
               tu3_defects[DEF_LP_INIT]))
           ok = 0;
       end
+      "clear_both": ok = model.rec_of(0).label_ok && model.rec_of(1).label_ok
+                         && !model.rec_of(112).label_ok;
       "struct": foreach (struct_tribs[i]) begin
         lpm_rec r = model.rec_of(struct_tribs[i]);
         if (!(r.label_ok && r.label == 3'b011 && r.plm && r.size == (i < 2 ? 2 : 1))) ok = 0;
@@ -691,6 +704,8 @@ module tb_lpm
     for (int unsigned f = 0; f < frames; f++) begin
       send_frame(f);
       if (test_name == "clear" && f == 20) clear_group(0, 1);
+      // group 4 has slots 4, 20 and 36, all in the lane of slot 0
+      if (test_name == "clear_both" && f == 20) clear_group(0, 1, 1, 4);
       if ((test_name == "struct" || test_name == "first") && f == 19) clear_group(0, 1);
       foreach (crc_watch[i]) if (f % 16 == 15) check_crc_count(crc_watch[i]);
     end
