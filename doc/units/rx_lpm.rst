@@ -502,6 +502,9 @@ CLR_TUG3 s     The 28 tributaries of slot ``s``
 CLR_VTG s, n   Tributaries ``28 * s + 4 * n`` to ``+ 3``
 =============  =========================================================
 
+Both ports can carry a clear in the same cycle, and each clear then marks
+exactly its own records.
+
 A pending record is set to its initial state by the next read of it, a real
 byte or a scrub, before that byte is applied. A host read of its status or
 CRC count returns the initial state while the clear is pending. A clear on the input in cycle
@@ -594,8 +597,27 @@ Trace memory           3 x 2,688     64       Expected trace, two message buffer
 =====================  ============  =======  ====================================
 
 RAM use is 745,920 bits per lane and 2,983,680 bits for the unit, of which
-the trace memory takes 69%. The pending clears (two bits per record) and the
-per-slot server fail are flops.
+the trace memory takes 69%.
+
+The per-channel state held in flops is listed in the following table, with
+the sizes of the default build and, in parentheses, of the 48-slot build.
+
+=====================  ==============  ==============================================
+Storage                Bits per lane   Contents
+=====================  ==============  ==============================================
+Pending clears         1,344 (336)     One bit per record, set by a clear and taken
+                                       by the next read of the record
+Slot server fail       48 (12)         Last ``ho_srv_fail`` of each slot, for the
+                                       scrub
+=====================  ==============  ==============================================
+
+The pending clears are kept in flops although they exceed 1,024 bits per
+lane, because one ``CLR_STS3`` marks up to 84 records of a lane in one cycle
+(the 28 tributaries of each of its three slots, which all lie in the same
+lane), and a RAM takes one write a cycle. A clear taken by a scrub has no bit
+of its own. It travels with the scrub's update to the writeback, and a read
+or host access of the same record finds it by comparing its entry with the
+four update stages (section 10.1).
 
 12 Host window
 ==============
@@ -830,7 +852,7 @@ specification, and its tests are listed in the verification plan. The tests
 of the tributary size, the pointer jump, the channel clear and the TU-3
 records are given in the following table with their run times on one core.
 The tests that use the bench's own model, ``lpm_ext_sdh`` included, and the
-bring-up tests, 35 in all, pass with this specification.
+bring-up tests, 36 in all, pass with this specification.
 
 ==========================  =========  =============================================  ======  =========
 Test                        Build      Scenario                                       Result  Run time
@@ -845,6 +867,10 @@ Test                        Build      Scenario                                 
                                        slot moved, a new label on three tributaries
 ``lpm_clear``               48 slots   Status of a cleared tributary read before      pass    5 s
                                        the clear is applied reads 0
+``lpm_clear_both``          48 slots   ``CLR_VTG`` of slot 0 group 1 and              pass    3 s
+                                       ``CLR_STS3`` of group 4 (slots 4, 20, 36, all
+                                       in the lane of slot 0) in one cycle. The
+                                       other groups of slot 0 keep their records
 ``lpm_first_v5_sonet``      48 slots   Tributaries whose V5 lies between V1 and V2    pass    7 s
                                        from the first frame after the reset, and
                                        group 1 of slot 0 turned into VT2 with its V5
