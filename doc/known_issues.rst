@@ -200,6 +200,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        drives the marks of a TU-3 itself, and at the top level by
        ``top_lo_tu3_*``, whose defect-second check fails (section 3).
    * - LO path
+     - A clear taken by a scrub travels with the scrub's update, and a real
+       read of the same record inside the four update stages takes it from
+       that stage. No unit or top-level test makes such a read meet such a
+       scrub. The new logic was compared with the earlier per-record flop
+       array in four clear and reset tests of the unit bench, with no
+       difference, by a check that is not kept in the bench.
+   * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles
        with every tributary's V5 in one column and is not proven.
