@@ -36,6 +36,16 @@ stat=$reports/synth_stat.txt
 [ -s "$netlist" ] || { echo "synth: no netlist $netlist"; exit 1; }
 [ -s "$stat" ]    || { echo "synth: no report $stat"; exit 1; }
 
+# Bits that the RAM wrappers ask for, from the parameters slang elaborates
+ram_report=$work/ram_${design}_${variant}.txt
+top_params=()
+if [ "$sts_num" != 192 ]; then
+  top_params=(-G "STS_NUM=$sts_num")
+fi
+(cd "$root" && slang -q -f rtl/fzo.f --top "$design" -D SYNTHESIS "${top_params[@]}" \
+   --ast-json - | python3 syn/ram_bits.py) >"$ram_report" ||
+  { echo "synth: cannot read the RAM wrappers"; exit 1; }
+
 # =============================================================================
 # Timing
 # =============================================================================
@@ -87,6 +97,10 @@ flops=$(awk '$3 ~ /^(DFF|SDF|ASYNC_DFF)/ { n += $1 } END { print n + 0 }' "$stat
 macros=$(awk '$3 ~ /^fake/ { n += $1 } END { print n + 0 }' "$stat")
 macro_bits=$(awk '$3 ~ /^fake/ { split($3, shape, "_"); split(shape[2], size, "x")
                                  n += $1 * size[1] * size[2] } END { print n + 0 }' "$stat")
+ram_used=$(number "RAM bits used" "$(awk '$1 == "total" { print $4 }' "$ram_report")")
+ram_tiles=$(number "RAM tiles" "$(awk '$1 == "total" { print $2 }' "$ram_report")")
+[ "$ram_tiles" = "$macros" ] ||
+  { echo "synth: $ram_tiles wrapper tiles but $macros macros in the netlist"; exit 1; }
 setup=$(number "WC setup slack" \
   "$(awk '/^worst slack max/ { print $4 }' "$work/sta_${design}_${variant}_WC.log")")
 hold=$(number "BC hold slack" \
@@ -105,6 +119,7 @@ printf '%-28s %s\n' "Design" "$design" \
   "Flops" "$flops" \
   "Macros" "$macros" \
   "Macro bits" "$macro_bits" \
+  "Macro bits used" "$ram_used" \
   "Area (um2)" "$area" \
   "Worst setup slack WC (ps)" "$setup" \
   "Worst hold slack BC (ps)" "$hold"
