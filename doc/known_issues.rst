@@ -428,23 +428,36 @@ and a payload report.
 ==================
 
 Two attempts at 384 MHz have been made. The first synthesis of the whole
-design missed by 941 ps, all on the macro enables of the high-order path
-monitor's record memory, which then held both 64-byte traces of every path.
-The traces now sit in their own trace memory. In the second attempt the
-low-order pointer interpreter alone missed by 484 ps at the slow corner
-before placement, on the registered tributary record address of a lane,
-which drove the lane memory's in-flight compare and bank logic, the stage-4
-registers and the pins of three RAMs with no buffering before placement.
-Each of the three memories now takes its own copy of that address, loaded
-only on the bytes that use it, and the bank check of a read is registered a
-stage early. The unit then meets the clock with 848 ps to spare, and
-792 ps since both pointer interpreters share one pointer machine
-(``make synth UNIT=fzo_rx_lpi STS_NUM=192``), and the path monitor, with the
-VC-3 of a TU-3 added, with 836 ps (``make synth UNIT=fzo_rx_hpm
-STS_NUM=192``). The transmit low-order stage missed by 16,360 ps on its
-first run and meets the clock with 705 ps on its second
-(``make synth UNIT=fzo_tx_lpg STS_NUM=192``). The whole design has not been
-synthesized since.
+design missed by 941 ps, all on the macro enables of the high-order path monitor's
+record memory, which then held both 64-byte traces of every path. The traces
+now sit in their own trace memory. In the second, the low-order pointer
+interpreter alone missed by 484 ps on the registered tributary record
+address of a lane, which drove the lane memory's in-flight compare and bank
+logic, the stage-4 registers and the pins of three RAMs. Each of the three
+memories now takes its own copy of that address, and the bank check of a
+read is registered a stage early. The whole design has not completed a
+synthesis since (``make synth``).
+
+Of the units measured alone on the current design
+(``make synth UNIT=<unit> STS_NUM=192``, slow corner, before placement), the
+low-order path monitor misses the clock by 586 ps. Its worst paths all end
+at the host address register of its trace memory or at the macro pins
+behind it, and are given in the following table. Each holds two or three
+gates of logic, and one gate on each drives 64 loads and takes about 2 ns.
+On the first path the entry index from the host block reaches that gate
+through a fanout tree of 13 buffers. In the RTL the same index also selects
+one of the lane's message select bits (``sel_q[host_entry_i]``).
+
+======================================  ========================================  =======
+Start                                   End                                       Slack
+======================================  ========================================  =======
+``u_host.host_trace_entry_o[0]``        ``u_trace.g_lane[*].host_addr_q[1]``      -586 ps
+``g_lane[1].u_lane.ev_q4[47]``          ``u_trace.g_lane[1].host_addr_q[0]``      -564 ps
+``g_lane[*].u_lane.ev_q4[*]``           ``u_trace.g_lane[*].host_addr_q[*]``      -359 ps
+``u_host.host_trace_entry_o[*]``        ``u_trace.g_lane[*]`` RAM read addresses  -214 ps
+``u_trace.g_lane[*].u_exp.g_macro``     ``u_trace.g_lane[*].g_buf[*]`` RAM write  -115 ps
+``.rd_sel_q[*]``                        data
+======================================  ========================================  =======
 
 The requirement figures and their state are given in the following table.
 
@@ -462,11 +475,16 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    AIS-V, LOM and the
                                                    monitor's label, RDI, RFI
                                                    and ERDI
-384 MHz on ASAP7                                   Met by every unit             ``make synth UNIT=<unit>``
-                                                   synthesized alone, at the
-                                                   slow corner before
-                                                   placement. Whole design
-                                                   and layout not run
+384 MHz on ASAP7                                   Not met. Every unit           ``make synth UNIT=<unit>
+                                                   measured alone meets it at    STS_NUM=192``
+                                                   the slow corner before
+                                                   placement except the
+                                                   low-order path monitor
+                                                   (-586 ps). The low-order
+                                                   pointer interpreter, the
+                                                   correlator, the transmit
+                                                   unit, the whole design and
+                                                   layout not measured
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
                                                    on a shared machine to the
                                                    end of the mutant runs

@@ -91,7 +91,7 @@ def main():
         total_macros += tiles
         total_bits += bits
         print(f"{path} {body['name']} {p['DEPTH']}x{p['WIDTH']} "
-              f"{tiles}x{p['MACRO_DEPTH']}x{p['MACRO_WIDTH']} {100 * used // bits}%")
+              f"{tiles}x{p['MACRO_DEPTH']}x{p['MACRO_WIDTH']} {round(100 * used / bits)}%")
 
     print(f"total {total_macros} macros {total_used} used {total_bits} available")
 

@@ -163,35 +163,46 @@ run, count table, both pointer machines, path monitor filters, framer,
 B2, system timing, host handshake) were each run on their own when their
 unit changed. The whole target has not been run on the merged tree.
 
-Synthesis figures per unit are given in the following table, at the default
-size (192 slots), before placement, with the setup slack at the slow corner
-and the hold slack at the fast corner. Each was measured with
-`make synth UNIT=<unit>`. The elastic store and the correlator were measured
-before their count tables moved to RAM.
+Synthesis figures are given in the following table, at the default size
+(192 slots) and before placement, with the setup slack at the slow corner
+(WC) and the hold slack at the fast corner (BC). Each row was measured with
+`make synth UNIT=<unit> STS_NUM=192`, with the unit alone and its ports
+constrained by `syn/constraint.sdc`. Macro bits are the bits that the RAM
+wrapper instances ask for (depth times width) against the bits of the
+macros that hold them.
 
-| Unit | Cells | Flops | Macros | Macro bits | Setup slack | Hold slack |
-|---|---|---|---|---|---|---|
-| `fzo_rx_frm` | 4,085 | 695 | 0 | 0 | +1,559 ps | +28 ps |
-| `fzo_rx_soh` | 52,075 | 9,493 | 0 | 0 | +1,343 ps | +31 ps |
-| `fzo_rx_hpi` | 101,582 | 20,646 | 0 | 0 | +1,504 ps | +31 ps |
-| `fzo_rx_lpi` | 213,091 | 32,577 | 136 | 1,114,112 | +792 ps | +21 ps |
-| `fzo_rx_hpm` | 241,271 | 42,247 | 48 | 393,216 | +836 ps | +18 ps |
-| `fzo_es` | 215,231 | 31,178 | 24 | 196,608 | +512 ps | +29 ps |
-| `fzo_dcpm` | 497,940 | 63,201 | 0 | 0 | +1,511 ps | +31 ps |
-| `fzo_host` | 2,316 | 350 | 0 | 0 | +1,539 ps | +31 ps |
-| `fzo_tx_add` | 690 | not kept | 0 | 0 | +1,801 ps | +31 ps |
-| `fzo_tx_h4` | 5,943 | not kept | 0 | 0 | +1,438 ps | +38 ps |
-| `fzo_tx_hptr` | 14,518 | not kept | 0 | 0 | +1,758 ps | +31 ps |
-| `fzo_tx_regs` | 116,463 | not kept | 0 | 0 | +1,332 ps | +32 ps |
-| `fzo_tx_hpoh` | 79,673 | not kept | 16 | 131,072 | +1,386 ps | +29 ps |
-| `fzo_tx_toh` | 20,496 | not kept | 0 | 0 | +1,223 ps | +31 ps |
-| `fzo_tx_lpg` | 176,576 | 21,457 | 336 | 2,752,512 | +705 ps | +21 ps |
+| Unit         | Cells   | Flops  | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
+|--------------|---------|--------|--------|-----------------------------|----------------|---------------|
+| `fzo_rx_frm` | 4,075   | 695    | 0      | 0 / 0                       | +1,614 ps      | +31 ps        |
+| `fzo_rx_soh` | 51,350  | 9,558  | 0      | 0 / 0                       | +1,347 ps      | +31 ps        |
+| `fzo_rx_hpi` | 102,115 | 20,706 | 0      | 0 / 0                       | +1,471 ps      | +31 ps        |
+| `fzo_rx_hpm` | 240,936 | 42,263 | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
+| `fzo_rx_lpm` | 214,899 | 23,986 | 436    | 2,983,680 / 3,620,864       | -586 ps        | +25 ps        |
+| `fzo_es`     | 199,154 | 33,336 | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
+| `fzo_host`   | 2,316   | 350    | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
 
-The first synthesis of `fzo_tx_lpg` missed by 16,360 ps on its J2 memory
-write address. The row above is the second, after the J2 write port was
-registered and the J2 read moved a stage later. The `fzo_rx_lpi` row was
-taken after both pointer interpreters moved to one shared pointer machine.
-The low-order path monitor, the transmit unit as a whole and the correlator
-with its tributary layer have not been synthesized. The whole design
-(`make synth`) was last synthesized before the receive-path rework, at
--941 ps on a record memory that no longer exists. The layout flow (`make pnr`) has not been run.
+The low-order path monitor misses the clock on the host address of its
+trace memory, as listed in the known issues (section 4). The low-order
+pointer interpreter, the correlator and the transmit unit have not been
+measured on the current design, and neither has the whole design
+(`make synth`). The layout flow (`make pnr`) has not been run.
+
+The memories that use less than half of their macro bits are listed in the
+following table. Every one of them is a two-port table of 768 or 1,344
+entries per lane. The register-file macros hold at most 128 words and
+`fzo_ram_1r1w` keeps one entry in each word, so such a table takes 6 or 11
+tiles whatever its width up to 64 bits. The 66-bit tributary count table
+takes two tiles across for each group of 128 entries. Packing several entries into one word needs a
+write mask through the wrapper. The macros have one (`wmask_in`), but the
+wrapper drives it all ones.
+
+| Memory (per lane)                                   | Depth x width | Tiles of 128 x 64 | Bits used |
+|-----------------------------------------------------|---------------|-------------------|-----------|
+| `fzo_es` FIFO (`g_lane_ram`)                        | 768 x 10      | 6                 | 16 %      |
+| `fzo_rx_lpi` and transmit interpreter, `u_v1`       | 1,344 x 9     | 11                | 13 %      |
+| `fzo_rx_lpi` and transmit interpreter, `u_frame`    | 1,344 x 16    | 11                | 24 %      |
+| `fzo_rx_lpm` `u_byte_table`                         | 1,344 x 14    | 11                | 21 %      |
+| `fzo_rx_lpm` `u_cfg_table`                          | 1,344 x 21    | 11                | 31 %      |
+| `fzo_dcpm` tributary second table, each of 2 banks  | 1,344 x 4     | 11                | 6 %       |
+| `fzo_dcpm` tributary report RAM (`u_rep_ram`)       | 1,344 x 4     | 11                | 6 %       |
+| `fzo_dcpm` tributary count table, each of 2 banks   | 1,344 x 66    | 22                | 49 %      |
