@@ -438,15 +438,18 @@ memories now takes its own copy of that address, and the bank check of a
 read is registered a stage early. The whole design has not completed a
 synthesis since (``make synth``).
 
-Of the units measured alone on the current design
-(``make synth UNIT=<unit> STS_NUM=192``, slow corner, before placement), the
-low-order path monitor misses the clock by 586 ps. Its worst paths all end
-at the host address register of its trace memory or at the macro pins
-behind it, and are given in the following table. Each holds two or three
-gates of logic, and one gate on each drives 64 loads and takes about 2 ns.
-On the first path the entry index from the host block reaches that gate
-through a fanout tree of 13 buffers. In the RTL the same index also selects
-one of the lane's message select bits (``sel_q[host_entry_i]``).
+Of the units measured alone on the current design (``make synth UNIT=<unit>
+STS_NUM=192``, slow corner, before placement), the low-order path monitor
+misses the clock by 586 ps. Its worst paths all end at the host address
+register of its trace memory or at the macro pins behind it, and are given
+in the following table. The first four hold one to three gates of logic. The
+fifth runs from the tile select of the expected message RAM, through its
+read multiplexer of 21 tiles, to the write data of the message buffers, and
+holds eight gates. On every one of them a single gate drives 42 or 64 loads
+and takes about 2 ns. On the first path the entry index from the host block
+reaches that gate through a fanout tree of 13 buffers. In the RTL the same
+index also selects one of the lane's message select bits
+(``sel_q[host_entry_i]``).
 
 ======================================  ========================================  =======
 Start                                   End                                       Slack
