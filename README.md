@@ -192,9 +192,12 @@ following table. Every one of them is a two-port table of 768 or 1,344
 entries per lane. The register-file macros hold at most 128 words and
 `fzo_ram_1r1w` keeps one entry in each word, so such a table takes 6 or 11
 tiles whatever its width up to 64 bits. The 66-bit tributary count table
-takes two tiles across for each group of 128 entries. Packing several entries into one word needs a
-write mask through the wrapper. The macros have one (`wmask_in`), but the
-wrapper drives it all ones.
+takes two tiles across for each group of 128 entries. Packing several
+entries into one word needs a write mask through the wrapper. The macros
+have one (`wmask_in`), but the wrapper drives it all ones. The shapes are
+the wrapper parameters as listed by `syn/ram_bits.py`, which `make synth`
+runs on each design it synthesizes and which was run by hand on `fzo_top`
+for the units not measured.
 
 | Memory (per lane)                                   | Depth x width | Tiles of 128 x 64 | Bits used |
 |-----------------------------------------------------|---------------|-------------------|-----------|
