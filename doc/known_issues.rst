@@ -462,6 +462,16 @@ Start                                   End                                     
 ``.rd_sel_q[*]``                        data
 ======================================  ========================================  =======
 
+The transmit unit (``make synth UNIT=fzo_tx STS_NUM=192``) misses the clock
+by 4,611 ps, and each of the 5,000 worst endpoints that the run reports lies
+in the flop array of the J2 state memory of the low-order generator
+(``g_lpi.u_lpg.g_lane[*].u_lane.u_j2_state_ram.g_flops.mem_q``). The worst
+path starts at ``g_lpi.u_lpg.word_q[989]`` and holds nine gates. Its first
+inverter drives 170 loads and takes 5,386 ps, and the AND gate after it
+takes 1,305 ps. The other parts of the transmit unit meet the clock in the
+same run, the transport overhead stage with 1,297 ps, the add front with
+1,585 ps and the high-order pointer generator with 1,573 ps.
+
 The requirement figures and their state are given in the following table.
 
 =================================================  ============================  =================================
@@ -483,11 +493,12 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    the slow corner before
                                                    placement except the
                                                    low-order path monitor
-                                                   (-586 ps). The low-order
-                                                   pointer interpreter, the
-                                                   correlator, the transmit
-                                                   unit, the whole design and
-                                                   layout not measured
+                                                   (-586 ps) and the transmit
+                                                   unit (-4,611 ps). The
+                                                   low-order pointer
+                                                   interpreter, the whole
+                                                   design and layout not
+                                                   measured
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
                                                    on a shared machine to the
                                                    end of the mutant runs

@@ -171,21 +171,25 @@ constrained by `syn/constraint.sdc`. Macro bits are the bits that the RAM
 wrapper instances ask for (depth times width) against the bits of the
 macros that hold them.
 
-| Unit         | Cells   | Flops  | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
-|--------------|---------|--------|--------|-----------------------------|----------------|---------------|
-| `fzo_rx_frm` | 4,075   | 695    | 0      | 0 / 0                       | +1,614 ps      | +31 ps        |
-| `fzo_rx_soh` | 51,350  | 9,558  | 0      | 0 / 0                       | +1,347 ps      | +31 ps        |
-| `fzo_rx_hpi` | 102,115 | 20,706 | 0      | 0 / 0                       | +1,471 ps      | +31 ps        |
-| `fzo_rx_hpm` | 240,936 | 42,263 | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
-| `fzo_rx_lpm` | 214,899 | 23,986 | 436    | 2,983,680 / 3,620,864       | -586 ps        | +25 ps        |
-| `fzo_es`     | 199,154 | 33,336 | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
-| `fzo_host`   | 2,316   | 350    | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
+| Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
+|--------------|---------|---------|--------|-----------------------------|----------------|---------------|
+| `fzo_rx_frm` | 4,075   | 695     | 0      | 0 / 0                       | +1,614 ps      | +31 ps        |
+| `fzo_rx_soh` | 51,350  | 9,558   | 0      | 0 / 0                       | +1,347 ps      | +31 ps        |
+| `fzo_rx_hpi` | 102,115 | 20,706  | 0      | 0 / 0                       | +1,471 ps      | +31 ps        |
+| `fzo_rx_hpm` | 240,936 | 42,263  | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
+| `fzo_rx_lpm` | 214,899 | 23,986  | 436    | 2,983,680 / 3,620,864       | -586 ps        | +25 ps        |
+| `fzo_es`     | 199,154 | 33,336  | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
+| `fzo_dcpm`   | 536,522 | 61,389  | 412    | 1,490,688 / 3,309,568       | +330 ps        | +26 ps        |
+| `fzo_tx`     | 702,495 | 113,642 | 488    | 2,875,904 / 3,997,696       | -4,611 ps      | +19 ps        |
+| `fzo_host`   | 2,316   | 350     | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
 
-The low-order path monitor misses the clock on the host address of its
-trace memory, as listed in the known issues (section 4). The low-order
-pointer interpreter, the correlator and the transmit unit have not been
-measured on the current design, and neither has the whole design
-(`make synth`). The layout flow (`make pnr`) has not been run.
+The low-order path monitor misses the clock on the host address of its trace
+memory, and the transmit unit on the write port of the J2 state memory of
+its low-order generator (`fzo_tx_lpg_lane`), as listed in the known issues
+(section 4). Every other part of the transmit unit meets the clock in that
+run. The low-order pointer interpreter has not been measured on the current
+design, and neither has the whole design (`make synth`). The layout flow
+(`make pnr`) has not been run.
 
 The memories that use less than half of their macro bits are listed in the
 following table. Every one of them is a two-port table of 768 or 1,344
