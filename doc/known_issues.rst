@@ -442,14 +442,15 @@ Of the units measured alone on the current design (``make synth UNIT=<unit>
 STS_NUM=192``, slow corner, before placement), the low-order path monitor
 misses the clock by 586 ps. Its worst paths all end at the host address
 register of its trace memory or at the macro pins behind it, and are given
-in the following table. The first four hold one to three gates of logic. The
-fifth runs from the tile select of the expected message RAM, through its
-read multiplexer of 21 tiles, to the write data of the message buffers, and
-holds eight gates. On every one of them a single gate drives 42 or 64 loads
-and takes about 2 ns. On the first path the entry index from the host block
-reaches that gate through a fanout tree of 13 buffers. In the RTL the same
-index also selects one of the lane's message select bits
-(``sel_q[host_entry_i]``).
+in the following table. The gate counts and delays below come from a full
+OpenSTA path report of the netlist of that run. The first four hold one to
+three gates of logic. The fifth runs from the tile select of the expected
+message RAM, through its read multiplexer of 21 tiles, to the write data of
+the message buffers, and holds eight gates. On every one of them a single
+gate drives 42 or 64 loads and takes about 2 ns. On the first path the entry
+index from the host block reaches that gate through a fanout tree of 13
+buffers. In the RTL the same index also selects one of the lane's message
+select bits (``sel_q[host_entry_i]``).
 
 ======================================  ========================================  =======
 Start                                   End                                       Slack
@@ -468,9 +469,10 @@ in the flop array of the J2 state memory of the low-order generator
 (``g_lpi.u_lpg.g_lane[*].u_lane.u_j2_state_ram.g_flops.mem_q``). The worst
 path starts at ``g_lpi.u_lpg.word_q[989]`` and holds nine gates. Its first
 inverter drives 170 loads and takes 5,386 ps, and the AND gate after it
-takes 1,305 ps. The other parts of the transmit unit meet the clock in the
-same run, the transport overhead stage with 1,297 ps, the add front with
-1,585 ps and the high-order pointer generator with 1,573 ps.
+takes 1,305 ps. An OpenSTA query of the same netlist, per instance, shows
+that the other parts of the transmit unit meet the clock, the transport
+overhead stage with 1,297 ps, the add front with 1,585 ps and the high-order
+pointer generator with 1,573 ps.
 
 The requirement figures and their state are given in the following table.
 
