@@ -497,10 +497,8 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    low-order path monitor
                                                    (-586 ps) and the transmit
                                                    unit (-4,611 ps). The
-                                                   low-order pointer
-                                                   interpreter, the whole
-                                                   design and layout not
-                                                   measured
+                                                   whole design and layout
+                                                   not measured
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
                                                    on a shared machine to the
                                                    end of the mutant runs

@@ -176,6 +176,7 @@ macros that hold them.
 | `fzo_rx_frm` | 4,075   | 695     | 0      | 0 / 0                       | +1,614 ps      | +31 ps        |
 | `fzo_rx_soh` | 51,350  | 9,558   | 0      | 0 / 0                       | +1,347 ps      | +31 ps        |
 | `fzo_rx_hpi` | 102,115 | 20,706  | 0      | 0 / 0                       | +1,471 ps      | +31 ps        |
+| `fzo_rx_lpi` | 213,542 | 32,641  | 136    | 440,832 / 1,114,112         | +861 ps        | +19 ps        |
 | `fzo_rx_hpm` | 240,936 | 42,263  | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
 | `fzo_rx_lpm` | 214,899 | 23,986  | 436    | 2,983,680 / 3,620,864       | -586 ps        | +25 ps        |
 | `fzo_es`     | 199,154 | 33,336  | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
@@ -187,8 +188,8 @@ The low-order path monitor misses the clock on the host address of its trace
 memory, and the transmit unit on the write port of the J2 state memory of
 its low-order generator (`fzo_tx_lpg_lane`), as listed in the known issues
 (section 4). Every other part of the transmit unit meets the clock in that
-run. The low-order pointer interpreter has not been measured on the current
-design, and neither has the whole design (`make synth`). The layout flow
+run. The whole design (`make synth`) has not been measured on the current
+design. The layout flow
 (`make pnr`) has not been run.
 
 The memories that use less than half of their macro bits are listed in the
@@ -200,8 +201,8 @@ takes two tiles across for each group of 128 entries. Packing several
 entries into one word needs a write mask through the wrapper. The macros
 have one (`wmask_in`), but the wrapper drives it all ones. The shapes are
 the wrapper parameters as listed by `syn/ram_bits.py`, which `make synth`
-runs on each design it synthesizes and which was run by hand on `fzo_top`
-for the units not measured.
+runs on each design it synthesizes and which was also run by hand on
+`fzo_top`.
 
 | Memory (per lane)                                   | Depth x width | Tiles of 128 x 64 | Bits used |
 |-----------------------------------------------------|---------------|-------------------|-----------|
