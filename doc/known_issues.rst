@@ -382,23 +382,51 @@ and a payload report.
 ==================
 
 Two attempts at 384 MHz have been made. The first synthesis of the whole
-design missed by 941 ps, all on the macro enables of the high-order path
-monitor's record memory, which then held both 64-byte traces of every path.
-The traces now sit in their own trace memory. In the second attempt the
-low-order pointer interpreter alone missed by 484 ps at the slow corner
-before placement, on the registered tributary record address of a lane,
-which drove the lane memory's in-flight compare and bank logic, the stage-4
-registers and the pins of three RAMs with no buffering before placement.
-Each of the three memories now takes its own copy of that address, loaded
-only on the bytes that use it, and the bank check of a read is registered a
-stage early. The unit then meets the clock with 848 ps to spare, and
-792 ps since both pointer interpreters share one pointer machine
-(``make synth UNIT=fzo_rx_lpi STS_NUM=192``), and the path monitor, with the
-VC-3 of a TU-3 added, with 836 ps (``make synth UNIT=fzo_rx_hpm
-STS_NUM=192``). The transmit low-order stage missed by 16,360 ps on its
-first run and meets the clock with 705 ps on its second
-(``make synth UNIT=fzo_tx_lpg STS_NUM=192``). The whole design has not been
-synthesized since.
+design missed by 941 ps, all on the macro enables of the high-order path monitor's
+record memory, which then held both 64-byte traces of every path. The traces
+now sit in their own trace memory. In the second, the low-order pointer
+interpreter alone missed by 484 ps on the registered tributary record
+address of a lane, which drove the lane memory's in-flight compare and bank
+logic, the stage-4 registers and the pins of three RAMs. Each of the three
+memories now takes its own copy of that address, and the bank check of a
+read is registered a stage early. The whole design has not completed a
+synthesis since (``make synth``).
+
+Of the units measured alone on the current design (``make synth UNIT=<unit>
+STS_NUM=192``, slow corner, before placement), the low-order path monitor
+misses the clock by 586 ps. Its worst paths all end at the host address
+register of its trace memory or at the macro pins behind it, and are given
+in the following table. The gate counts and delays below come from a full
+OpenSTA path report of the netlist of that run. The first four hold one to
+three gates of logic. The fifth runs from the tile select of the expected
+message RAM, through its read multiplexer of 21 tiles, to the write data of
+the message buffers, and holds eight gates. On every one of them a single
+gate drives 42 or 64 loads and takes about 2 ns. On the first path the entry
+index from the host block reaches that gate through a fanout tree of 13
+buffers. In the RTL the same index also selects one of the lane's message
+select bits (``sel_q[host_entry_i]``).
+
+======================================  ========================================  =======
+Start                                   End                                       Slack
+======================================  ========================================  =======
+``u_host.host_trace_entry_o[0]``        ``u_trace.g_lane[*].host_addr_q[1]``      -586 ps
+``g_lane[1].u_lane.ev_q4[47]``          ``u_trace.g_lane[1].host_addr_q[0]``      -564 ps
+``g_lane[*].u_lane.ev_q4[*]``           ``u_trace.g_lane[*].host_addr_q[*]``      -359 ps
+``u_host.host_trace_entry_o[*]``        ``u_trace.g_lane[*]`` RAM read addresses  -214 ps
+``u_trace.g_lane[*].u_exp.g_macro``     ``u_trace.g_lane[*].g_buf[*]`` RAM write  -115 ps
+``.rd_sel_q[*]``                        data
+======================================  ========================================  =======
+
+The transmit unit (``make synth UNIT=fzo_tx STS_NUM=192``) misses the clock
+by 4,611 ps, and each of the 5,000 worst endpoints that the run reports lies
+in the flop array of the J2 state memory of the low-order generator
+(``g_lpi.u_lpg.g_lane[*].u_lane.u_j2_state_ram.g_flops.mem_q``). The worst
+path starts at ``g_lpi.u_lpg.word_q[989]`` and holds nine gates. Its first
+inverter drives 170 loads and takes 5,386 ps, and the AND gate after it
+takes 1,305 ps. An OpenSTA query of the same netlist, per instance, shows
+that the other parts of the transmit unit meet the clock, the transport
+overhead stage with 1,297 ps, the add front with 1,585 ps and the high-order
+pointer generator with 1,573 ps.
 
 The requirement figures and their state are given in the following table.
 
@@ -416,11 +444,15 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    AIS-V, LOM and the
                                                    monitor's label, RDI, RFI
                                                    and ERDI
-384 MHz on ASAP7                                   Met by every unit             ``make synth UNIT=<unit>``
-                                                   synthesized alone, at the
-                                                   slow corner before
-                                                   placement. Whole design
-                                                   and layout not run
+384 MHz on ASAP7                                   Not met. Every unit           ``make synth UNIT=<unit>
+                                                   measured alone meets it at    STS_NUM=192``
+                                                   the slow corner before
+                                                   placement except the
+                                                   low-order path monitor
+                                                   (-586 ps) and the transmit
+                                                   unit (-4,611 ps). The
+                                                   whole design and layout
+                                                   not measured
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
                                                    on a shared machine to the
                                                    end of the mutant runs
