@@ -249,6 +249,20 @@ second between the two is not compared. NDS is compared only when its
 condition held, or was absent, in every record of the second and of the one
 before.
 
+For the SONET dEXC and dDEG of a tributary the model keeps the block count
+and window sum of both detectors with the rules of the tributary's size
+(correlator specification, section 6.1), adds the BIP-2 violations of every
+record to the block that is open when the record leaves, and closes a block
+at every system tick whose number since the core reset is a multiple of the
+block length. The design's timers start at reset, and the tick that the
+testbench counts first is not necessarily the design's first. The model
+therefore runs five block phases, from two ticks early to two ticks late,
+and keeps the phases that have agreed with the design in every compared
+frame. A test fails when no phase is left. SF is dEXC ORed with the SF
+defects of the last record (correlator specification, section 5) and SD is
+dDEG. In SDH mode SD and dDEG follow the seconds, with DEGTHR and DEGM, and
+dEXC stays clear.
+
 2 Reference model
 =================
 
@@ -498,6 +512,20 @@ top_lo_deg_sdh               48     56      The plan of top_lo_pm_sdh with DEG_L
                                             dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
                                             every second, against the model's bad seconds, once two equal
                                             seconds have fixed the model's state
+top_lo_exc_sonet             48     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+                                            both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
+                                            until the open block takes the model's window sum past SET, one
+                                            or two bits in 60% of the VCs of three more up to frame 112, the
+                                            rest clean, so that the VT6 clears within the run. dDEG, dEXC,
+                                            SD and SF of every tributary in TRIB_STATUS, the change bits
+                                            under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
+                                            on the protection port, in every frame from frame 40 against
+                                            the window model (seed 31)
+top_lo_exc_sonet_2           48     248     The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           48     248     The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sdh               48     128     The same tributaries in error from frame 48 to 96 in SDH mode with
+                                            DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
+                                            clear (seed 34)
 top_lo_reprov_sonet          48     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
@@ -537,6 +565,19 @@ top_lo_tu3_reprov_sonet      48     56      TUG-3 1 of an STS-3c changed from TU
                                             removed ones read as cleared, other tributaries undisturbed and
                                             every VC-4 byte on the drop bus as sent
 top_lo_tu3_reprov_sdh        48     56      The same in SDH mode
+top_lo_tu3_vc3_sonet         48     76      The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
+                                            pointers justifying, B3 corrupted and REI sent in 30% of the VC-3s,
+                                            RDI for 20 frames on one VC-3 and C2 unequipped then 13h and back
+                                            on another: the path status of the member slot's record in every
+                                            frame from frame 28, its accepted J1 from the frame after its
+                                            acceptance, and its PATH_PM0 in every second of 4 frames against
+                                            a path model fed with the VC-3 bytes as sent (seed 41)
+top_lo_tu3_vc3_sdh           48     76      The same in SDH mode (seed 42)
+top_lo_tim_sonet             48     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
+                                            VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
+                                            status from frame 40 and accepted J2 words from frame 28 against
+                                            the monitor model in every frame, TIM set on Y and cleared on X
+top_lo_tim_sdh               48     612     The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points

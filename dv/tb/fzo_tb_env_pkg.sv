@@ -969,6 +969,8 @@ package fzo_tb_env_pkg;
     longint                  tick_delay;
     bit                      sys_on;
     longint                  tick_q                 [ $];
+    // system ticks applied to the model since the last core reset
+    int unsigned             ticks;
 
     // model scheduling
     fzo_tb_frame             frame_q                [ $];
@@ -1350,6 +1352,7 @@ package fzo_tb_env_pkg;
                      f.start_cycle + longint'(frame_cycles) * 4 / 3 + 200);
         end else if (t_tick >= 0 && t_tick <= upto) begin
           void'(tick_q.pop_front());
+          ticks++;
           frm.tick();
           second_tick(t_tick);
           if (ais_check) note_ais(t_tick, t_tick + frame_cycles + 200);
@@ -1612,6 +1615,7 @@ package fzo_tb_env_pkg;
         void'(slipped_q.pop_front());
       end
       tick_q.delete();
+      ticks       = 0;
       add_frames  = 0;
       drop_frames = 0;
       if (drop_check) sink = new(sts_num, src);

@@ -182,6 +182,7 @@ package fzo_tb_pkg;
     byte_t       j2_trace [$];
     int unsigned j2_index;
     bit          bip_flip;
+    bit          bip_flip_low;
     bit          unequipped;
     // VC-3 path overhead of a TU-3 by row (J1, B3 and H4 are made)
     byte_t       vc3_poh  [ROWS];
@@ -269,7 +270,7 @@ package fzo_tb_pkg;
     endfunction
 
     function byte_t v5_byte();
-      return {bip2_of(bip_prev) ^ {bip_flip, 1'b0}, rei, rfi, label, rdi};
+      return {bip2_of(bip_prev) ^ {bip_flip, bip_flip_low}, rei, rfi, label, rdi};
     endfunction
 
     function void make_spe();
@@ -290,8 +291,9 @@ package fzo_tb_pkg;
         spe[3*size][7] = k4_bit1[k4_index][0];
         k4_index       = (k4_index + 1 == k4_bit1.size()) ? 0 : k4_index + 1;
       end
-      bip_prev = bip8(spe, 0, spe.size());
-      bip_flip = 0;
+      bip_prev     = bip8(spe, 0, spe.size());
+      bip_flip     = 0;
+      bip_flip_low = 0;
       tail.delete();
       foreach (spe[i]) tail.push_back(spe[i]);
       if (keep_bytes) spe_start.push_back(sent_base + sent.size());

@@ -1874,6 +1874,279 @@ package fzo_tb_test_pkg;
     endtask
   endclass
 
+  // Path overhead of the VC-3 in each TU-3, monitored in the path record of
+  // its member slot. The TU-3s justify while B3 is corrupted in a share of
+  // VC-3s, REI and RDI are sent in G1, C2 goes to unequipped and to a wrong
+  // label and back, and a 16-byte J1 is accepted. A path model per TU-3 is
+  // fed with the VC-3 bytes as sent, up to row 7 of the polled frame, and
+  // compared with the path status in every frame from frame 28, the
+  // accepted J1 once it is accepted, and the near-end and far-end counts of
+  // PATH_PM0 in every second of 4 frames. Both AU-4 pointers are 435, so
+  // every TU-3 H3, where the records leave, lies in row 1, well before the
+  // mid-frame tick, and every VC-3 path overhead column lies past column 17.
+  class test_lo_tu3_vc3 extends test_lo_tu3;
+    localparam int unsigned CUT_ROW = 7;
+    fzo_tb_hpm_model   poh_model;
+    fzo_tb_path_model  vc3 [int unsigned];
+    int unsigned       record_of [int unsigned];
+    fzo_tb_lo_event    vc3_q [$];
+    int unsigned       vc3_pos [int unsigned];
+    bit                vc3_run [int unsigned];
+    bit                after_h2 [int unsigned];
+    int unsigned       b3_seen [int unsigned];
+    int unsigned       rei_seen [int unsigned];
+    int unsigned       ne_of [int unsigned][int unsigned];
+    int unsigned       fe_of [int unsigned][int unsigned];
+    byte_t             trace [$];
+    int unsigned       sec_frame;
+    int unsigned       seconds_seen;
+    int unsigned       closed;
+    int unsigned       last_taken;
+    int unsigned       status_compared;
+    int unsigned       pm_compared;
+    int unsigned       total_ne;
+    int unsigned       total_fe;
+    int unsigned       seen_uneq;
+    int unsigned       seen_plm;
+    int unsigned       seen_rdi;
+    bit                acc_known [int unsigned];
+    int unsigned       trace_compared;
+
+    function new(fzo_tb_env env);
+      byte_t t16[16];
+      super.new(env);
+      name      = "lo_tu3_vc3";
+      sec_frame = 26;
+      make_trace16("TU3 VC3 PATH", t16);
+      foreach (t16[i]) trace.push_back(t16[i]);
+    endfunction
+
+    function void provision();
+      int unsigned modes_a[3] = '{TUG3_TU3, TUG3_TUG2, TUG3_TU3};
+      int unsigned types_a[3][VT_GROUPS] = '{'{default: 3}, '{0, 1, 2, 0, 1, 3, 2}, '{default: 3}};
+      int unsigned modes_b[3] = '{TUG3_TUG2, TUG3_TU3, TUG3_TUG2};
+      int unsigned types_b[3][VT_GROUPS] = '{'{default: 1}, '{default: 3}, '{default: 0}};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 3, 435);
+      p.set_au4(modes_a, types_a, 40);
+      p = env.src.add_path(1, 3, 435);
+      p.set_au4(modes_b, types_b, 200);
+      for (int unsigned s = 0; s < env.sts_num; s++)
+      if (env.src.slot_head[s] == 'hFFFF) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh       = sdh;
+      poh_model     = new(env.sts_num, null);
+      poh_model.sdh = sdh;
+      for (int unsigned h = 0; h < 2; h++) begin
+        lpi.add(env.src.path[h]);
+        env.src.path[h].lo_log_all = 1;
+        foreach (env.src.path[h].trib[k]) begin
+          fzo_tb_trib t = env.src.path[h].trib[k];
+          if (t.kind != KIND_TU3) continue;
+          tu3s.push_back(t.index);
+          record_of[t.index] = t.index / TRIBS_PER_SLOT;
+          begin
+            fzo_tb_path_model m = new(record_of[t.index], 1, record_of[t.index]);
+            m.exp_c2 = 8'h04;
+            m.tim_en = 1;
+            foreach (trace[i]) m.exp_trace[i] = trace[i];
+            vc3[t.index] = m;
+          end
+          t.j2_trace = trace;
+          vc3_run[t.index] = 0;
+          after_h2[t.index] = 0;
+        end
+      end
+      watch = tu3s;
+    endfunction
+
+    task config_paths();
+      super.config_paths();
+      foreach (vc3[t]) begin
+        write_path_cfg(vc3[t]);
+        for (int w = 0; w < 4; w++)
+        env.apb.write(U_HPM, HPM_EXP + 16 * vc3[t].record + w, {trace[4*w], trace[4*w+1],
+                                                                 trace[4*w+2], trace[4*w+3]});
+      end
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_trib a = tug(0, 0);
+      fzo_tb_trib b = tug(1, 1);
+      fzo_tb_trib c = tug(0, 2);
+      case (number)
+        32: a.just_next = JUST_INC;
+        36: b.just_next = JUST_DEC;
+        44: a.just_next = JUST_DEC;
+        52: b.just_next = JUST_INC;
+        default: ;
+      endcase
+
+      // C2 unequipped, then a wrong label, then back
+      if (number == 40) c.vc3_poh[2] = 8'h00;
+      if (number == 48) c.vc3_poh[2] = 8'h13;
+      if (number == 56) c.vc3_poh[2] = 8'h04;
+
+      // RDI in G1 for 20 frames, REI in a share of VC-3s
+      foreach (tu3s[i]) begin
+        fzo_tb_trib t = trib_of(tu3s[i]);
+        bit   [3:0] rei = 0;
+        if (number >= 24 && $urandom_range(99, 0) < 30) rei = 4'($urandom_range(3, 1));
+        t.vc3_poh[3] = {rei, (t == b && number >= 30 && number < 50), 3'b000};
+        t.bip_flip   = number >= 24 && $urandom_range(99, 0) < 30;
+      end
+    endfunction
+
+    function fzo_tb_trib trib_of(int unsigned index);
+      int unsigned slot = index / TRIBS_PER_SLOT;
+      int unsigned head = env.src.slot_head[slot];
+      return env.src.path[head].trib[TRIBS_PER_SLOT*((slot - head) / (env.sts_num / 3))];
+    endfunction
+
+    // ---- VC-3 path overhead model ------------------------------------------
+
+    function int unsigned row_of(fzo_tb_lo_event e);
+      return e.pos / (COLS * env.sts_num);
+    endfunction
+
+    // One TU-3 byte in stream order. The record of a frame leaves at its TU-3
+    // H3, the first byte of pointer frame row 2 after the H2.
+    function void vc3_byte(fzo_tb_lo_event e);
+      int unsigned      t = e.index;
+      fzo_tb_path_model m = vc3[t];
+      if (e.vbyte && e.phase == 1) after_h2[t] = 1;
+      else if (after_h2[t] && e.phase == 2) begin
+        after_h2[t] = 0;
+        if (!ne_of.exists(t) || !ne_of[t].exists(e.frame)) begin
+          ne_of[t][e.frame] = 0;
+          fe_of[t][e.frame] = 0;
+        end
+        ne_of[t][e.frame] += (sdh ? m.b3_blocks : m.b3_viol) - b3_seen[t];
+        fe_of[t][e.frame] += m.rei_sum - rei_seen[t];
+        b3_seen[t]  = sdh ? m.b3_blocks : m.b3_viol;
+        rei_seen[t] = m.rei_sum;
+      end
+      if (!e.spe) return;
+      if (e.start) begin
+        m.saved       = m.sum;
+        m.saved_valid = m.sum_valid;
+        m.sum         = '0;
+        m.sum_valid   = lpi.trib[t].state == P_NORM;
+        vc3_run[t]    = 1;
+        vc3_pos[t]    = 0;
+        poh_model.j1_byte(m, e.value);
+      end else if (vc3_run[t]) begin
+        vc3_pos[t]++;
+        if (vc3_pos[t] % TU3_COLS == 0 && vc3_pos[t] < TU3_POS)
+          poh_model.poh(m, vc3_pos[t] / TU3_COLS, e.value);
+      end
+      m.sum ^= e.value;
+    endfunction
+
+    task per_frame(int unsigned number);
+      bit [31:0] value;
+
+      // TU-3 bytes are taken before the pointer model consumes the log
+      for (int unsigned h = 0; h < 2; h++) begin
+        fzo_tb_path p = env.src.path[h];
+        foreach (p.lo_log[i]) begin
+          fzo_tb_lo_event e = p.lo_log[i];
+          if (e.frame > int'(number)) break;
+          if (e.key >= 0 && vc3.exists(e.index)) vc3_q.push_back(e);
+        end
+      end
+      super.per_frame(number);
+      while (vc3_q.size() > 0 &&
+             (vc3_q[0].frame < int'(number) || row_of(vc3_q[0]) <= CUT_ROW))
+        vc3_byte(vc3_q.pop_front());
+
+      if (number >= first_check) begin
+        foreach (vc3[t]) check_vc3(vc3[t], number);
+        if (vc3[tug(0, 2).index].uneq) seen_uneq++;
+        if (vc3[tug(0, 2).index].plm) seen_plm++;
+        if (vc3[tug(1, 1).index].rdi) seen_rdi++;
+      end
+
+      // seconds of 4 frames, as in the tributary count tests
+      env.advance(env.vif.cycle);
+      if (number == sec_frame) begin
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+        env.sec_start = env.vif.cycle;
+        env.sec_len   = 4;
+        last_taken    = number;
+      end
+      if (env.seconds == seconds_seen) return;
+      seconds_seen = env.seconds;
+      closed++;
+      if (closed > 1) check_second(number);
+      last_taken = number;
+    endtask
+
+    task check_vc3(fzo_tb_path_model m, int unsigned number);
+      bit [31:0] st;
+      env.apb.read(U_HPM, HPM_STATUS + m.record, st);
+      status_compared++;
+      if (st[31:16] != {7'b0, m.defects()} || st[8] != m.c2_valid ||
+          (m.c2_valid && st[7:0] != m.c2_acc) || st[9] != m.j1_valid || st[12:10] != m.g1_acc)
+        defer($sformatf(
+              "frame %0d: VC-3 record %0d status %08h, model defects %03h C2 %0d/%02h J1 %0d G1 %03b",
+              number, m.record, st, m.defects(), m.c2_valid, m.c2_acc, m.j1_valid, m.g1_acc));
+      if (m.j1_valid && acc_known.exists(m.record)) check_vc3_trace(m, number);
+      if (m.j1_valid) acc_known[m.record] = 1;
+    endtask
+
+    // Accepted J1 from the frame after the model's acceptance on
+    task check_vc3_trace(fzo_tb_path_model m, int unsigned number);
+      for (int w = 0; w < 4; w++) begin
+        bit [31:0] value;
+        bit [31:0] model_value = {m.j1_acc[4*w], m.j1_acc[4*w+1], m.j1_acc[4*w+2], m.j1_acc[4*w+3]};
+        env.apb.read(U_HPM, HPM_ACC + 16 * m.record + w, value);
+        trace_compared++;
+        if (value != model_value)
+          defer($sformatf("frame %0d: VC-3 record %0d accepted J1 word %0d reads %08h, model %08h",
+                          number, m.record, w, value, model_value));
+      end
+    endtask
+
+    // A record at the H3 of frame g leaves before the tick of g, so the
+    // second that this frame's tick ends holds the frames after the last
+    // close up to this one.
+    task check_second(int unsigned number);
+      foreach (vc3[t]) begin
+        int unsigned ne = 0;
+        int unsigned fe = 0;
+        bit   [31:0] value;
+        for (int unsigned g = last_taken + 1; g <= number; g++) begin
+          if (ne_of.exists(t) && ne_of[t].exists(g)) ne += ne_of[t][g];
+          if (fe_of.exists(t) && fe_of[t].exists(g)) fe += fe_of[t][g];
+        end
+        env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * vc3[t].record, value);
+        pm_compared++;
+        total_ne += ne;
+        total_fe += fe;
+        if (value != {16'(fe), 16'(ne)})
+          defer($sformatf("frame %0d, second %0d: VC-3 record %0d PATH_PM0 %08h, model NE %0d FE %0d",
+                          number, closed, vc3[t].record, value, ne, fe));
+      end
+    endtask
+
+    task run();
+      start(1, 0);
+      hpi_slots = '{0, 1};
+      poll_frames(0, frames);
+      report_tu3();
+      $display("FIGURE top_%s_vc3_status_compared %0d", name, status_compared);
+      $display("FIGURE top_%s_vc3_pm_compared %0d", name, pm_compared);
+      $display("FIGURE top_%s_vc3_trace_words_compared %0d", name, trace_compared);
+      $display("FIGURE top_%s_vc3_ne_fe %0d %0d", name, total_ne, total_fe);
+      $display("FIGURE top_%s_vc3_frames_uneq_plm_rdi %0d %0d %0d", name, seen_uneq, seen_plm,
+               seen_rdi);
+      if (seen_uneq == 0 || seen_plm == 0 || seen_rdi == 0 || total_ne == 0 || total_fe == 0)
+        defer("the plan did not bring the VC-3 models through UNEQ, PLM, RDI, B3 and REI");
+      foreach (vc3[t]) if (!vc3[t].j1_valid) defer($sformatf("VC-3 of tributary %0d accepted no J1", t));
+      end_deferred();
+    endtask
+  endclass
+
   // The interrupt walk to one tributary. Once the changes of acquisition are
   // cleared, tributary 13 goes to AIS-V at the source and back by NDF. Each
   // change must raise irq in the frame of the model's change or the next,
@@ -2245,6 +2518,10 @@ package fzo_tb_test_pkg;
       fzo_pkg::fzo_lane_mark_t   m = '0;
       fzo_tb_trib_model t = lpi.trib[e.index];
       m.trib         = fzo_pkg::fzo_trib_t'(e.index);
+      if (env.src.path[h].trib.exists(e.index % TRIBS_PER_SLOT)) begin
+        int unsigned kind = env.src.path[h].trib[e.index%TRIBS_PER_SLOT].kind;
+        m.lo_type = (kind == KIND_TU3) ? fzo_pkg::TRIB_TU3 : fzo_pkg::fzo_trib_type_e'(kind);
+      end
       m.vbyte        = e.vbyte;
       m.vbyte_idx    = e.vbyte ? 2'(lpi.mf[h].cur_phase) : 2'd0;
       m.vt_spe       = e.spe;
@@ -2859,6 +3136,577 @@ package fzo_tb_test_pkg;
       $display("FIGURE top_%s_status_words_compared %0d", name, compared);
       if (seconds_checked < 3 || total_ne == 0 || total_fe == 0)
         defer("the errors gave no BIP-2 or REI-V count to compare");
+      end_deferred();
+    endtask
+  endclass
+
+  // Window detector state of one tributary under one block phase
+  class lo_window;
+    int unsigned kind;
+    int unsigned count  [2];
+    int unsigned sum    [2];
+    bit          defect [2];
+    bit          sf_defect;
+    bit    [3:0] change;
+  endclass
+
+  // Tributary SF and SD from the BIP-2 error rate. In SONET the two window
+  // detectors of every VT size (VT1.5, VT2 and VT6 in one STS-1) run with
+  // the exponents of BER_LP, so SF follows dEXC and SD follows dDEG; in SDH
+  // SD follows the dDEG of the one-second counts and SF stays clear. The
+  // status bits, the change bits under IRQ_MASK_LP with irq and TRIB_NEXT,
+  // and the last SF and SD sent on the protection port are compared in every
+  // frame. The design's block timers start at reset, a tick or two from the
+  // model's own count, so the model runs every phase from -2 to +2 ticks and
+  // keeps those that have agreed in every frame.
+  class test_lo_exc extends test_lo_pm;
+    localparam int unsigned DCPM_BER_LP = 'h019;
+    localparam int unsigned DCPM_DEG_LP = 'h01A;
+    localparam int unsigned PHASES = 5;
+    localparam int unsigned EXC = 0;
+    localparam int unsigned DEG = 1;
+    localparam int unsigned WATCH_MASK = 32'h0003_C000;
+
+    bit          [ 7:0] ber_lp;
+    int unsigned        degm;
+    int unsigned        mask_frame;
+    int unsigned        error_first;
+    int unsigned        error_last [int unsigned];
+    int unsigned        random_tribs [$];
+    int unsigned        random_percent;
+    int unsigned        ticks_done;
+    bit                 enough [int unsigned];
+
+    lo_window           window [int unsigned];
+    bit                 alive [PHASES];
+    string              first_miss [PHASES];
+
+    // SDH one-second dDEG
+    int unsigned        run_len [int unsigned];
+    bit                 run_bad [int unsigned];
+    bit                 sec_deg [int unsigned];
+    bit                 known [int unsigned];
+    bit                 trusted [int unsigned];
+    bit          [ 3:0] sec_change [int unsigned];
+
+    // last SF and SD sent on the protection port, and the events per tributary
+    bit                 prot_sf [int unsigned];
+    bit                 prot_sd [int unsigned];
+    int unsigned        prot_events [int unsigned];
+    int unsigned        prot_total;
+
+    int unsigned        status_checked;
+    int unsigned        change_checked;
+    int unsigned        irq_walks;
+    bit          [ 3:0] seen_set [int unsigned];
+    bit          [ 3:0] seen_clear [int unsigned];
+
+    function new(fzo_tb_env env);
+      int unsigned value;
+      super.new(env);
+      name           = "lo_exc";
+      ais_p_frame    = '1;
+      first_check    = 40;
+      degm           = 3;
+      ber_lp         = 8'h33;
+      random_percent = 60;
+      if ($value$plusargs("ber_lp=%h", value)) ber_lp = 8'(value);
+      void'($value$plusargs("random_percent=%d", random_percent));
+    endfunction
+
+    // ---- structure and plan ------------------------------------------------
+
+    // STS-1 0 carries every VT size. Tributaries 0, 4 and 8 (VT1.5, VT2, VT6)
+    // take both BIP-2 bits in error in every VC of their window, tributaries
+    // 12, 16 and 20 one or two bits in a random share of VCs, the rest none.
+    // The window closes at the frame given here or, in SONET, earlier.
+    function void provision();
+      int unsigned types[VT_GROUPS] = '{0, 1, 2, 0, 1, 2, 0};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 0);
+      p.set_vt(types, 0);
+      for (int unsigned s = 1; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      lpi.add(p);
+      p.lo_log_all = 1;
+      foreach (p.trib[k]) begin
+        fzo_tb_trib t = p.trib[k];
+        t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+        t.ptr_old = t.ptr;
+        t.label   = 3'b010;
+        lpm.cfg_of(t.index).exp_label = 3'b010;
+        tribs.push_back(t.index);
+        for (int unsigned c = 0; c < PHASES; c++) begin
+          lo_window w = new();
+          w.kind = t.kind;
+          window[key(c, t.index)] = w;
+        end
+      end
+
+      // SONET needs about three blocks to declare and three more for a VT6
+      // to clear. SDH needs DEGM seconds each way.
+      if (sdh) begin
+        error_first   = 48;
+        error_last[0] = 96;
+        error_last[4] = 96;
+        error_last[8] = 96;
+        mask_frame    = 44;
+      end else begin
+        error_first   = 0;
+        error_last[0] = 112;
+        error_last[4] = 96;
+        error_last[8] = 96;
+        mask_frame    = 36;
+      end
+      random_tribs = '{12, 16, 20};
+      foreach (random_tribs[i]) error_last[random_tribs[i]] = error_last[0];
+      watch = '{0, 4, 8, 20};
+    endfunction
+
+    task config_paths();
+      super.config_paths();
+      env.apb.write(U_DCPM, DCPM_BER_LP, {24'b0, ber_lp});
+      env.apb.write(U_DCPM, DCPM_DEG_LP, {12'b0, 4'(degm), 16'd1});
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      foreach (error_last[t]) begin
+        fzo_tb_trib tr = trib(t);
+        bit         on = number >= error_first && number < error_last[t] && !enough.exists(t);
+        tr.bip_flip     = 0;
+        tr.bip_flip_low = 0;
+        if (!on) continue;
+        if (t == 0 || t == 4 || t == 8) begin
+          tr.bip_flip     = 1;
+          tr.bip_flip_low = 1;
+        end else if ($urandom_range(99, 0) < random_percent) begin
+          tr.bip_flip     = $urandom_range(1, 0);
+          tr.bip_flip_low = !tr.bip_flip || $urandom_range(1, 0);
+        end
+      end
+    endfunction
+
+    // ---- window model ------------------------------------------------------
+
+    static function int unsigned key(int unsigned phase, int unsigned t);
+      return phase * 8192 + t;
+    endfunction
+
+    // Block length in frames, SET and CLR of a tributary size (correlator
+    // specification, section 6.1)
+    static function void rule(int unsigned kind, int unsigned x, output int unsigned blocks,
+                              output int unsigned set, output int unsigned clr);
+      int unsigned vt15[7] = '{56, 400, 3864, 38476, 384632, 3846168, 38461552};
+      int unsigned vt2 [7] = '{48, 300, 2872, 28588, 285732, 2857160, 28571444};
+      int unsigned vt6 [7] = '{32, 112, 952, 9360, 93472, 934596, 9345812};
+      int unsigned row = (x < 3) ? 0 : (x > 9) ? 6 : x - 3;
+      blocks = (kind == 0) ? vt15[row] : (kind == 1) ? vt2[row] : vt6[row];
+      set    = 32;
+      clr    = (kind == 2 && row == 0) ? 24 : 16;
+    endfunction
+
+    // Status bits 17:14 of a tributary under one phase: dDEG, dEXC, SD, SF
+    function bit [3:0] expected(int unsigned phase, int unsigned t);
+      lo_window w = window[key(phase, t)];
+      if (sdh) begin
+        bit deg = sec_deg.exists(t) && sec_deg[t];
+        return {deg, 1'b0, deg, w.sf_defect};
+      end
+      return {w.defect[DEG], w.defect[EXC], w.defect[DEG], w.sf_defect || w.defect[EXC]};
+    endfunction
+
+    function void note_change(int unsigned phase, int unsigned t, bit [3:0] prior);
+      lo_window w   = window[key(phase, t)];
+      bit [3:0] now = expected(phase, t);
+      w.change |= now ^ prior;
+      if (phase == PHASES / 2) begin
+        seen_set[t]   |= now & ~prior;
+        seen_clear[t] |= prior & ~now;
+      end
+    endfunction
+
+    // SF from the defects of a record (correlator specification, section 5)
+    function bit record_sf(lpm_report_t report);
+      bit sf = report.defect[fzo_pkg::DEF_LP_AIS] || report.defect[fzo_pkg::DEF_LP_LOP] ||
+               report.defect[fzo_pkg::DEF_LP_SRV] || report.defect[fzo_pkg::DEF_LP_INIT];
+      bit nim = report.prov[0];
+      if (sdh)
+        sf |= report.defect[fzo_pkg::DEF_LP_UNEQ] || report.defect[fzo_pkg::DEF_LP_TIM] ||
+              (nim ? report.defect[fzo_pkg::DEF_LP_VCAIS] : report.defect[fzo_pkg::DEF_LP_PLM]);
+      else sf |= nim ? report.defect[fzo_pkg::DEF_LP_UNEQ] : report.defect[fzo_pkg::DEF_LP_PLM];
+      return sf;
+    endfunction
+
+    function void on_record(lpm_report_t report);
+      super.on_record(report);
+      for (int unsigned c = 0; c < PHASES; c++) begin
+        lo_window w;
+        bit [3:0] prior;
+        if (!window.exists(key(c, report.chan))) break;
+        w           = window[key(c, report.chan)];
+        prior      = expected(c, report.chan);
+        w.sf_defect = record_sf(report);
+        if (report.bip_valid)
+          foreach (w.count[d]) w.count[d] = (w.count[d] + report.bip_err > 511) ? 511 : w.count[d] + report.bip_err;
+        note_change(c, report.chan, prior);
+      end
+    endfunction
+
+    // Block ends at the ticks since reset, under every phase
+    function void close_blocks(int unsigned tick);
+      for (int unsigned c = 0; c < PHASES; c++) begin
+        int n = int'(tick) + int'(c) - int'(PHASES / 2);
+        if (n <= 0) continue;
+        foreach (tribs[i]) begin
+          int unsigned t = tribs[i];
+          lo_window    w = window[key(c, t)];
+          bit    [3:0] prior = expected(c, t);
+          for (int unsigned d = 0; d < 2; d++) begin
+            int unsigned blocks, set, clr;
+            rule(w.kind, (d == EXC) ? ber_lp[3:0] : ber_lp[7:4], blocks, set, clr);
+            if (n % blocks != 0) continue;
+            w.sum[d]   = w.sum[d] - w.sum[d] / 8 + w.count[d];
+            w.count[d] = 0;
+            if (w.sum[d] >= set) w.defect[d] = 1;
+            else if (w.sum[d] < clr) w.defect[d] = 0;
+          end
+          note_change(c, t, prior);
+        end
+      end
+    endfunction
+
+    // SDH dDEG from the seconds, known once DEGM equal seconds have fixed it
+    virtual task check_second(int unsigned number);
+      super.check_second(number);
+      if (!sdh) return;
+      foreach (tribs[i]) begin
+        int unsigned t = tribs[i];
+        bit          bad = done_sec.exists(t) && done_sec[t].ne >= 1;
+        bit    [3:0] prior[PHASES];
+        for (int unsigned c = 0; c < PHASES; c++) prior[c] = expected(c, t);
+        if (run_len.exists(t) && run_bad[t] == bad) run_len[t]++;
+        else begin
+          run_len[t] = 1;
+          run_bad[t] = bad;
+        end
+        if (run_len[t] >= degm) begin
+          sec_deg[t] = bad;
+          known[t]   = 1;
+        end
+        for (int unsigned c = 0; c < PHASES; c++) note_change(c, t, prior[c]);
+      end
+    endtask
+
+    // ---- protection port ---------------------------------------------------
+
+    task automatic watch_prot();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.prot_valid === 1'b1 && env.vif.prot_layer == fzo_pkg::LAYER_LP) begin
+          int unsigned t = env.vif.prot_chan;
+          prot_sf[t] = env.vif.prot_sf;
+          prot_sd[t] = env.vif.prot_sd;
+          prot_events[t]++;
+          prot_total++;
+        end
+      end
+    endtask
+
+    // ---- checks ------------------------------------------------------------
+
+    function void miss(int unsigned phase, string msg);
+      if (first_miss[phase] == "") first_miss[phase] = msg;
+      alive[phase] = 0;
+    endfunction
+
+    // A tributary is compared when its state is exact in the model: always
+    // in SONET, after DEGM equal seconds in SDH.
+    function bit exact(int unsigned t);
+      return !sdh || (known.exists(t) && known[t]);
+    endfunction
+
+    task check_windows(int unsigned number);
+      bit [31:0] status [int unsigned];
+      bit [31:0] change [int unsigned];
+      bit [31:0] value;
+      bit        any_alive = 0;
+      bit        irq_now = env.vif.irq;
+
+      foreach (tribs[i]) begin
+        int unsigned t = tribs[i];
+        env.apb.read(U_DCPM, DCPM_TRIB_STATUS + t, value);
+        status[t] = value;
+        if (number <= mask_frame) continue;
+        env.apb.read(U_DCPM, DCPM_TRIB_CHANGE + t, value);
+        change[t] = value;
+      end
+      if (number > mask_frame) env.apb.read(U_DCPM, DCPM_TRIB_NEXT, value);
+
+      for (int unsigned c = 0; c < PHASES; c++) begin
+        int lowest = -1;
+        if (!alive[c]) continue;
+        foreach (tribs[i]) begin
+          int unsigned t = tribs[i];
+          bit    [3:0] want = expected(c, t);
+          lo_window    w = window[key(c, t)];
+          string       where = $sformatf("frame %0d, phase %0d, tributary %0d", number,
+                                         int'(c) - int'(PHASES / 2), t);
+          if (!exact(t)) continue;
+          if (status[t][17:14] != want)
+            miss(c, $sformatf("%s: TRIB_STATUS %08h, model dDEG %0d dEXC %0d SD %0d SF %0d",
+                              where, status[t], want[3], want[2], want[1], want[0]));
+          if ((prot_sf.exists(t) ? prot_sf[t] : 1'b0) != want[0] ||
+              (prot_sd.exists(t) ? prot_sd[t] : 1'b0) != want[1])
+            miss(c, $sformatf("%s: protection port last sent SF %0d SD %0d, model SF %0d SD %0d",
+                              where, prot_sf.exists(t) && prot_sf[t],
+                              prot_sd.exists(t) && prot_sd[t], want[0], want[1]));
+          if (number <= mask_frame || !trusted.exists(t)) continue;
+          if (change[t][17:14] != w.change)
+            miss(c, $sformatf("%s: TRIB_CHANGE %08h, model changes %04b in bits 17:14", where,
+                              change[t], w.change));
+          if (w.change != 0 && lowest < 0) lowest = t;
+        end
+        if (number > mask_frame) begin
+          if (irq_now != (lowest >= 0))
+            miss(c, $sformatf("frame %0d, phase %0d: irq %0d, model change on tributary %0d",
+                              number, int'(c) - int'(PHASES / 2), irq_now, lowest));
+          if (value[31] != (lowest >= 0) || (lowest >= 0 && value[12:0] != 13'(lowest)))
+            miss(c, $sformatf("frame %0d, phase %0d: TRIB_NEXT %08h, model lowest %0d", number,
+                              int'(c) - int'(PHASES / 2), value, lowest));
+        end
+        any_alive |= alive[c];
+      end
+      status_checked += tribs.size();
+
+      if (!any_alive) begin
+        string msg = first_miss[PHASES/2];
+        for (int unsigned c = 0; c < PHASES; c++) if (msg == "") msg = first_miss[c];
+        defer(msg);
+      end
+
+      // The read change bits are written back and leave every model
+      if (number > mask_frame) begin
+        foreach (change[t]) begin
+          if (change[t][17:0] == 0) continue;
+          env.apb.write(U_DCPM, DCPM_TRIB_CHANGE + t, change[t]);
+          for (int unsigned c = 0; c < PHASES; c++) window[key(c, t)].change &= ~change[t][17:14];
+          if (change[t][17:14] != 0) irq_walks++;
+        end
+        change_checked += change.size();
+      end
+    endtask
+
+    task per_frame(int unsigned number);
+      super.per_frame(number);
+      while (ticks_done < env.ticks) begin
+        ticks_done++;
+        close_blocks(ticks_done);
+      end
+
+      // In SONET the steady errors stop once the open block will take the
+      // sum of the nominal phase past SET, so that the VT6 can clear within
+      // the run
+      if (!sdh)
+        foreach (error_last[t]) begin
+          lo_window    w = window[key(PHASES / 2, t)];
+          int unsigned d = (ber_lp[3:0] == 3) ? EXC : DEG;
+          if (t != 0 && t != 4 && t != 8) continue;
+          if (w.defect[d] || w.sum[d] - w.sum[d] / 8 + w.count[d] > 32) enough[t] = 1;
+        end
+
+      // Changes of acquisition are cleared prior the change bits are compared
+      if (number == mask_frame) begin
+        env.apb.write(U_DCPM, DCPM_IRQ_MASK_LP, WATCH_MASK);
+        env.apb.write(U_GLOB, G_IRQ_MASK, 32'(1) << U_DCPM);
+        foreach (tribs[i]) begin
+          int unsigned t = tribs[i];
+          env.apb.write(U_DCPM, DCPM_TRIB_CHANGE + t, 32'h3FFFF);
+          if (exact(t)) trusted[t] = 1;
+          for (int unsigned c = 0; c < PHASES; c++) window[key(c, tribs[i])].change = 0;
+        end
+      end
+      if (number >= first_check && deferred == "") check_windows(number);
+    endtask
+
+    task run();
+      int unsigned phases_left = 0;
+      alive = '{default: 1};
+      start(0, 0);
+      env.src.protect_ptr     = 1;
+      env.src.protect_payload = 1;
+      fork
+        watch_prot();
+      join_none
+      poll_frames(0, frames);
+      for (int unsigned c = 0; c < PHASES; c++) begin
+        if (alive[c]) $display("FIGURE top_%s_block_phase %0d", name, int'(c) - int'(PHASES / 2));
+        phases_left += alive[c];
+      end
+      $display("FIGURE top_%s_phases_left %0d", name, phases_left);
+      $display("FIGURE top_%s_status_words_compared %0d", name, status_checked);
+      $display("FIGURE top_%s_change_words_compared %0d", name, change_checked);
+      $display("FIGURE top_%s_change_write_backs %0d", name, irq_walks);
+      $display("FIGURE top_%s_prot_events %0d", name, prot_total);
+      foreach (watch[i])
+      $display("FIGURE top_%s_trib_%0d_set_clear %04b %04b prot_events %0d", name, watch[i],
+               seen_set[watch[i]], seen_clear[watch[i]],
+               prot_events.exists(watch[i]) ? prot_events[watch[i]] : 0);
+      plan_reached();
+      end_deferred();
+    endtask
+
+    // Every size declares under each exponent of 3, and the VT6 also clears
+    function void plan_reached();
+      bit [3:0] need = 0;
+      if (sdh) need = 4'b1010;
+      else begin
+        if (ber_lp[3:0] == 3) need |= 4'b0101;
+        if (ber_lp[7:4] == 3) need |= 4'b1010;
+      end
+      foreach (watch[i])
+      if (watch[i] != 20 && (seen_set[watch[i]] & need) != need)
+        defer($sformatf("tributary %0d never set %04b in the model", watch[i], need));
+      if ((seen_clear[8] & need) != need) defer($sformatf("tributary 8 never cleared %04b in the model", need));
+      if (sdh && ((seen_clear[0] & need) != need))
+        defer($sformatf("tributary 0 never cleared %04b in the model", need));
+    endfunction
+  endclass
+
+  // J2 trace X, then Y, then X again on a VT1.5, a VT2 and a VT6 with TIM
+  // enabled and on a VT1.5 without it. Each trace is sent for three whole
+  // messages from the first message start after frame 24, when every
+  // pointer has been acquired. The monitor status (j2_ok and TIM) is
+  // compared with the monitor model in every frame from frame 40, and the
+  // accepted trace words of every traced tributary in every frame from 28.
+  class test_lo_tim extends test_lo_defects;
+    localparam int unsigned LPM_EXP_J2 = 'h10000;
+    localparam int unsigned LPM_ACC_J2 = 'h18000;
+    localparam int unsigned MESSAGES = 3;
+
+    int unsigned start_frame;
+    int unsigned traced [$];
+    byte_t       trace_x [$];
+    byte_t       trace_y [$];
+    int unsigned step [int unsigned];
+    int unsigned sent [int unsigned];
+    int unsigned last_index [int unsigned];
+    bit          tim_seen [int unsigned];
+    bit          tim_cleared [int unsigned];
+    bit          y_accepted [int unsigned];
+    bit          x_again [int unsigned];
+    int unsigned trace_words;
+
+    function new(fzo_tb_env env);
+      byte_t t16[16];
+      super.new(env);
+      name        = "lo_tim";
+      first_check = 40;
+      start_frame = 24;
+      make_trace16("VT TRACE X", t16);
+      foreach (t16[i]) trace_x.push_back(t16[i]);
+      make_trace16("VT TRACE Y", t16);
+      foreach (t16[i]) trace_y.push_back(t16[i]);
+    endfunction
+
+    function void provision();
+      int unsigned types[VT_GROUPS] = '{0, 1, 2, 0, 1, 2, 0};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 0);
+      p.set_vt(types, 0);
+      for (int unsigned s = 1; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      lpi.add(p);
+      p.lo_log_all = 1;
+      foreach (p.trib[k]) begin
+        fzo_tb_trib t = p.trib[k];
+        t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+        t.ptr_old = t.ptr;
+        t.label   = 3'b010;
+        lpm.cfg_of(t.index).exp_label = 3'b010;
+      end
+      traced = '{0, 4, 8, 12};
+      foreach (traced[i]) begin
+        lpm_cfg c = lpm.cfg_of(traced[i]);
+        c.tim_en = (traced[i] != 12);
+        foreach (c.exp_trace[b]) c.exp_trace[b] = trace_x[b];
+        step[traced[i]] = 0;
+        sent[traced[i]] = 0;
+        last_index[traced[i]] = 0;
+      end
+      watch = traced;
+    endfunction
+
+    task config_paths();
+      super.config_paths();
+      foreach (traced[i]) begin
+        int unsigned t = traced[i];
+        for (int unsigned w = 0; w < 4; w++)
+        env.apb.write(U_LPM, LPM_EXP_J2 + 4 * t + w, {trace_x[4*w], trace_x[4*w+1],
+                                                       trace_x[4*w+2], trace_x[4*w+3]});
+      end
+    endtask
+
+    // A new trace starts with the next message once MESSAGES whole ones of
+    // the current trace have been sent
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      foreach (traced[i]) begin
+        int unsigned t = traced[i];
+        fzo_tb_trib  tr = trib(t);
+        if (step[t] > 0 && last_index[t] == 15 && tr.j2_index == 0) sent[t]++;
+        last_index[t] = tr.j2_index;
+        if (number < start_frame || tr.j2_index != 0 || step[t] == 3) continue;
+        if (step[t] == 0 || sent[t] == MESSAGES) begin
+          tr.j2_trace = (step[t] == 1) ? trace_y : trace_x;
+          step[t]++;
+          sent[t] = 0;
+        end
+      end
+    endfunction
+
+    task check_traces(int unsigned number);
+      foreach (traced[i]) begin
+        int unsigned t = traced[i];
+        lpm_rec      r = lpm.rec_of(t);
+        for (int unsigned w = 0; w < 4; w++) begin
+          bit [31:0] value;
+          bit [31:0] model_value = r.j2_ok ? {r.j2_acc[4*w], r.j2_acc[4*w+1], r.j2_acc[4*w+2],
+                                              r.j2_acc[4*w+3]} : 32'h0;
+          env.apb.read(U_LPM, LPM_ACC_J2 + 4 * t + w, value);
+          trace_words++;
+          if (value != model_value)
+            defer($sformatf("frame %0d: tributary %0d accepted J2 word %0d reads %08h, model %08h",
+                            number, t, w, value, model_value));
+        end
+        if (r.tim) tim_seen[t] = 1;
+        if (tim_seen.exists(t) && !r.tim && r.j2_ok && r.j2_acc[1] == trace_x[1]) tim_cleared[t] = 1;
+        if (r.j2_ok && r.j2_acc[1] == trace_y[1]) y_accepted[t] = 1;
+        if (y_accepted.exists(t) && r.j2_acc[1] == trace_x[1]) x_again[t] = 1;
+      end
+    endtask
+
+    task per_frame(int unsigned number);
+      super.per_frame(number);
+      if (number >= start_frame + 4) check_traces(number);
+    endtask
+
+    task run();
+      start(0, 0);
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_status_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_trace_words_compared %0d", name, trace_words);
+      foreach (traced[i]) begin
+        int unsigned t = traced[i];
+        $display("FIGURE top_%s_trib_%0d_y_accepted %0d tim %0d x_again %0d tim_cleared %0d",
+                 name, t, y_accepted.exists(t), tim_seen.exists(t), x_again.exists(t),
+                 tim_cleared.exists(t));
+        if (!y_accepted.exists(t) || !x_again.exists(t))
+          defer($sformatf("tributary %0d did not go through X, Y and X in the model", t));
+        if (t != 12 && (!tim_seen.exists(t) || !tim_cleared.exists(t)))
+          defer($sformatf("tributary %0d did not raise and clear TIM in the model", t));
+        if (t == 12 && tim_seen.exists(t)) defer("tributary 12 raised TIM with TIM disabled");
+      end
       end_deferred();
     endtask
   endclass
@@ -4004,8 +4852,20 @@ package fzo_tb_test_pkg;
         test_lo_tu3_reprov t = new(env);
         return t;
       end
+      "lo_tu3_vc3": begin
+        test_lo_tu3_vc3 t = new(env);
+        return t;
+      end
       "lo_deg": begin
         test_lo_deg t = new(env);
+        return t;
+      end
+      "lo_exc": begin
+        test_lo_exc t = new(env);
+        return t;
+      end
+      "lo_tim": begin
+        test_lo_tim t = new(env);
         return t;
       end
       "lo_sink_selfcheck": begin
