@@ -321,9 +321,10 @@ requirements in the same way. The findings are given in the following table.
      - ``top_hpm_trace_xyx_sdh`` (16-byte J1 and J0) and
        ``top_hpm_trace_xyx_sonet`` (64-byte J1), acceptance and TIM in the
        model's frame. The bench of the low-order path monitor tests J2
-       acceptance and TIM (``lpm_j2_*``), but no test returns J2 to an
-       earlier trace. At the top level three 16-byte J2 messages take 192
-       frames, beyond the run time allowed for one test.
+       acceptance and TIM (``lpm_j2_*``). ``top_lo_tim_sdh`` and
+       ``top_lo_tim_sonet`` return J2 from Y to X on a VT1.5, a VT2 and a
+       VT6 (612 frames): TIM-V set on Y, cleared on X, and the accepted J2
+       words in the model's frame.
    * - T5
      - Transmit NDF on recovery needs V1 before V2 is known. A forced
        unequipped tributary released while the source increments in the same

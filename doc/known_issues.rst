@@ -132,9 +132,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        scrub.
    * - HO path
      - The VC-3 of a TU-3 is monitored in the unit bench (``hpm_tu3_*``)
-       with a fixed TU-3 offset. The top-level tests ``top_lo_tu3_*`` move
-       TU-3 pointers, but the top-level model does not monitor the VC-3 of a
-       TU-3 (B3, C2, J1, G1), so its path monitoring is not compared there.
+       with a fixed TU-3 offset. At the top level only ``top_lo_tu3_vc3_*``
+       compare its path monitoring, while its TU-3 pointer justifies.
    * - Correlator
      - In SDH mode an errored block is a record with a non-zero BIP count.
    * - Correlator
@@ -250,9 +249,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        VT tributaries through the whole transmit chain and interpret them at
        the far end.
    * - Top level
-     - The VC-3 of a TU-3 is built with its path overhead, but the top-level
-       model does not monitor it, so its B3, C2, J1 and G1 in the path
-       monitor's record of the member slot are not compared at the top level.
+     - The model monitors the VC-3 of a TU-3 only in ``top_lo_tu3_vc3_*``,
+       with TU-3 justifications but no TU-3 AIS or LOP, no J1 TIM and no
+       ERDI, so the VC-3 path monitoring is not compared through the TU-3
+       defects of ``top_lo_tu3_defects_*``.
        In an AU-4 the drop-bus sink checks V1 marks only for their position
        on a TUG-2 V byte in row 0, not for the multiframe phase, and it
        follows no TUG-2 tributary by its own pointer. Their bytes are checked
@@ -269,14 +269,17 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the first multiframes of AIS-V at the source, and the count and status
        tests use LOP-V from invalid pointers instead.
    * - Top level
-     - J2 is not returned to an earlier trace. Tributary SF, and the SONET
-       dEXC and dDEG of a tributary, are not tested at the top level. SDH
-       dDEG and SD are (``top_lo_deg_sdh``), with DEGTHR 1 and DEGM 2 only. The tributary interrupt
-       walk is (``top_lo_irq_sdh``). A near-end defect second is compared only
-       in seconds in which every record agreed, and a far-end defect second
-       only where the records and the stored state agree (verification plan,
-       section 1.7), because scrub records carry the state at times the model
-       does not know.
+     - Tributary SD from the SDH seconds is tested with DEGTHR 1 only
+       (``top_lo_deg_sdh``, ``top_lo_exc_sdh``), because a second of four
+       frames holds one VC of each tributary. The SONET dEXC and dDEG of a
+       tributary are tested with x = 3 only, and the block phase of the
+       design's timers is not known to the model, which keeps every phase
+       within two ticks of its own count that agrees with the design
+       (verification plan, section 1.7). A near-end defect second is
+       compared only in seconds in which every record agreed, and a far-end
+       defect second only where the records and the stored state agree
+       (verification plan, section 1.7), because scrub records carry the
+       state at times the model does not know.
    * - Top level
      - In SDH, a NIM tributary of an STS-1 that goes to AIS-P counted one
        near-end and one far-end error in a second that starts five frames

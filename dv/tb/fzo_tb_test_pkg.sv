@@ -1881,18 +1881,18 @@ package fzo_tb_test_pkg;
   // fed with the VC-3 bytes as sent, up to row 7 of the polled frame, and
   // compared with the path status in every frame from frame 28, the
   // accepted J1 once it is accepted, and the near-end and far-end counts of
-  // PATH_PM0 in every second of 4 frames. Both AU-4 pointers are 435, so
-  // every TU-3 H3, where the records leave, lies in row 1, well before the
-  // mid-frame tick, and every VC-3 path overhead column lies past column 17.
+  // PATH_PM0 in every second of 4 frames. Both AU-4 pointers are 435 and the
+  // TU-3 offsets put every VC-3 G1, whose record carries the B3 and REI
+  // counts, in row 5 or 6 after the mid-frame tick, and every VC-3 path
+  // overhead column past column 17.
   class test_lo_tu3_vc3 extends test_lo_tu3;
     localparam int unsigned CUT_ROW = 7;
     fzo_tb_hpm_model   poh_model;
     fzo_tb_path_model  vc3 [int unsigned];
     int unsigned       record_of [int unsigned];
-    fzo_tb_lo_event    vc3_q [$];
+    fzo_tb_lo_event    vc3_q [int unsigned][$];
     int unsigned       vc3_pos [int unsigned];
     bit                vc3_run [int unsigned];
-    bit                after_h2 [int unsigned];
     int unsigned       b3_seen [int unsigned];
     int unsigned       rei_seen [int unsigned];
     int unsigned       ne_of [int unsigned][int unsigned];
@@ -1910,6 +1910,11 @@ package fzo_tb_test_pkg;
     int unsigned       seen_plm;
     int unsigned       seen_rdi;
     bit                acc_known [int unsigned];
+    int unsigned       model_j1_at [int unsigned];
+    int unsigned       norm_since [int unsigned];
+    int unsigned       design_j1_at [int unsigned];
+    int unsigned       status_mismatches;
+    int unsigned       trace_mismatches;
     int unsigned       trace_compared;
 
     function new(fzo_tb_env env);
@@ -1928,7 +1933,7 @@ package fzo_tb_test_pkg;
       int unsigned types_b[3][VT_GROUPS] = '{'{default: 1}, '{default: 3}, '{default: 0}};
       fzo_tb_path  p;
       p = env.src.add_path(0, 3, 435);
-      p.set_au4(modes_a, types_a, 40);
+      p.set_au4(modes_a, types_a, 110);
       p = env.src.add_path(1, 3, 435);
       p.set_au4(modes_b, types_b, 200);
       for (int unsigned s = 0; s < env.sts_num; s++)
@@ -1953,7 +1958,6 @@ package fzo_tb_test_pkg;
           end
           t.j2_trace = trace;
           vc3_run[t.index] = 0;
-          after_h2[t.index] = 0;
         end
       end
       watch = tu3s;
@@ -2008,29 +2012,24 @@ package fzo_tb_test_pkg;
       return e.pos / (COLS * env.sts_num);
     endfunction
 
-    // One TU-3 byte in stream order. The record of a frame leaves at its TU-3
-    // H3, the first byte of pointer frame row 2 after the H2.
+    // One TU-3 byte in stream order. The counts leave in the record of the
+    // G1 byte.
     function void vc3_byte(fzo_tb_lo_event e);
       int unsigned      t = e.index;
       fzo_tb_path_model m = vc3[t];
-      if (e.vbyte && e.phase == 1) after_h2[t] = 1;
-      else if (after_h2[t] && e.phase == 2) begin
-        after_h2[t] = 0;
-        if (!ne_of.exists(t) || !ne_of[t].exists(e.frame)) begin
-          ne_of[t][e.frame] = 0;
-          fe_of[t][e.frame] = 0;
-        end
-        ne_of[t][e.frame] += (sdh ? m.b3_blocks : m.b3_viol) - b3_seen[t];
-        fe_of[t][e.frame] += m.rei_sum - rei_seen[t];
-        b3_seen[t]  = sdh ? m.b3_blocks : m.b3_viol;
-        rei_seen[t] = m.rei_sum;
-      end
       if (!e.spe) return;
+
+      // The monitor sees the VC-3 only once the TU-3 pointer is accepted,
+      // at an H2 in row 0, ahead of every J1 of the test
+      if (e.start && (!norm_since.exists(t) || e.frame < int'(norm_since[t]))) begin
+        vc3_run[t] = 0;
+        return;
+      end
       if (e.start) begin
         m.saved       = m.sum;
         m.saved_valid = m.sum_valid;
         m.sum         = '0;
-        m.sum_valid   = lpi.trib[t].state == P_NORM;
+        m.sum_valid   = 1;
         vc3_run[t]    = 1;
         vc3_pos[t]    = 0;
         poh_model.j1_byte(m, e.value);
@@ -2038,6 +2037,16 @@ package fzo_tb_test_pkg;
         vc3_pos[t]++;
         if (vc3_pos[t] % TU3_COLS == 0 && vc3_pos[t] < TU3_POS)
           poh_model.poh(m, vc3_pos[t] / TU3_COLS, e.value);
+        if (vc3_pos[t] == 3 * TU3_COLS) begin
+          if (!ne_of.exists(t) || !ne_of[t].exists(e.frame)) begin
+            ne_of[t][e.frame] = 0;
+            fe_of[t][e.frame] = 0;
+          end
+          ne_of[t][e.frame] += (sdh ? m.b3_blocks : m.b3_viol) - b3_seen[t];
+          fe_of[t][e.frame] += m.rei_sum - rei_seen[t];
+          b3_seen[t]  = sdh ? m.b3_blocks : m.b3_viol;
+          rei_seen[t] = m.rei_sum;
+        end
       end
       m.sum ^= e.value;
     endfunction
@@ -2051,13 +2060,16 @@ package fzo_tb_test_pkg;
         foreach (p.lo_log[i]) begin
           fzo_tb_lo_event e = p.lo_log[i];
           if (e.frame > int'(number)) break;
-          if (e.key >= 0 && vc3.exists(e.index)) vc3_q.push_back(e);
+          if (e.key >= 0 && vc3.exists(e.index)) vc3_q[e.index].push_back(e);
         end
       end
       super.per_frame(number);
-      while (vc3_q.size() > 0 &&
-             (vc3_q[0].frame < int'(number) || row_of(vc3_q[0]) <= CUT_ROW))
-        vc3_byte(vc3_q.pop_front());
+      foreach (vc3[t])
+      if (lpi.trib[t].state == P_NORM && !norm_since.exists(t)) norm_since[t] = number;
+      foreach (vc3_q[t])
+      while (vc3_q[t].size() > 0 &&
+             (vc3_q[t][0].frame < int'(number) || row_of(vc3_q[t][0]) <= CUT_ROW))
+        vc3_byte(vc3_q[t].pop_front());
 
       if (number >= first_check) begin
         foreach (vc3[t]) check_vc3(vc3[t], number);
@@ -2085,11 +2097,17 @@ package fzo_tb_test_pkg;
       bit [31:0] st;
       env.apb.read(U_HPM, HPM_STATUS + m.record, st);
       status_compared++;
+      if (m.j1_valid && !model_j1_at.exists(m.record)) model_j1_at[m.record] = number;
+      if (st[9] && !design_j1_at.exists(m.record)) design_j1_at[m.record] = number;
       if (st[31:16] != {7'b0, m.defects()} || st[8] != m.c2_valid ||
-          (m.c2_valid && st[7:0] != m.c2_acc) || st[9] != m.j1_valid || st[12:10] != m.g1_acc)
-        defer($sformatf(
-              "frame %0d: VC-3 record %0d status %08h, model defects %03h C2 %0d/%02h J1 %0d G1 %03b",
-              number, m.record, st, m.defects(), m.c2_valid, m.c2_acc, m.j1_valid, m.g1_acc));
+          (m.c2_valid && st[7:0] != m.c2_acc) || st[9] != m.j1_valid || st[12:10] != m.g1_acc) begin
+        string msg = $sformatf(
+            "frame %0d: VC-3 record %0d status %08h, model defects %03h C2 %0d/%02h J1 %0d G1 %03b",
+            number, m.record, st, m.defects(), m.c2_valid, m.c2_acc, m.j1_valid, m.g1_acc);
+        status_mismatches++;
+        if (status_mismatches <= 40) $display("MISMATCH %s", msg);
+        defer(msg);
+      end
       if (m.j1_valid && acc_known.exists(m.record)) check_vc3_trace(m, number);
       if (m.j1_valid) acc_known[m.record] = 1;
     endtask
@@ -2101,21 +2119,25 @@ package fzo_tb_test_pkg;
         bit [31:0] model_value = {m.j1_acc[4*w], m.j1_acc[4*w+1], m.j1_acc[4*w+2], m.j1_acc[4*w+3]};
         env.apb.read(U_HPM, HPM_ACC + 16 * m.record + w, value);
         trace_compared++;
-        if (value != model_value)
-          defer($sformatf("frame %0d: VC-3 record %0d accepted J1 word %0d reads %08h, model %08h",
-                          number, m.record, w, value, model_value));
+        if (value != model_value) begin
+          string msg = $sformatf("frame %0d: VC-3 record %0d accepted J1 word %0d reads %08h, model %08h",
+                                 number, m.record, w, value, model_value);
+          trace_mismatches++;
+          if (trace_mismatches <= 20) $display("MISMATCH %s", msg);
+          defer(msg);
+        end
       end
     endtask
 
-    // A record at the H3 of frame g leaves before the tick of g, so the
-    // second that this frame's tick ends holds the frames after the last
-    // close up to this one.
+    // A G1 record of frame g leaves after the tick of g, so the second that
+    // this frame's tick ends holds the frames from the last close to the one
+    // before this.
     task check_second(int unsigned number);
       foreach (vc3[t]) begin
         int unsigned ne = 0;
         int unsigned fe = 0;
         bit   [31:0] value;
-        for (int unsigned g = last_taken + 1; g <= number; g++) begin
+        for (int unsigned g = last_taken; g < number; g++) begin
           if (ne_of.exists(t) && ne_of[t].exists(g)) ne += ne_of[t][g];
           if (fe_of.exists(t) && fe_of[t].exists(g)) fe += fe_of[t][g];
         end
@@ -2137,6 +2159,12 @@ package fzo_tb_test_pkg;
       $display("FIGURE top_%s_vc3_status_compared %0d", name, status_compared);
       $display("FIGURE top_%s_vc3_pm_compared %0d", name, pm_compared);
       $display("FIGURE top_%s_vc3_trace_words_compared %0d", name, trace_compared);
+      $display("FIGURE top_%s_vc3_mismatches_status_trace %0d %0d", name, status_mismatches,
+               trace_mismatches);
+      foreach (vc3[t])
+      $display("FIGURE top_%s_vc3_record_%0d_j1_accepted_model_design %0d %0d", name,
+               vc3[t].record, model_j1_at.exists(vc3[t].record) ? model_j1_at[vc3[t].record] : 0,
+               design_j1_at.exists(vc3[t].record) ? design_j1_at[vc3[t].record] : 0);
       $display("FIGURE top_%s_vc3_ne_fe %0d %0d", name, total_ne, total_fe);
       $display("FIGURE top_%s_vc3_frames_uneq_plm_rdi %0d %0d %0d", name, seen_uneq, seen_plm,
                seen_rdi);
