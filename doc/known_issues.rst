@@ -272,7 +272,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - Tributary SD from the SDH seconds is tested with DEGTHR 1 only
        (``top_lo_deg_sdh``, ``top_lo_exc_sdh``), because a second of four
        frames holds one VC of each tributary. The SONET dEXC and dDEG of a
-       tributary are tested with x = 3 only, and the block phase of the
+       tributary are tested with x = 3 only, only the VT6 is brought back
+       below CLR within a run (a VT1.5 or VT2 needs about seven blocks of
+       50 frames), and the block phase of the
        design's timers is not known to the model, which keeps every phase
        within two ticks of its own count that agrees with the design
        (verification plan, section 1.7). A near-end defect second is

@@ -214,7 +214,9 @@ with the model.
 The VC-3 of a TU-3 is compared through the path record of its member slot
 (``top_lo_tu3_vc3_*``). A path model of section 2 per TU-3 takes the logged
 VC-3 bytes from each J1 mark, sums B3 over them and applies J1, B3, C2 and G1
-by their place in the VC-3. It takes the bytes up to row 7 of the polled
+by their place in the VC-3. It starts at the first J1 after the pointer
+model has accepted the TU-3 pointer, because the monitor is given no VC-3
+byte before that. It takes the bytes up to row 7 of the polled
 frame and the rest at the next poll, so that a path overhead byte sent after
 the poll is not applied early. The B3 and REI counts leave in the record of
 the VC-3's G1 (high-order path monitor specification, section 9.1), which
@@ -982,18 +984,56 @@ top_lo_fullline_48          pass    397 s   1,344 tributaries, 703,316 tributary
 -----------------------------------------------------------
 
 The tests of the tributary window detectors, of the J2 return and of the
-VC-3 of a TU-3 were run one at a time against the committed design from a
-build with the options and plusargs of ``scripts/run_tests.py`` (seed 1,
-random initial state, assertions on), two at a time on a shared machine.
-Before these runs the monitor model of section 1.7 was corrected: the marks
-that it builds for the monitor model gave every tributary the type of a
-VT1.5, so a VT2 or VT6 had no whole VC and no BIP-2 count in the model and
-its J2 and K4 were taken from the wrong bytes. The results are summarized
-in the following table.
+VC-3 of a TU-3 were run against the committed design, each from a build with
+the options and plusargs of ``scripts/run_tests.py`` (seed 1, random initial
+state, assertions on), at most two together on a shared machine. Before
+these runs the marks that the testbench builds for the monitor model of
+section 1.7 were corrected. They gave every tributary the type of a VT1.5,
+so a VT2 or VT6 had no whole VC and no BIP-2 count in the model, and its J2
+and K4 were taken from the wrong bytes. The first run of
+``top_lo_exc_sdh`` failed on this, with a near-end count of 1 in the
+design and 0 in the model for the VT2. The results after the correction
+are summarized in the following table.
 
-RESULTS_TABLE
+==========================  ======  ======  ====================================================
+Test                        Result  Wall    Note
+==========================  ======  ======  ====================================================
+top_lo_exc_sonet            pass    1023 s  Only the model's own block phase agreed in every
+                                            frame. 4,180 status and 4,180 change words and 46
+                                            protection events compared. dEXC and SF set on the
+                                            VT1.5, the VT2 and the VT6 and cleared on the VT6
+top_lo_exc_sonet_2          pass    655 s   The same phase and counts, dDEG and SD instead
+top_lo_exc_sonet_3          pass    736 s   The same, dEXC, dDEG, SF and SD together
+top_lo_exc_sdh              pass    324 s   1,780 status words and 50 protection events, SD and
+                                            dDEG set and cleared on the VT1.5, the VT2 and the
+                                            VT6, SF and dEXC clear throughout
+top_lo_tim_sdh              pass    2595 s  2,292 status and 9,360 accepted-trace words, TIM-V
+                                            set on Y and cleared on X on the three tributaries
+                                            with TIM enabled, never on the fourth
+top_lo_tu3_vc3_sdh          pass    169 s   147 status words, 144 accepted-trace words and 33
+                                            PATH_PM0 words of the three VC-3 records, no
+                                            mismatch. J1 accepted at frame 64 in the design and
+                                            the model, 39 near-end and 39 far-end counts
+top_lo_tu3_vc3_sonet        pass    178 s   The same words, no mismatch, 34 near-end and 76
+                                            far-end counts
+top_lo_pm_sdh               pass    353 s   Unchanged figures (57 near-end, 28 far-end, 6
+                                            justification counts)
+top_lo_pm_sonet             pass    117 s   63 near-end counts, as before
+top_lo_pm_sonet_2           pass    122 s   70 near-end counts, as before
+top_lo_defects_sdh          pass    606 s   1,111 status words, no mismatch
+top_lo_defects_sonet        pass    312 s   1,111 status words, no mismatch
+top_lo_ais_sdh              pass    272 s   585 VT pointer words, 53 of them AIS-V, as before
+top_lo_ais_sonet            pass    147 s   The same figures
+top_lo_deg_sdh              pass    285 s   122 dDEG and SD words, 10 with dDEG set, as before
+==========================  ======  ======  ====================================================
 
-NOT_RUN
+``top_lo_tim_sonet`` (612 frames) was started last and had not finished
+when this was written. ``top_lo_ber_*`` were not rerun, because their tributaries are
+all VT1.5, for which the marks were already right, and the other low-order
+tests do not use the monitor model. The other changes to shared testbench
+files (a second BIP-2 error bit in the line source and a tick count in the
+environment) change no stimulus or check of an existing test. No unit bench
+was run, because no unit and no bench changed.
 
 8 Unit benches, proofs and mutants
 ==================================

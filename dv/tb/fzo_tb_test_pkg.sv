@@ -2155,7 +2155,16 @@ package fzo_tb_test_pkg;
       start(1, 0);
       hpi_slots = '{0, 1};
       poll_frames(0, frames);
-      report_tu3();
+      foreach (tu3s[i]) seen_moves += lpi.trib[tu3s[i]].inc_count + lpi.trib[tu3s[i]].dec_count;
+      $display("FIGURE top_%s_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_model_tu3_moves %0d", name, seen_moves);
+      $display("FIGURE top_%s_au4_bytes_checked %0d %0d", name, env.sink.head[0].bytes_checked,
+               env.sink.head[1].bytes_checked);
+      if (seen_moves < 4) defer("the plan did not bring the model through TU-3 justifications");
+      if (env.sink.head[0].bytes_checked == 0 || env.sink.head[1].bytes_checked == 0)
+        defer("no AU-4 byte checked on the drop bus");
+      if (env.sink.head[0].late_ndf + env.sink.head[1].late_ndf != 0)
+        defer("an AU-4 sent NDF on the drop bus with no new pointer upstream");
       $display("FIGURE top_%s_vc3_status_compared %0d", name, status_compared);
       $display("FIGURE top_%s_vc3_pm_compared %0d", name, pm_compared);
       $display("FIGURE top_%s_vc3_trace_words_compared %0d", name, trace_compared);
