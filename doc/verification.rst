@@ -1010,6 +1010,7 @@ top_lo_exc_sdh              pass    324 s   1,780 status words and 50 protection
 top_lo_tim_sdh              pass    2595 s  2,292 status and 9,360 accepted-trace words, TIM-V
                                             set on Y and cleared on X on the three tributaries
                                             with TIM enabled, never on the fourth
+top_lo_tim_sonet            pass    1379 s  The same figures in SONET mode
 top_lo_tu3_vc3_sdh          pass    169 s   147 status words, 144 accepted-trace words and 33
                                             PATH_PM0 words of the three VC-3 records, no
                                             mismatch. J1 accepted at frame 64 in the design and
@@ -1027,8 +1028,7 @@ top_lo_ais_sonet            pass    147 s   The same figures
 top_lo_deg_sdh              pass    285 s   122 dDEG and SD words, 10 with dDEG set, as before
 ==========================  ======  ======  ====================================================
 
-``top_lo_tim_sonet`` (612 frames) was started last and had not finished
-when this was written. ``top_lo_ber_*`` were not rerun, because their tributaries are
+``top_lo_ber_*`` were not rerun, because their tributaries are
 all VT1.5, for which the marks were already right, and the other low-order
 tests do not use the monitor model. The other changes to shared testbench
 files (a second BIP-2 error bit in the line source and a tick count in the
