@@ -211,6 +211,18 @@ ones in place of any tributary byte. On request it records the TU-3 pointer
 words of the drop bus with their cycle, for the tests that compare TU-3 AIS
 with the model.
 
+The VC-3 of a TU-3 is compared through the path record of its member slot
+(``top_lo_tu3_vc3_*``). A path model of section 2 per TU-3 takes the logged
+VC-3 bytes from each J1 mark, sums B3 over them and applies J1, B3, C2 and G1
+by their place in the VC-3. It starts at the first J1 after the pointer
+model has accepted the TU-3 pointer, because the monitor is given no VC-3
+byte before that. It takes the bytes up to row 7 of the polled
+frame and the rest at the next poll, so that a path overhead byte sent after
+the poll is not applied early. The B3 and REI counts leave in the record of
+the VC-3's G1 (high-order path monitor specification, section 9.1), which
+the test places in row 5 or 6, after the mid-frame tick, so they count in
+the second that the next tick ends.
+
 A test can change the type of one VT group in service at an SPE of phase 0.
 The source then builds the new tributaries with new pointers, and the
 low-order pointer model starts them with a pending clear and drops the
@@ -248,6 +260,20 @@ met the condition, at the start of the second or after any byte of it. A
 second between the two is not compared. NDS is compared only when its
 condition held, or was absent, in every record of the second and of the one
 before.
+
+For the SONET dEXC and dDEG of a tributary the model keeps the block count
+and window sum of both detectors with the rules of the tributary's size
+(correlator specification, section 6.1), adds the BIP-2 violations of every
+record to the block that is open when the record leaves, and closes a block
+at every system tick whose number since the core reset is a multiple of the
+block length. The design's timers start at reset, and the tick that the
+testbench counts first is not necessarily the design's first. The model
+therefore runs five block phases, from two ticks early to two ticks late,
+and keeps the phases that have agreed with the design in every compared
+frame. A test fails when no phase is left. SF is dEXC ORed with the SF
+defects of the last record (correlator specification, section 5) and SD is
+dDEG. In SDH mode SD and dDEG follow the seconds, with DEGTHR and DEGM, and
+dEXC stays clear.
 
 2 Reference model
 =================
@@ -498,6 +524,20 @@ top_lo_deg_sdh               48     56      The plan of top_lo_pm_sdh with DEG_L
                                             dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
                                             every second, against the model's bad seconds, once two equal
                                             seconds have fixed the model's state
+top_lo_exc_sonet             48     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+                                            both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
+                                            until the open block takes the model's window sum past SET, one
+                                            or two bits in 60% of the VCs of three more up to frame 112, the
+                                            rest clean, so that the VT6 clears within the run. dDEG, dEXC,
+                                            SD and SF of every tributary in TRIB_STATUS, the change bits
+                                            under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
+                                            on the protection port, in every frame from frame 40 against
+                                            the window model (seed 31)
+top_lo_exc_sonet_2           48     248     The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           48     248     The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sdh               48     128     The same tributaries in error from frame 48 to 96 in SDH mode with
+                                            DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
+                                            clear (seed 34)
 top_lo_reprov_sonet          48     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
@@ -537,6 +577,19 @@ top_lo_tu3_reprov_sonet      48     56      TUG-3 1 of an STS-3c changed from TU
                                             removed ones read as cleared, other tributaries undisturbed and
                                             every VC-4 byte on the drop bus as sent
 top_lo_tu3_reprov_sdh        48     56      The same in SDH mode
+top_lo_tu3_vc3_sonet         48     76      The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
+                                            pointers justifying, B3 corrupted and REI sent in 30% of the VC-3s,
+                                            RDI for 20 frames on one VC-3 and C2 unequipped then 13h and back
+                                            on another: the path status of the member slot's record in every
+                                            frame from frame 28, its accepted J1 from the frame after its
+                                            acceptance, and its PATH_PM0 in every second of 4 frames against
+                                            a path model fed with the VC-3 bytes as sent (seed 41)
+top_lo_tu3_vc3_sdh           48     76      The same in SDH mode (seed 42)
+top_lo_tim_sonet             48     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
+                                            VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
+                                            status from frame 40 and accepted J2 words from frame 28 against
+                                            the monitor model in every frame, TIM set on Y and cleared on X
+top_lo_tim_sdh               48     612     The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -605,6 +658,11 @@ C53   TU-3 increment, decrement, NDF and new pointer               top_lo_tu3_*
 C54   TU-3 AIS left by NDF, TU-3 LOP left by three new pointers    top_lo_tu3_*
 C55   TU-3 and TUG-2s in one AU-4, and a TUG-3 changed in service  top_lo_tu3_*, top_lo_tu3_reprov_*
 C56   TU-3 AIS and LOP as tributary defects, TU-3 AIS on drop      top_lo_tu3_defects_*
+C57   SONET dEXC and dDEG of a VT1.5, a VT2 and a VT6 window       top_lo_exc_sonet*
+C58   Tributary SF and SD in the status, the change bits with      top_lo_exc_*
+      irq, and on the protection port, declared and cleared
+C59   J2 returned to an earlier trace, TIM-V set and cleared       top_lo_tim_*
+C60   B3, C2, J1 and G1 of the VC-3 of a TU-3 in its member slot   top_lo_tu3_vc3_*
 ====  ===========================================================  =======================================
 
 5 Measured figures
@@ -922,6 +980,61 @@ top_lo_fullline_48          pass    397 s   1,344 tributaries, 703,316 tributary
                                             duplicated or wrong, 10,752 V1 marks checked
 ==========================  ======  ======  ====================================================
 
+7.5 Tributary degradation, J2 return and the VC-3 of a TU-3
+-----------------------------------------------------------
+
+The tests of the tributary window detectors, of the J2 return and of the
+VC-3 of a TU-3 were run against the committed design, each from a build with
+the options and plusargs of ``scripts/run_tests.py`` (seed 1, random initial
+state, assertions on), at most two together on a shared machine. Before
+these runs the marks that the testbench builds for the monitor model of
+section 1.7 were corrected. They gave every tributary the type of a VT1.5,
+so a VT2 or VT6 had no whole VC and no BIP-2 count in the model, and its J2
+and K4 were taken from the wrong bytes. The first run of
+``top_lo_exc_sdh`` failed on this, with a near-end count of 1 in the
+design and 0 in the model for the VT2. The results after the correction
+are summarized in the following table.
+
+==========================  ======  ======  ====================================================
+Test                        Result  Wall    Note
+==========================  ======  ======  ====================================================
+top_lo_exc_sonet            pass    1023 s  Only the model's own block phase agreed in every
+                                            frame. 4,180 status and 4,180 change words and 46
+                                            protection events compared. dEXC and SF set on the
+                                            VT1.5, the VT2 and the VT6 and cleared on the VT6
+top_lo_exc_sonet_2          pass    655 s   The same phase and counts, dDEG and SD instead
+top_lo_exc_sonet_3          pass    736 s   The same, dEXC, dDEG, SF and SD together
+top_lo_exc_sdh              pass    324 s   1,780 status words and 50 protection events, SD and
+                                            dDEG set and cleared on the VT1.5, the VT2 and the
+                                            VT6, SF and dEXC clear throughout
+top_lo_tim_sdh              pass    2595 s  2,292 status and 9,360 accepted-trace words, TIM-V
+                                            set on Y and cleared on X on the three tributaries
+                                            with TIM enabled, never on the fourth
+top_lo_tim_sonet            pass    1379 s  The same figures in SONET mode
+top_lo_tu3_vc3_sdh          pass    169 s   147 status words, 144 accepted-trace words and 33
+                                            PATH_PM0 words of the three VC-3 records, no
+                                            mismatch. J1 accepted at frame 64 in the design and
+                                            the model, 39 near-end and 39 far-end counts
+top_lo_tu3_vc3_sonet        pass    178 s   The same words, no mismatch, 34 near-end and 76
+                                            far-end counts
+top_lo_pm_sdh               pass    353 s   Unchanged figures (57 near-end, 28 far-end, 6
+                                            justification counts)
+top_lo_pm_sonet             pass    117 s   63 near-end counts, as before
+top_lo_pm_sonet_2           pass    122 s   70 near-end counts, as before
+top_lo_defects_sdh          pass    606 s   1,111 status words, no mismatch
+top_lo_defects_sonet        pass    312 s   1,111 status words, no mismatch
+top_lo_ais_sdh              pass    272 s   585 VT pointer words, 53 of them AIS-V, as before
+top_lo_ais_sonet            pass    147 s   The same figures
+top_lo_deg_sdh              pass    285 s   122 dDEG and SD words, 10 with dDEG set, as before
+==========================  ======  ======  ====================================================
+
+``top_lo_ber_*`` were not rerun, because their tributaries are
+all VT1.5, for which the marks were already right, and the other low-order
+tests do not use the monitor model. The other changes to shared testbench
+files (a second BIP-2 error bit in the line source and a tick count in the
+environment) change no stimulus or check of an existing test. No unit bench
+was run, because no unit and no bench changed.
+
 8 Unit benches, proofs and mutants
 ==================================
 
@@ -1014,14 +1127,10 @@ Test                         Case                                               
 ``top_rdi_v_short_sdh``      A one-frame server failure of a VT: at least one RDI-V sent    16
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
-``top_lo_tim``               J2 TIM-V declared and cleared in the model's frame, both       280
-                             standards
 ``top_lo_bip2``              BIP-2 counts block for block through the one-second counts     22
 ``top_lo_reprov``            A VT group of four VT1.5 changed to three VT2 while member 3   60
                              is in LOP-V (defect, SF and interrupt clear), and an STS in
                              AIS-P (every tributary counts defect seconds)
-``top_lo_tu3_vc3``           AU-4 with a TU-3 and two TUG-3s of TUG-2s: B3, C2, J1 and G1   40
-                             of the VC-3 in its member slot's path record
 ``top_lo_ber``               Full line of VT1.5 with equal pointers at a BER of 1e-3:       16
                              every tributary's defects and counts against the model
 ===========================  =============================================================  ======
