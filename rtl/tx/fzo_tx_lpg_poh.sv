@@ -211,12 +211,9 @@ module fzo_tx_lpg_poh
     end
   end
 
-  // Built from a macro at every size, because a flop array here decodes
-  // its write address into every entry in the cycle the write is chosen
   fzo_ram_1r1w #(
-      .DEPTH      (REC_DEPTH),
-      .WIDTH      ($bits(lpg_j2_t)),
-      .FORCE_MACRO(1'b1)
+      .DEPTH(REC_DEPTH),
+      .WIDTH($bits(lpg_j2_t))
   ) u_j2_state_ram (
       .clk      (clk),
       .rd_en_i  (j2_rd),
