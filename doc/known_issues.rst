@@ -433,6 +433,16 @@ that the other parts of the transmit unit meet the clock, the transport
 overhead stage with 1,297 ps, the add front with 1,585 ps and the high-order
 pointer generator with 1,573 ps.
 
+In a second attempt the J2 state memory was built from one 64 by 64 register
+file per lane, 32 entries to a word written through the bit write mask. The
+low-order generator alone (``make synth UNIT=fzo_tx_lpg STS_NUM=192``) then
+missed by 5,793 ps, worse than the flop array. Bit 2 of the record address of
+stage 3 (``u_poh.byte_q[3].rec``) drives one inverter with 173 loads
+(5,396 ps), which feeds the mask decode, the J2 write address, the lock
+compare and the record writeback. The flop array was kept, so -4,611 ps is
+the best figure. Copies of the stage-3 record address for each of its users,
+and a write mask decoded one stage early, are the next step.
+
 The requirement figures and their state are given in the following table.
 
 =================================================  ============================  =================================
