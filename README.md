@@ -169,7 +169,10 @@ Synthesis figures are given in the following table, at the default size
 `make synth UNIT=<unit> STS_NUM=192`, with the unit alone and its ports
 constrained by `syn/constraint.sdc`. Macro bits are the bits that the RAM
 wrapper instances ask for (depth times width) against the bits of the
-macros that hold them.
+macros that hold them. The rows were measured before the correlator's
+tributary lookup RAMs moved to packed macros and before the lanes of the
+low-order path monitor and of the low-order generator were split into two
+files each, so those three units have not been measured as they stand.
 
 | Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
 |--------------|---------|---------|--------|-----------------------------|----------------|---------------|
@@ -197,9 +200,12 @@ following table. Every one of them is a two-port table of 768 or 1,344
 entries per lane. The register-file macros hold at most 128 words and
 `fzo_ram_1r1w` keeps one entry in each word, so such a table takes 6 or 11
 tiles whatever its width up to 64 bits. The 66-bit tributary count table
-takes two tiles across for each group of 128 entries. Packing several
-entries into one word needs a write mask through the wrapper. The macros
-have one (`wmask_in`), but the wrapper drives it all ones. The shapes are
+takes two tiles across for each group of 128 entries. `fzo_ram_1r1w` can
+pack several entries into one word through the macros' write mask
+(`FORCE_MACRO`), which only the correlator's 1-bit lookup RAMs use. The
+tables below keep one entry a word, because the mask decode from the entry
+address missed 384 MHz by 5,793 ps when the J2 state memory of the
+low-order generator was packed that way (known issues, section 4). The shapes are
 the wrapper parameters as listed by `syn/ram_bits.py`, which `make synth`
 runs on each design it synthesizes and which was also run by hand on
 `fzo_top`.
