@@ -211,9 +211,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with every tributary's V5 in one column and is not proven.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
-       only, coverage is not collected yet, and most tests run on one seed.
-       The low-order count and error-rate tests and the transmit model test
-       run on three.
+       only, and coverage is not collected yet. The directed tests run on one
+       seed. The tests with random stimulus (low-order counts, error rates,
+       dEXC and dDEG, the VC-3 of a TU-3, the transmit model) run on three
+       fixed seeds each.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
