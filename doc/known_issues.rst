@@ -212,9 +212,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
        only, and coverage is not collected yet. The directed tests run on one
-       seed. The tests with random stimulus (low-order counts, error rates,
-       dEXC and dDEG, the VC-3 of a TU-3, the transmit model) run on three
-       fixed seeds each.
+       seed. Of the tests with a fixed stimulus seed in the test list, the
+       dEXC and dDEG tests and the VC-3 of a TU-3 run on three seeds in each
+       standard, and the count, error-rate and transmit model tests on three
+       seeds across the two standards. The SDH dDEG and SD test
+       (``top_lo_deg_sdh``) runs on one.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
