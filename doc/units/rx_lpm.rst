@@ -383,7 +383,11 @@ channels per lane and rows of 8 bytes. It holds three one-read, one-write
 RAMs per lane: the expected trace and the two message buffers, each of
 ``56 * W`` rows of 64 bits (2,688 rows in the default build). A J2 byte
 reads the three bytes of its position 4 cycles after the byte is at the
-unit's input, and stores the candidate byte one cycle later.
+unit's input. The candidate row read with them is registered, and the
+candidate byte is merged into it and written two cycles after the read, so
+the tile multiplexer of the read never drives the write data. Every J2 byte
+reads, whether it stores or not, so the read enable comes straight from the
+stage-4 registers.
 
 9 Event records
 ===============
@@ -747,10 +751,14 @@ Configuration reads wait for a cycle in which the lane's configuration table
 is not read by the datapath. Configuration writes are written in the cycle
 after the request is taken. Status and CRC count reads wait for a cycle in
 which the bank of the record is free and no update of the record is in
-flight. Expected and accepted trace accesses wait for a cycle in which the
-lane makes no trace access for a J2 byte. Every table access waits until the
-initialization sweep has ended, and writes acknowledge with ``rdata`` 0.
-``wstrb`` is ignored, and a write always writes the whole word.
+flight. An expected or accepted trace access is registered in its lane in
+the cycle after the request is taken. It then waits for a cycle in which the
+lane makes no trace access for a J2 byte and writes no candidate byte, reads
+its row in that cycle, and ``ack`` follows three cycles later. An expected
+trace write is in the RAM from the start of its ``ack`` cycle. Every table
+access waits until the initialization sweep has ended, and writes
+acknowledge with ``rdata`` 0. ``wstrb`` is ignored, and a write always
+writes the whole word.
 
 12.7 Requests that meet
 -----------------------
@@ -809,7 +817,9 @@ by AIS, every scrub record and, at the end, the status of every tributary. It
 answers the AIS lookup as the correlator would, 2 cycles after each request.
 The bound checker ``fzo_rx_lpm_chk`` is bound in the bench and holds the
 window handshake, stream, lookup, record format, persistence and trace swap
-assertions.
+assertions. It also checks that a trace request holds its command until the
+acknowledge, and that no J2 byte reads the row of a candidate store still
+waiting to be written.
 
 The bench tests are listed in the following table with their results.
 

@@ -27,7 +27,16 @@ module fzo_rx_lpm_chk #(
     // trace stage of each lane, stage 5
     input logic                     [fzo_pkg::LANE_NUM-1:0] trace_swap_i,
     input logic                     [fzo_pkg::LANE_NUM-1:0] trace_crc_bad_i,
-    input fzo_rx_lpm_pkg::lpm_rec_t [fzo_pkg::LANE_NUM-1:0] trace_rec_i
+    input fzo_rx_lpm_pkg::lpm_rec_t [fzo_pkg::LANE_NUM-1:0] trace_rec_i,
+
+    // trace memory host port and registered candidate store
+    input logic                                             host_trace_req_i,
+    input logic                     [                 63:0] host_trace_cmd_i,
+    input logic                                             trace_host_ack_i,
+    input logic                     [fzo_pkg::LANE_NUM-1:0] trace_read_i,
+    input logic [fzo_pkg::LANE_NUM-1:0][15:0]               trace_read_addr_i,
+    input logic                     [fzo_pkg::LANE_NUM-1:0] trace_store_i,
+    input logic [fzo_pkg::LANE_NUM-1:0][15:0]               trace_store_addr_i
 );
 
   import fzo_pkg::*;
@@ -186,6 +195,24 @@ module fzo_rx_lpm_chk #(
     else $error("trace accepted without persistence or with a CRC error");
   end
 
+  // ===========================================================================
+  // Trace memory
+  // ===========================================================================
+
+  // The trace memory takes the request into its lane before the read and
+  // merges the write word after it, so the command must hold until the ack
+  a_trace_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_trace_req_i && !trace_host_ack_i |=> host_trace_req_i && $stable(host_trace_cmd_i))
+  else $error("trace request changed before its acknowledge");
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_trace_lane
+    a_trace_store_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(trace_store_i[l] && trace_read_i[l] && trace_read_addr_i[l] == trace_store_addr_i[l]))
+    else $error("lane %0d reads the trace row of its own pending store", l);
+  end
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_o))
   else $error("irq unknown");
@@ -253,5 +280,34 @@ bind fzo_rx_lpm fzo_rx_lpm_chk #(
       g_lane[2].u_lane.u_record.rec_fin_q5,
       g_lane[1].u_lane.u_record.rec_fin_q5,
       g_lane[0].u_lane.u_record.rec_fin_q5
+    }),
+    .host_trace_req_i(host_trace_req),
+    .host_trace_cmd_i(64'({
+      host_trace_write,
+      host_trace_acc,
+      host_trace_lane,
+      host_trace_entry,
+      host_trace_word,
+      host_trace_wdata
+    })),
+    .trace_host_ack_i(trace_host_ack),
+    .trace_read_i(lane_trace_valid),
+    .trace_read_addr_i({
+      16'(u_trace.g_lane[3].rd_addr),
+      16'(u_trace.g_lane[2].rd_addr),
+      16'(u_trace.g_lane[1].rd_addr),
+      16'(u_trace.g_lane[0].rd_addr)
+    }),
+    .trace_store_i({
+      u_trace.g_lane[3].store,
+      u_trace.g_lane[2].store,
+      u_trace.g_lane[1].store,
+      u_trace.g_lane[0].store
+    }),
+    .trace_store_addr_i({
+      16'(u_trace.g_lane[3].store_addr),
+      16'(u_trace.g_lane[2].store_addr),
+      16'(u_trace.g_lane[1].store_addr),
+      16'(u_trace.g_lane[0].store_addr)
     })
 );

@@ -146,7 +146,8 @@ module fzo_rx_lpm
       .ENTRY_NUM(ENTRY_NUM),
       .MSG_LEN  (TRACE_LEN),
       .LANES    (LANE_NUM),
-      .ROW_BYTES(TRACE_ROW_BYTES)
+      .ROW_BYTES(TRACE_ROW_BYTES),
+      .PIPE     (1'b1)
   ) u_trace (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -228,8 +228,20 @@ module fzo_rx_lpm_host
   assign host_lane_rec_req_o = (waiting && !init_busy_i
                               && (target_q == TGT_STATUS || target_q == TGT_CRC)) ? lane_sel_q : '0;
 
+  // Every lane keeps its own copy of the entry, loaded only for its own
+  // requests, so entry_q drives the trace memory alone
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_entry
-    assign host_lane_entry_o[l] = entry_q;
+    logic [ENTRY_W-1:0] lane_entry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_entry_q <= '0;
+      end else if (start && lane_sel[l]) begin
+        lane_entry_q <= entry;
+      end
+    end
+
+    assign host_lane_entry_o[l] = lane_entry_q;
   end
 
   // ===========================================================================

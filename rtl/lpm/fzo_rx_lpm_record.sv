@@ -147,7 +147,9 @@ module fzo_rx_lpm_record
       .j2_crc_bad_o(j2_crc_bad_q4)
   );
 
-  assign record_trace_valid_o = ev_q4.valid && j2_store_q4;
+  // Every J2 byte reads the trace memory, whether it stores or not, so the
+  // read enable and address select come from flops
+  assign record_trace_valid_o = ev_q4.valid && ev_q4.ev.j2;
   assign record_trace_entry_o = ev_q4.entry;
   assign record_trace_pos_o   = j2_at_q4;
 
