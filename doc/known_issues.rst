@@ -398,32 +398,18 @@ address of a lane, which drove the lane memory's in-flight compare and bank
 logic, the stage-4 registers and the pins of three RAMs. Each of the three
 memories now takes its own copy of that address, and the bank check of a
 read is registered a stage early. The whole design has not completed a
-synthesis since (``make synth``).
+synthesis since. The last ``make synth`` of the default build was stopped
+after three hours, still in ABC's mapping of the flattened design, with no
+netlist.
 
-Of the units measured alone on the current design (``make synth UNIT=<unit>
-STS_NUM=192``, slow corner, before placement), the low-order path monitor
-misses the clock by 586 ps. Its worst paths all end at the host address
-register of its trace memory or at the macro pins behind it, and are given
-in the following table. The gate counts and delays below come from a full
-OpenSTA path report of the netlist of that run. The first four hold one to
-three gates of logic. The fifth runs from the tile select of the expected
-message RAM, through its read multiplexer of 21 tiles, to the write data of
-the message buffers, and holds eight gates. On every one of them a single
-gate drives 42 or 64 loads and takes about 2 ns. On the first path the entry
-index from the host block reaches that gate through a fanout tree of 13
-buffers. In the RTL the same index also selects one of the lane's message
-select bits (``sel_q[host_entry_i]``).
-
-======================================  ========================================  =======
-Start                                   End                                       Slack
-======================================  ========================================  =======
-``u_host.host_trace_entry_o[0]``        ``u_trace.g_lane[*].host_addr_q[1]``      -586 ps
-``g_lane[1].u_lane.ev_q4[47]``          ``u_trace.g_lane[1].host_addr_q[0]``      -564 ps
-``g_lane[*].u_lane.ev_q4[*]``           ``u_trace.g_lane[*].host_addr_q[*]``      -359 ps
-``u_host.host_trace_entry_o[*]``        ``u_trace.g_lane[*]`` RAM read addresses  -214 ps
-``u_trace.g_lane[*].u_exp.g_macro``     ``u_trace.g_lane[*].g_buf[*]`` RAM write  -115 ps
-``.rd_sel_q[*]``                        data
-======================================  ========================================  =======
+The low-order path monitor alone (``make synth UNIT=fzo_rx_lpm
+STS_NUM=192``, slow corner, before placement) first missed the clock by
+586 ps, on the host address of its trace memory, where the entry index from
+the host block drove 64 loads through one gate. The trace memory now takes
+a registered copy of each host request in every lane, and registers the row
+it reads and the candidate row before their stores. The unit then meets the
+clock with 176 ps to spare, on the record entry of stage 4 to the read
+address of the trace RAM.
 
 The transmit unit (``make synth UNIT=fzo_tx STS_NUM=192``) misses the clock
 by 4,611 ps, and each of the 5,000 worst endpoints that the run reports lies
@@ -466,10 +452,8 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    measured alone meets it at    STS_NUM=192``
                                                    the slow corner before
                                                    placement except the
-                                                   low-order path monitor
-                                                   (-586 ps) and the transmit
-                                                   unit (-4,611 ps). The
-                                                   whole design and layout
+                                                   transmit unit (-4,611 ps).
+                                                   The whole design and layout
                                                    not measured
 CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
                                                    on a shared machine to the

@@ -169,10 +169,11 @@ Synthesis figures are given in the following table, at the default size
 `make synth UNIT=<unit> STS_NUM=192`, with the unit alone and its ports
 constrained by `syn/constraint.sdc`. Macro bits are the bits that the RAM
 wrapper instances ask for (depth times width) against the bits of the
-macros that hold them. The rows were measured before the correlator's
-tributary lookup RAMs moved to packed macros and before the lanes of the
-low-order path monitor and of the low-order generator were split into two
-files each, so those three units have not been measured as they stand.
+macros that hold them. The `fzo_rx_lpm` row was measured on the design as
+it stands. The other rows were measured before the correlator's tributary
+lookup RAMs moved to packed macros and before the lane of the low-order
+generator was split into two files, so `fzo_dcpm` and `fzo_tx` have not
+been measured as they stand.
 
 | Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
 |--------------|---------|---------|--------|-----------------------------|----------------|---------------|
@@ -181,17 +182,17 @@ files each, so those three units have not been measured as they stand.
 | `fzo_rx_hpi` | 102,115 | 20,706  | 0      | 0 / 0                       | +1,471 ps      | +31 ps        |
 | `fzo_rx_lpi` | 213,542 | 32,641  | 136    | 440,832 / 1,114,112         | +861 ps        | +19 ps        |
 | `fzo_rx_hpm` | 240,936 | 42,263  | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
-| `fzo_rx_lpm` | 214,899 | 23,986  | 436    | 2,983,680 / 3,620,864       | -586 ps        | +25 ps        |
+| `fzo_rx_lpm` | 188,428 | 19,082  | 436    | 2,983,680 / 3,620,864       | +176 ps        | +24 ps        |
 | `fzo_es`     | 199,154 | 33,336  | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
 | `fzo_dcpm`   | 536,522 | 61,389  | 412    | 1,490,688 / 3,309,568       | +330 ps        | +26 ps        |
 | `fzo_tx`     | 702,495 | 113,642 | 488    | 2,875,904 / 3,997,696       | -4,611 ps      | +19 ps        |
 | `fzo_host`   | 2,316   | 350     | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
 
-The low-order path monitor misses the clock on the host address of its trace
-memory, and the transmit unit on the write port of the J2 state memory of
-its low-order generator (`fzo_tx_lpg_lane`), as listed in the known issues
+The transmit unit misses the clock on the write port of the J2 state
+memory of its low-order generator, as listed in the known issues
 (section 4). Every other part of the transmit unit meets the clock in that
-run. The whole design (`make synth`) has not been measured on the current
+run. The whole design (`make synth`) has not been measured, because its
+last run was stopped after three hours in ABC's mapping of the flattened
 design. The layout flow
 (`make pnr`) has not been run.
 
