@@ -324,41 +324,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-The tests listed in ``dv/known_failing.txt`` fail on the merged design. They
-are given in the following table with the case as stimulus, expected result
-and result seen.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 30 26 26
-
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``top_lo_tu3_defects_sdh``, ``top_lo_tu3_defects_sonet``
-     - 48-slot build, AU-4 (STS-3c) with a TU-3 in TUG-3 2 (tributary 896)
-       sent with invalid pointers (0000h) from frame 44 to 55, one-second
-       period of 4 frames
-     - The TU-3 is in LOP in the model from frame 51 to 57, so TRIB_PM2 of
-       the second that ends at frame 56 has NDS set (correlator
-       specification, section 8.1: AIS, LOP and SRV of a tributary)
-     - TRIB_PM2 reads 0000_0000 for that second. The test reads TRIB_PM2
-       without a TRIB_PM0 read of the same tributary, and a TRIB_PM2 read
-       returns the holding copy of the latest TRIB_PM0 read (correlator
-       specification, section 9.1), so every TRIB_PM2 read of this test
-       returns 0. With a TRIB_PM0 read added before each TRIB_PM2 read (a
-       local change to the test, not committed), the second that ends at
-       frame 56 reads NDS 1 as expected in the SDH run, and in both tests the
-       second that ends at frame 40 reads NDS 1 where the test expects 0. The record of TU-3 896 is
-       sent at about 69% of each line frame, after the system tick at
-       mid-frame, so the correlator counts the record of frame *k* in the
-       second that ends in frame *k* + 4, and a scrub record sent between the
-       tick of frame 36 and the record of frame 36 still carries the AIS of
-       frame 35. The test places frames *k* - 3 to *k* in the second that
-       ends in frame *k*. The correlator counts as section 8.1 of its
-       specification says, and the test needs the TRIB_PM0 read and a
-       frame-to-second mapping that follows the TU-3's record position
+No test is listed in ``dv/known_failing.txt``.
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against

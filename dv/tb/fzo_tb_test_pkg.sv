@@ -1661,26 +1661,38 @@ package fzo_tb_test_pkg;
     endfunction
   endclass
 
+  // TU-3 record of one frame at the correlator
+  typedef struct {
+    longint cycle;
+    bit     bad;
+  } fzo_tb_tu3_record;
+
   // The TU-3 pointer defects as low-order defects of each TU-3: AIS and LOP
   // in the correlator's TRIB_STATUS of the TU-3 in every frame in which the
   // model has held them for two frames, their change bits, the near-end
   // defect seconds, and TU-3 AIS on the drop bus while the model's action
   // holds, at most three frames after the model's change.
   class test_lo_tu3_defects extends test_lo_tu3;
-    fzo_tb_ais_track act_track[int unsigned];
-    fzo_tb_ais_track src_track[int unsigned];
-    int              state_of [int unsigned];
-    int unsigned     stable   [int unsigned];
-    int unsigned     any_bad  [int unsigned];
-    int unsigned     all_bad  [int unsigned];
-    int unsigned     seconds_seen;
-    int unsigned     closed;
-    int unsigned     status_checked;
-    int unsigned     changes_seen;
-    int unsigned     seconds_checked;
-    int unsigned     words_checked;
-    int unsigned     ais_words;
-    longint          lag;
+    // The TU-3 record is sent at the H3 of the frame and reaches the
+    // correlator after the mid-frame system tick.
+    localparam int unsigned RECORD_PERCENT = 69;
+
+    fzo_tb_ais_track  act_track[int unsigned];
+    fzo_tb_ais_track  src_track[int unsigned];
+    int               state_of [int unsigned];
+    int unsigned      stable   [int unsigned];
+    fzo_tb_tu3_record records  [int unsigned][$];
+    bit               carried  [int unsigned];
+    longint           tick_at  [$];
+    longint           last_tick;
+    int unsigned      seconds_seen;
+    int unsigned      closed;
+    int unsigned      status_checked;
+    int unsigned      changes_seen;
+    int unsigned      seconds_checked;
+    int unsigned      words_checked;
+    int unsigned      ais_words;
+    longint           lag;
 
     function new(fzo_tb_env env);
       super.new(env);
@@ -1721,12 +1733,7 @@ package fzo_tb_test_pkg;
           stable[t]   = 0;
         end else stable[t]++;
         act_track[t].note(bad, env.start_of[number], env.start_of[number] + lag);
-        if (!any_bad.exists(t)) begin
-          any_bad[t] = 0;
-          all_bad[t] = 1;
-        end
-        any_bad[t] |= bad;
-        all_bad[t] &= bad;
+        records[t].push_back('{env.start_of[number] + longint'(env.frame_cycles) * RECORD_PERCENT / 100, bad});
         if (number < first_check || stable[t] < 2) continue;
         env.apb.read(U_DCPM, DCPM_TRIB_STATUS + t, value);
         status_checked++;
@@ -1752,22 +1759,35 @@ package fzo_tb_test_pkg;
       end
 
       // near-end defect seconds of the TU-3s
+      while (tick_at.size() > 0 && tick_at[0] <= env.vif.cycle) last_tick = tick_at.pop_front();
       if (env.seconds != seconds_seen) begin
         seconds_seen = env.seconds;
         closed++;
         foreach (tu3s[i]) begin
           int unsigned t = tu3s[i];
+          bit          any_bad = carried.exists(t) && carried[t];
+          bit          all_bad = !carried.exists(t) || carried[t];
+          int unsigned count = 0;
+          bit   [31:0] pm0;
           bit   [31:0] pm2;
-          if (closed > 1 && (any_bad[t] == all_bad[t])) begin
-            env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 2, pm2);
-            seconds_checked++;
-            if (env.verbose)
-              $display("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2, all_bad[t]);
-            if (pm2[0] != all_bad[t])
-              defer($sformatf("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2,
-                              all_bad[t]));
+          while (records[t].size() > 0 && records[t][0].cycle <= last_tick) begin
+            fzo_tb_tu3_record r = records[t].pop_front();
+            any_bad |= r.bad;
+            all_bad &= r.bad;
+            carried[t] = r.bad;
+            count++;
           end
-          any_bad.delete(t);
+          // A scrub record sent after the opening tick and before the first
+          // TU-3 record can still carry the state of the frame before, so a
+          // second is compared only when that state agrees with its records.
+          if (closed < 2 || count == 0 || any_bad != all_bad) continue;
+          env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t, pm0);
+          env.apb.read(U_DCPM, DCPM_TRIB_PM0 + 4 * t + 2, pm2);
+          seconds_checked++;
+          if (env.verbose)
+            $display("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2, all_bad);
+          if (pm2[0] != all_bad)
+            defer($sformatf("frame %0d: TU-3 %0d TRIB_PM2 %08h, model NDS %0d", number, t, pm2, all_bad));
         end
       end
     endtask
@@ -1777,6 +1797,9 @@ package fzo_tb_test_pkg;
       start(1, 0);
       hpi_slots          = '{0, 1};
       env.sink.keep_tu3  = 1;
+      fork
+        watch_ticks();
+      join_none
       poll_frames(0, frames);
       check_changes();
       report_tu3();
@@ -1787,6 +1810,14 @@ package fzo_tb_test_pkg;
       if (ais_words == 0 || status_checked == 0 || seconds_checked == 0)
         defer("no TU-3 AIS, status or second was compared");
       end_deferred();
+    endtask
+
+    // system ticks by the cycle the model applies them
+    task watch_ticks();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.sys_fp) tick_at.push_back(env.vif.cycle + env.tick_delay);
+      end
     endtask
 
     // The TU-3 that went through AIS and LOP has its change bits set
