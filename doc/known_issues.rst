@@ -218,6 +218,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        seeds across the two standards. The SDH dDEG and SD test
        (``top_lo_deg_sdh``) runs on one.
    * - Top level
+     - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
+       of the line frame, a figure read from a run of the design and not
+       derived from the AU-4 pointer and the pipeline latency. The seconds
+       in which a scrub record can still carry the earlier state are not
+       compared, so a record placed in the wrong second can go unnoticed
+       there. The run times in the results table predate the fix.
+   * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
    * - HP path

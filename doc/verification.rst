@@ -967,11 +967,13 @@ top_lo_tu3_reprov_sdh       pass    216 s   Change at frame 37, 232 words compar
 top_lo_tu3_reprov_sonet     pass    673 s   The same figures
 top_lo_deg_sdh              pass    435 s   122 dDEG and SD words compared after 6 seconds, 10
                                             of them with dDEG set
-top_lo_tu3_defects_sonet    fail    283 s   TRIB_STATUS (91 frames) and TU-3 AIS on the drop bus
+top_lo_tu3_defects_sonet    pass    283 s   TRIB_STATUS (91 frames) and TU-3 AIS on the drop bus
                                             (99 pointer words, 16 all ones) agree with the
-                                            model. NDS is missing in a second of TU-3 LOP
-                                            (known issues, section 3)
-top_lo_tu3_defects_sdh      fail    223 s   The same
+                                            model, and 26 seconds of TRIB_PM2 are compared,
+                                            after TRIB_PM0 is read and each TU-3 record is
+                                            placed against the tick that follows it
+top_lo_tu3_defects_sdh      pass    223 s   The same, NDS in the seconds that close at frames
+                                            36 and 56
 top_env_selfcheck           pass    4 s     Unchanged
 top_es_drop_sonet           pass    175 s   Unchanged
 top_lo_ais_sdh              pass    311 s   Unchanged figures
