@@ -169,11 +169,12 @@ Synthesis figures are given in the following table, at the default size
 `make synth UNIT=<unit> STS_NUM=192`, with the unit alone and its ports
 constrained by `syn/constraint.sdc`. Macro bits are the bits that the RAM
 wrapper instances ask for (depth times width) against the bits of the
-macros that hold them. The `fzo_rx_lpm` row was measured on the design as
-it stands. The other rows were measured before the correlator's tributary
-lookup RAMs moved to packed macros and before the lane of the low-order
-generator was split into two files, so `fzo_dcpm` and `fzo_tx` have not
-been measured as they stand.
+macros that hold them. The `fzo_rx_lpm` and `fzo_dcpm` rows were measured
+on the design as it stands, the correlator with its tributary lookup RAMs
+in packed macros (worst path from the report RAM's read data to the write
+data of the take-tag RAM). The other rows were measured before the lane of
+the low-order generator was split into two files and before those two
+changes, so `fzo_tx` has not been measured as it stands.
 
 | Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
 |--------------|---------|---------|--------|-----------------------------|----------------|---------------|
@@ -184,7 +185,7 @@ been measured as they stand.
 | `fzo_rx_hpm` | 240,936 | 42,263  | 48     | 393,216 / 393,216           | +875 ps        | +25 ps        |
 | `fzo_rx_lpm` | 188,428 | 19,082  | 436    | 2,983,680 / 3,620,864       | +176 ps        | +24 ps        |
 | `fzo_es`     | 199,154 | 33,336  | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
-| `fzo_dcpm`   | 536,522 | 61,389  | 412    | 1,490,688 / 3,309,568       | +330 ps        | +26 ps        |
+| `fzo_dcpm`   | 459,694 | 50,669  | 384    | 1,506,816 / 3,031,040       | +72 ps         | +18 ps        |
 | `fzo_tx`     | 702,495 | 113,642 | 488    | 2,875,904 / 3,997,696       | -4,611 ps      | +19 ps        |
 | `fzo_host`   | 2,316   | 350     | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
 
