@@ -204,10 +204,12 @@ entries per lane. The register-file macros hold at most 128 words and
 tiles whatever its width up to 64 bits. The 66-bit tributary count table
 takes two tiles across for each group of 128 entries. `fzo_ram_1r1w` can
 pack several entries into one word through the macros' write mask
-(`FORCE_MACRO`), which only the correlator's 1-bit lookup RAMs use. The
-tables below keep one entry a word, because the mask decode from the entry
-address missed 384 MHz by 5,793 ps when the J2 state memory of the
-low-order generator was packed that way (known issues, section 4). The shapes are
+(`FORCE_MACRO`), which only the correlator's lookup RAMs use (1 and 4 bits
+wide, 33 % and 66 % of one tile each). The tables below still keep one entry
+a word. Packing them is not done, and in the one attempt outside the
+correlator, the J2 state memory of the low-order generator, the mask decode
+behind a record address shared by other logic missed 384 MHz by 5,793 ps
+(known issues, section 4). The shapes are
 the wrapper parameters as listed by `syn/ram_bits.py`, which `make synth`
 runs on each design it synthesizes and which was also run by hand on
 `fzo_top`.
@@ -220,5 +222,4 @@ runs on each design it synthesizes and which was also run by hand on
 | `fzo_rx_lpm` `u_byte_table`                         | 1,344 x 14    | 11                | 21 %      |
 | `fzo_rx_lpm` `u_cfg_table`                          | 1,344 x 21    | 11                | 31 %      |
 | `fzo_dcpm` tributary second table, each of 2 banks  | 1,344 x 4     | 11                | 6 %       |
-| `fzo_dcpm` tributary report RAM (`u_rep_ram`)       | 1,344 x 4     | 11                | 6 %       |
 | `fzo_dcpm` tributary count table, each of 2 banks   | 1,344 x 66    | 22                | 49 %      |
