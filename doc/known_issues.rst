@@ -69,17 +69,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        section 3.5). Moving them to RAM would need a sweep of every path per
        frame and a flop copy of the AIS-P, SF and SD vectors.
    * - Correlator
-     - Only the 48-slot build of the unit was synthesized after the tributary
-       defect table update was split into two stages (worst setup slack
-       +882 ps), and that was before the tributary lookup RAMs were built
-       from packed macros. ``make synth UNIT=fzo_dcpm`` has not been run
-       since, in either build.
-   * - Correlator
-     - The TU-3 pointer records (``lo_type`` ``TRIB_TU3`` on tributary
-       ``28 * p``) are tested in the unit bench only. The low-order path
-       monitor does not send them yet, and no top-level test provisions a
-       TU-3.
-   * - Correlator
      - A tributary SF or SD event waits for a visit of its entry in a cycle
        granted to its lane and left free by the path scan. The bound of one
        sweep period holds only while path events leave the grant cycles free,

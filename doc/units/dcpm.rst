@@ -230,13 +230,11 @@ same entry, because the RAM returns the old word for a read in the cycle of
 the write. Every lane therefore takes a record in every cycle, and the 1,344
 records of one lane at four a cycle (all tributaries of a full line with
 equal V pointers) are applied without a stall. ``make synth UNIT=fzo_dcpm
-STS_NUM=48`` gives a worst setup slack of +882 ps at the slow corner and a
-worst hold slack of +27 ps at the fast corner at 384 MHz. The worst paths
-run from the record, lookup and host ports into the intake registers, and
-the defect table stages keep about 1.3 ns of slack. That run was made
-before the lookup RAMs of section 4.4 were built from macros, and neither
-build has been synthesized since. The table is sized in the following
-table.
+STS_NUM=192`` gives a worst setup slack of +72 ps at the slow corner and a
+worst hold slack of +18 ps at the fast corner at 384 MHz, with the lookup
+RAMs of section 4.4 in packed macros. The worst path runs from the read
+data of the report RAM to the write data of the take-tag RAMs. The table is
+sized in the following table.
 
 =====================  ==================  ====================
 Item                   48-slot build       Default build
