@@ -417,10 +417,8 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    transmit unit (-4,611 ps).
                                                    The whole design and layout
                                                    not measured
-CI suite near ten minutes                          Not met. About 96 minutes     ``.ci/run``
-                                                   on a shared machine to the
-                                                   end of the mutant runs
-                                                   (lint and elab 10, tests
-                                                   68), then the equivalence
-                                                   proofs
+CI suite near ten minutes                          Not met. 80 minutes on 8      ``.ci/run``
+                                                   cores (tests 72), 9.5
+                                                   CPU-hours in all, so about
+                                                   4.8 hours on two cores
 =================================================  ============================  =================================

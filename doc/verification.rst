@@ -804,9 +804,20 @@ byte skipped by the drop-bus sink, ``top_soh_kbytes_sonet``,
 ``top_hpm_g1_sonet`` and ``top_es_drop_sonet`` fail in the frame of the
 change. These altered copies were built by hand outside the suite.
 
-The longest tests (64-byte J0 and J1 traces, 196 and 204 frames) take about
-one to two and a half minutes when eight tests share the machine. Coverage
-data was not collected.
+Coverage data was not collected. In the last ``.ci/run`` on a clean clone
+(8 cores, eight tests at a time) the five longest tests are given in the
+following table. The whole test target took 72 minutes and 9.5 CPU-hours
+with the mutant runs.
+
+===========================  ========  ================================================
+Test                         Run time  Why it is long
+===========================  ========  ================================================
+top_lo_tim_sonet             1,483 s   612 frames for J2 X, Y and X, 16-byte messages
+top_lo_tim_sdh               1,468 s   The same in SDH mode
+top_hpm_trace_xyx_sonet      1,395 s   64-byte J1 traces X, Y and X
+top_lo_fullline_noloss       1,022 s   Full 192-slot line, 28 VT1.5 in every STS-1
+top_lo_exc_sonet               614 s   248 frames of SONET dEXC and dDEG windows
+===========================  ========  ================================================
 
 7.1 Receive-path rework
 -----------------------
