@@ -156,7 +156,7 @@ targets are given beside them.
 | Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) except the two TU-3 defect-second tests listed in the known issues | `make test` (`top_*`) |
 | Test suite | all pass | In the last `.ci/run` on a clean clone, 500 of 502 tests passed and the two TU-3 defect-second tests, then listed in `dv/known_failing.txt`, failed as listed. Their test was corrected after that run, they pass when run alone, and the list is now empty | `make test` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed in the last `.ci/run`, 4 surviving as proved equivalent (mutants 6, 12, 14, 15, each proof run again), 2 waived (20, 21) | `make mutants` |
-| CI run time | about ten minutes (half an hour for the current suite) | 80 minutes in the last `.ci/run` on a clean clone on 8 cores with the machine otherwise idle: the test target 72 minutes, lint and elab beside it, the mutant runs ending 8 minutes after the tests. The run used 9.5 CPU-hours, so a two-core machine would need about 4.8 hours, past the 120-minute CI limit (an estimate from the CPU time, not a measured run) | `.ci/run` |
+| CI run time | about ten minutes | 80 minutes in the last `.ci/run` on a clean clone on 8 cores with the machine otherwise idle: the test target 72 minutes, lint and elab beside it, the mutant runs ending 8 minutes after the tests. The run used 9.5 CPU-hours, so a two-core machine would need about 4.8 hours, past the 120-minute CI limit (an estimate from the CPU time, not a measured run) | `.ci/run` |
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
 run, count table, both pointer machines, path monitor filters, framer,
