@@ -112,17 +112,13 @@ module fzo_es_rd #(
   fzo_es_cause_t [LANE_NUM-1:0][WORDS-1:0] pend_q;
   fzo_es_cause_t [LANE_NUM-1:0][WORDS-1:0] cause_q;
 
-  // Lane 0's head result feeds lanes 1 to 3 of the largest group in the same
-  // cycle. The vectors only look circular to Verilator.
   fzo_es_frame_t [LANE_NUM-1:0]            frame_cur;
-  /* verilator lint_off UNOPTFLAT */
   fzo_es_frame_t [LANE_NUM-1:0]            frame_next;
   fzo_es_frame_t                           head0_frame;
   fzo_es_j1_t    [LANE_NUM-1:0]            j1_cur;
   fzo_es_j1_t    [LANE_NUM-1:0]            j1_next;
   ptr_t          [LANE_NUM-1:0]            rp_cur;
   ptr_t          [LANE_NUM-1:0]            rp_next;
-  /* verilator lint_on UNOPTFLAT */
   ptr_t                                    head0_rp;
   ptr_t          [LANE_NUM-1:0]            wp_cur;
   fzo_es_cause_t [LANE_NUM-1:0]            pend_cur;
@@ -135,7 +131,13 @@ module fzo_es_rd #(
 
   assign word_sel = word_t'(pos_q2.word_idx);
 
+  // Lane 0's head result feeds lanes 1 to 3 of the largest group in the same
+  // cycle. Each lane computes into its own signals, and lane 0's are taken
+  // from them directly, so the simulator sees no loop through the vectors.
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_rd_lane
+    fzo_es_frame_t lane_frame_next;
+    ptr_t          lane_rp_next;
+
     always_comb begin
       lane_map_t map;
       ptr_t      fill;
@@ -162,7 +164,7 @@ module fzo_es_rd #(
         pend_cur[l]  = pend_q[l][map.head_word];
       end
 
-      frame_next[l]    = frame_cur[l];
+      lane_frame_next  = frame_cur[l];
       j1_next[l]       = j1_cur[l];
       lane_decide[l]   = pos_q2.valid && map.head && pos_q2.h1;
       lane_recentre[l] = 1'b0;
@@ -175,57 +177,57 @@ module fzo_es_rd #(
 
       // Frame decision at the head's H1
       if (lane_decide[l]) begin
-        frame_next[l].ais    = 1'b0;
-        frame_next[l].inc    = 1'b0;
-        frame_next[l].dec    = 1'b0;
-        frame_next[l].ndf    = 1'b0;
-        frame_next[l].ptr_tx = frame_cur[l].ptr;
+        lane_frame_next.ais    = 1'b0;
+        lane_frame_next.inc    = 1'b0;
+        lane_frame_next.dec    = 1'b0;
+        lane_frame_next.ndf    = 1'b0;
+        lane_frame_next.ptr_tx = frame_cur[l].ptr;
         if (ais_i[map.head_slot]) begin
-          frame_next[l].ais = 1'b1;
+          lane_frame_next.ais = 1'b1;
         end else if (frame_cur[l].ais && !j1_cur[l].ndf_pend) begin
-          frame_next[l].ais = 1'b1;
+          lane_frame_next.ais = 1'b1;
         end else if (j1_cur[l].ndf_pend && j1_cur[l].fresh && !centred) begin
           // A new pointer found at a fill off the centre is dropped and the
           // FIFO re-centred at this sample point, so the pointer announced a
           // frame later starts with margin both ways.
-          frame_next[l].ais = frame_cur[l].ais;
-          centre_now        = 1'b1;
+          lane_frame_next.ais = frame_cur[l].ais;
+          centre_now          = 1'b1;
         end else if (j1_cur[l].ndf_pend) begin
-          frame_next[l].ndf    = 1'b1;
-          frame_next[l].ptr    = j1_cur[l].ptr_new;
-          frame_next[l].ptr_tx = j1_cur[l].ptr_new;
-          j1_next[l].ndf_pend  = 1'b0;
+          lane_frame_next.ndf    = 1'b1;
+          lane_frame_next.ptr    = j1_cur[l].ptr_new;
+          lane_frame_next.ptr_tx = j1_cur[l].ptr_new;
+          j1_next[l].ndf_pend    = 1'b0;
         end else if (allow && (fill >= ptr_t'(FILL_HIGH))) begin
-          frame_next[l].dec = 1'b1;
-          frame_next[l].ptr    = (frame_cur[l].ptr == '0) ?
+          lane_frame_next.dec = 1'b1;
+          lane_frame_next.ptr    = (frame_cur[l].ptr == '0) ?
               fzo_es_ptr_t'(PTR_MAX) : frame_cur[l].ptr - fzo_es_ptr_t'(1);
-          frame_next[l].ptr_tx = frame_cur[l].ptr ^ D_BITS;
+          lane_frame_next.ptr_tx = frame_cur[l].ptr ^ D_BITS;
         end else if (allow && (fill <= ptr_t'(FILL_LOW))) begin
-          frame_next[l].inc = 1'b1;
-          frame_next[l].ptr    = (frame_cur[l].ptr == fzo_es_ptr_t'(PTR_MAX)) ?
+          lane_frame_next.inc = 1'b1;
+          lane_frame_next.ptr    = (frame_cur[l].ptr == fzo_es_ptr_t'(PTR_MAX)) ?
               '0 : frame_cur[l].ptr + fzo_es_ptr_t'(1);
-          frame_next[l].ptr_tx = frame_cur[l].ptr ^ I_BITS;
+          lane_frame_next.ptr_tx = frame_cur[l].ptr ^ I_BITS;
         end
-        if (frame_next[l].inc || frame_next[l].dec || frame_next[l].ndf) begin
-          frame_next[l].quiet = '0;
+        if (lane_frame_next.inc || lane_frame_next.dec || lane_frame_next.ndf) begin
+          lane_frame_next.quiet = '0;
         end else if (frame_cur[l].quiet != 2'd3) begin
-          frame_next[l].quiet = frame_cur[l].quiet + 2'd1;
+          lane_frame_next.quiet = frame_cur[l].quiet + 2'd1;
         end
       end
 
       // FIFO read at the payload positions of the current frame
-      lane_rd[l] = pos_q2.valid && ((!pos_q2.toh && !(pos_q2.q0 && frame_next[l].inc))
-          || (pos_q2.h3 && frame_next[l].dec));
+      lane_rd[l] = pos_q2.valid && ((!pos_q2.toh && !(pos_q2.q0 && lane_frame_next.inc))
+          || (pos_q2.h3 && lane_frame_next.dec));
 
       // Re-centre of the group, only at the head
       underflow = lane_rd[l] && (fill == '0);
       if (pos_q2.valid && map.head) begin
         if ((pend_cur[l] != '0) || underflow || centre_now
-            || (lane_decide[l] && frame_next[l].ais)) begin
+            || (lane_decide[l] && lane_frame_next.ais)) begin
           lane_recentre[l] = 1'b1;
           // A group whose pointer is not yet announced reports no overflow
           // or underflow, so an empty FIFO raises no event storm.
-          lane_silent[l] = frame_next[l].ais || ((j1_cur[l].acq || j1_cur[l].ndf_pend)
+          lane_silent[l] = lane_frame_next.ais || ((j1_cur[l].acq || j1_cur[l].ndf_pend)
               && !pend_cur[l][CAUSE_STRUCT] && !pend_cur[l][CAUSE_CLEAR]);
           lane_cause[l] = pend_cur[l];
           lane_cause[l][CAUSE_UNF] = underflow && (pend_cur[l] == '0);
@@ -235,22 +237,27 @@ module fzo_es_rd #(
           // while it waited for a J1, unless the correlator asks for AIS now.
           if ((pend_cur[l][CAUSE_STRUCT] || pend_cur[l][CAUSE_CLEAR])
               && !(lane_decide[l] && ais_i[map.head_slot])) begin
-            frame_next[l].ais = 1'b0;
+            lane_frame_next.ais = 1'b0;
           end
         end
-        rp_next[l] = (lane_recentre[l] ? wp_cur[l] - ptr_t'(FILL_CENTRE) : rp_cur[l])
+        lane_rp_next = (lane_recentre[l] ? wp_cur[l] - ptr_t'(FILL_CENTRE) : rp_cur[l])
             + ptr_t'(lane_rd[l]);
       end else begin
-        rp_next[l] = rp_cur[l];
+        lane_rp_next = rp_cur[l];
       end
 
       ram_rd_en_o[l]   = lane_rd[l];
-      ram_rd_addr_o[l] = {word_sel, rp_next[l][PW-2:0]};
+      ram_rd_addr_o[l] = {word_sel, lane_rp_next[PW-2:0]};
+    end
+
+    assign frame_next[l] = lane_frame_next;
+    assign rp_next[l]    = lane_rp_next;
+
+    if (l == 0) begin : g_head0
+      assign head0_frame = lane_frame_next;
+      assign head0_rp    = lane_rp_next;
     end
   end
-
-  assign head0_frame = frame_next[0];
-  assign head0_rp    = rp_next[0];
 
   // ===========================================================================
   // Stage 3: J1 check

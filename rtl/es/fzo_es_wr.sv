@@ -67,11 +67,7 @@ module fzo_es_wr #(
   fzo_slot_t [LANE_NUM-1:0]            lane_head_slot;
   logic      [LANE_NUM-1:0][   WW-1:0] lane_head_word;
   ptr_t      [LANE_NUM-1:0]            lane_wp_cur;
-  // Lane 0's head pointer feeds lanes 1 to 3 of the largest group in the same
-  // cycle. The vector only looks circular to Verilator.
-  /* verilator lint_off UNOPTFLAT */
   ptr_t      [LANE_NUM-1:0]            lane_wp_next;
-  /* verilator lint_on UNOPTFLAT */
   ptr_t                                head0_wp_next;
   logic      [LANE_NUM-1:0]            lane_overflow;
   logic      [LANE_NUM-1:0]            lane_struct;
@@ -112,7 +108,12 @@ module fzo_es_wr #(
     end
   end
 
+  // Lane 0's head pointer feeds lanes 1 to 3 of the largest group in the same
+  // cycle. Each lane computes into its own signal, and lane 0's is taken from
+  // it directly, so the simulator sees no loop through the vector.
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_wr_lane
+    ptr_t lane_wp_new;
+
     always_comb begin
       fzo_slot_t      slot;
       fzo_slot_t      mask;
@@ -142,25 +143,28 @@ module fzo_es_wr #(
         rp_head        = rp_i[l][lane_head_word[l]];
       end
 
-      lane_wp_next[l] = lane_wp_cur[l] + ptr_t'(lane_head[l] && lane_write[l]);
-      lane_overflow[l] = lane_head[l] && lane_write[l]
-          && ((lane_wp_next[l] - rp_head) > ptr_t'(DEPTH));
+      lane_wp_new = lane_wp_cur[l] + ptr_t'(lane_head[l] && lane_write[l]);
+      lane_overflow[l] = lane_head[l] && lane_write[l] && ((lane_wp_new - rp_head) > ptr_t'(DEPTH));
       // Every STS-3 group of a concatenation is cleared together, so only the
       // new head asks for the re-centre and the group moves once.
       lane_clr[l] = clr_take && clr_pend_q[l][word_sel];
       lane_struct[l] = lane_clr[l] && lane_head[l];
 
       ram_wr_en_o[l] = lane_write[l];
-      ram_wr_addr_o[l] = {word_sel, lane_wp_next[l][PW-2:0]};
+      ram_wr_addr_o[l] = {word_sel, lane_wp_new[PW-2:0]};
       ram_wr_data_o[l] = {
         mark.hoj1,
         mark.vbyte && (mark.vbyte_idx == 2'd0),
         word_q1.data[(LANE_NUM-1-l)*BYTE_W+:BYTE_W]
       };
     end
-  end
 
-  assign head0_wp_next = lane_wp_next[0];
+    assign lane_wp_next[l] = lane_wp_new;
+
+    if (l == 0) begin : g_head0
+      assign head0_wp_next = lane_wp_new;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
