@@ -41,10 +41,15 @@ build has its own file list in ``rtl/``.
 ============  ========  =======  ==================  ===========================================
 Parameter     Values    Default  File list           Effect
 ============  ========  =======  ==================  ===========================================
-``STS_NUM``   48, 192   192      ``fzo_sts48.f``     STS-1 time slots on the line
+``STS_NUM``   24, 48,   192      ``fzo_sts48.f``,    STS-1 time slots on the line
+              192                ``fzo_sts24.f``
 ``LO_EN``     0, 1      1        ``fzo_lo0.f``       Low-order pointer and path units present
 ``DCC_EN``    0, 1      1        ``fzo_dcc0.f``      DCC and order-wire ports active
 ============  ========  =======  ==================  ===========================================
+
+The 24-slot build is a simulation size with no line rate of its own. It
+carries every structure up to STS-12c (AU-4-4c) at half the frame length of
+the 48-slot build, so the top-level tests that need no full line run in it.
 
 With ``LO_EN = 0`` the low-order registers answer with PSLVERR, low-order
 provisioning has no effect and ``drop_v1`` stays low. With ``DCC_EN = 0`` the
@@ -57,9 +62,10 @@ ones.
 The block has two clock domains. ``clk`` (384 MHz nominal) runs the whole
 datapath, every register and every memory. ``pclk`` runs the APB4 slave only.
 The core clock is frequency-locked to the system timing reference, so
-``sys_fp`` arrives every ``250 * STS_NUM`` cycles (48,000 in the default build
-and 12,000 in the 48-slot build). The line is plesiochronous to it, and the
-difference is carried by the gearbox valid pattern.
+``sys_fp`` arrives every ``250 * STS_NUM`` cycles (48,000 in the default build,
+12,000 in the 48-slot build and 6,000 in the 24-slot build). The line is
+plesiochronous to it, and the difference is carried by the gearbox valid
+pattern.
 
 Each domain has an active-low asynchronous reset that is synchronized for
 release inside the block. The effect of a reset of one domain alone is given
