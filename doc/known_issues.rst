@@ -308,10 +308,16 @@ the design against its specification, or by reasoning, and are not fixed yet.
        A longer defect, for which the run is the defect's V5 count plus 19,
        is not run at the top level.
    * - Top level, transmit
-     - The far end keeps the J2 and K4 (Z7) bytes of every VC but no test
-       compares them, and the transmit model of ``top_tx_model_*`` does not
-       cover V5, J2, K4 or Z7. The payload of terminated tributaries is
-       checked only through BIP-2, because the generator rewrites their V5.
+     - ``top_tx_model_*`` compare every VC of two VT-structured STS-1s with
+       the add side and the V5, J2 and K4 (Z7) of the terminated tributaries
+       with the transmit model, but only with the back-reporting at rest (no
+       REI-V, RFI-V or RDI-V, ERDI code 001), because their receive line
+       carries no tributaries. Non-zero back-reporting is counted by the
+       low-order loop, REI-V and RDI-V tests, which do not compare J2, K4 or
+       the payload of terminated tributaries. The position of the extended
+       label frame is not predicted, only that the K4 bits fit the frame,
+       and the J2 message position is followed through one take-over from
+       AIS-V only.
    * - Top level, transmit
      - The low-order loop checks wait for windows that are upper bounds from
        the specification, so a tributary accepted later than the bound fails

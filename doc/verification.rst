@@ -1246,6 +1246,9 @@ VC stream              Cut at V5 into VCs of four times the tributary's frame by
 V5                     BIP-2 against the VC before, the label against the expected one,
                        REI-V and RFI summed, RDI-V counted per V5 and in runs. J2 and K4 of
                        every VC are kept for the tests
+VC content             Where the test links a tributary to the add side, every VC against
+                       the add side's and the V5, J2 and K4 of a terminated tributary
+                       against the transmit model (section 10.3)
 =====================  =======================================================================
 
 The TUG-3s of an AU-4 are read from each VC-4. A TU-3 pointer frame runs
@@ -1280,6 +1283,41 @@ AIS-L and server-fail states with the minimum durations of the transmit
 specification. The offset between transmitted and add frames is taken from
 the first SPE that matches and is then fixed.
 
+A tributary of a VT-structured STS-1 is compared VC by VC. The add source
+keeps the last four VCs that it sent for each tributary, and the far end
+finds its first VC among them by content and then takes them in order. A
+passed tributary must carry every byte of the add side's VC. A terminated
+tributary carries the add side's bytes except V5, J2 and K4, which the model
+predicts from the transmit provisioning and the back-reporting as listed in
+the following table (transmit specification, sections 8.5 to 8.7).
+
+=====  ==================================================================================
+Byte   Prediction
+=====  ==================================================================================
+V5     BIP-2 of the VC before as received, REI-V, RFI-V of a VT1.5, ``LABEL`` and RDI-V,
+       or with ``ERDI`` the first bit of the ERDI code in bit 8
+J2     Byte ``n mod 16`` of the 16-byte message with its CRC-7, where ``n`` numbers the
+       VCs generated since the tributary was taken over from AIS-V
+K4     The add side's byte, with bit 1 from the extended label frame when ``LABEL`` is
+       101, and in SONET mode with ``ERDI`` the ERDI code in bits 5 to 7
+=====  ==================================================================================
+
+The receive line of the model tests carries no tributaries, so the
+correlator holds none of them as present and the back-reporting predicted is
+no REI-V, RFI-V or RDI-V and the ERDI code 001. The far end numbers the VCs
+of a tributary from the first pointer frame after AIS-V, which it accepts at
+once because the source does not justify. A V5 in the last quarter of a
+pointer frame lies after the next V1, whose mode covers it, so for such a
+tributary the last AIS-V frame already ends with VC 0, which the far end
+does not read. The first V5 read has no BIP-2 to compare and is compared in
+bits 3 to 8 only. The position of the extended label frame advances at every
+K4 byte of the tributary, including those sent before the take-over, so the
+far end does not know it. Bit 1 of each K4 is compared with every position
+that still fits the bits received since the VC stream was last aligned, and a
+bit that fits none counts as a mismatch. The model tests also require the
+low-order generator's ``MARK_COUNT`` to stay 0 and every terminated
+tributary to have at least one V5, J2 and K4 compared.
+
 10.4 Tests
 ----------
 
@@ -1298,7 +1336,10 @@ top_tx_selfcheck_lo        48     30      The same with mixed VT groups on every
                                           VC byte seen as one BIP-2 error
 top_tx_model_sonet         48     54      STS-1s, an STS-3c and an STS-12c, every path justifying once in
                                           four frames and one NDF, three paths terminated, overhead
-                                          registers set: every byte against the model (seed 11)
+                                          registers set, two terminated STS-1s of VT1.5 and of mixed VT
+                                          groups with every other tributary terminated under its own
+                                          label, ERDI choice, extended label and J2 trace: every byte
+                                          against the model, V5, J2 and K4 included (seed 11)
 top_tx_model_sonet_2       48     54      The same with seed 12
 top_tx_model_sdh           48     54      The same in SDH mode with an AU-4 (seed 13)
 top_tx_just_sonet          48     32      Drop bus looped to the add bus, every receive pointer justifying
@@ -1640,4 +1681,26 @@ top_tx_lo_reset_core       pass    329 s     Far end clean at frame 59, and at f
                                              after the core reset in frame 60
 top_tx_lo_reset_host       pass    293 s     Far end clean at frame 59 and 12 frames after
                                              the host reset
+=========================  ======  ========  ==============================================
+
+The model tests were then given the two VT-structured STS-1s and the
+tributary comparison of section 10.3, and were run on this tree (seed 1) with
+``scripts/run_tests.py`` at four jobs on a machine shared with other runs.
+Each test compared 330 VCs of 47 tributaries with the add side and 330 bytes
+each of V5, J2 and K4 with the model. The two VT-structured STS-1s are
+compared by VC and not by SPE, so 1,550 SPEs are matched where 1,644 were
+before. Run side by side with a binary of the test before this change,
+``top_tx_model_sonet`` took 95 s where the earlier test took 91 s. With
+three faults put into the model by hand (ERDI code 011, RFI-V under label
+100 and one bit of the extended label frame inverted) the same test counted
+35 V5 and 47 K4 mismatches and failed. The results are given in the
+following table.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_model_sonet         pass    119 s     1,550 SPEs and 330 VCs matched, no V5, J2 or
+                                             K4 byte different from the model
+top_tx_model_sonet_2       pass    117 s     The same with seed 12
+top_tx_model_sdh           pass    119 s     The same in SDH mode
 =========================  ======  ========  ==============================================

@@ -28,6 +28,53 @@ package fzo_tb_far_pkg;
   endfunction
 
   // ===========================================================================
+  // Expected V5, J2 and K4 of a terminated tributary
+  // ===========================================================================
+
+  class fzo_tb_trib_poh;
+    bit          sdh;
+    bit   [ 2:0] label;
+    bit          erdi;
+    byte_t       ext_label;
+    byte_t       j2           [16];
+
+    // back-reporting answered by the correlator
+    bit          rei;
+    bit          rfi;
+    bit          rdi;
+    bit   [ 2:0] erdi_code;
+
+    function new(bit sdh, bit [2:0] label, bit erdi, byte_t ext_label, string text);
+      this.sdh       = sdh;
+      this.label     = label;
+      this.erdi      = erdi;
+      this.ext_label = ext_label;
+      erdi_code      = 3'b001;
+      make_trace16(text, j2);
+    endfunction
+
+    // V5 with the given BIP-2 in bits 1 and 2. With ERDI, bit 8 is the
+    // first bit of the code.
+    function byte_t v5(bit [1:0] bip2);
+      return {bip2, rei, rfi, label, erdi ? erdi_code[2] : rdi};
+    endfunction
+
+    // Bit of the 32-bit extended label frame at position pos, bit 1 first
+    function bit ext_bit(int unsigned pos);
+      bit [31:0] frame = {11'b0111_1111_110, 1'b0, ext_label, 12'b0};
+      return frame[31-pos%32];
+    endfunction
+
+    // K4 from the add bus byte. Bits 2 to 4 and 8 always pass.
+    function byte_t k4(byte_t add_k4, bit ext);
+      byte_t value = add_k4;
+      if (label == 3'b101) value[7] = ext;
+      if (!sdh && erdi) value[3:1] = erdi_code;
+      return value;
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Far-end tributary: VT pointer, VC stream and V5, J2, K4
   // ===========================================================================
 
@@ -84,6 +131,30 @@ package fzo_tb_far_pkg;
     byte_t       j2_seen      [$];
     byte_t       k4_seen      [$];
 
+    // transmit model: the add side's tributary, and the overhead expected
+    // where the transmitter terminates it (null where it is passed)
+    fzo_tb_trib     source;
+    fzo_tb_trib_poh model;
+    bit             source_synced;
+    longint         source_next;
+    // pointer frames read since the first AIS-V (-1 before it), and the
+    // number of the VC being collected among those generated since then
+    int             sent_count;
+    int             stream_seq;
+    // positions of the extended label frame that fit the next K4, 0 unknown
+    bit    [31:0]   k4_fit;
+
+    // results of the transmit model
+    int unsigned vc_matched;
+    int unsigned payload_errors;
+    int unsigned v5_compared;
+    int unsigned v5_wrong;
+    int unsigned j2_compared;
+    int unsigned j2_wrong;
+    int unsigned k4_compared;
+    int unsigned k4_wrong;
+    int unsigned shown;
+
     function new(int unsigned key, int unsigned kind);
       this.key   = key;
       this.kind  = kind;
@@ -94,13 +165,17 @@ package fzo_tb_far_pkg;
       cand       = -1;
       next_phase = -1;
       exp_label  = -1;
+      sent_count = -1;
+      stream_seq = -1;
       foreach (body[i]) body[i] = new[size];
     endfunction
 
     function void lose_sync();
       stream.delete();
-      collecting = 0;
-      prev_valid = 0;
+      collecting    = 0;
+      prev_valid    = 0;
+      source_synced = 0;
+      k4_fit        = '0;
     endfunction
 
     function void restart();
@@ -110,6 +185,7 @@ package fzo_tb_far_pkg;
       next_phase = -1;
       have_v1    = 0;
       word_ready = 0;
+      sent_count = -1;
       lose_sync();
     endfunction
 
@@ -122,6 +198,8 @@ package fzo_tb_far_pkg;
       fault  = "";
       just   = JUST_NONE;
       resync = 0;
+      if (word != AIS_WORD && sent_count >= 0) sent_count++;
+      if (word == AIS_WORD && sent_count < 0) sent_count = 0;
       if (word == AIS_WORD) begin
         state    = FAR_AIS;
         cand     = -1;
@@ -178,6 +256,11 @@ package fzo_tb_far_pkg;
           fault = $sformatf("V5 after %0d bytes of a VC of %0d", stream.size(), range);
         stream.delete();
         collecting = 1;
+        // A V5 after the next V1, in the last quarter of the pointer frame,
+        // falls under the mode chosen at that V1 (transmit specification,
+        // section 8.1). The last AIS-V pointer frame then already ends with
+        // the first generated VC.
+        stream_seq = (sent_count > 0) ? sent_count - 1 + int'(ptr >= 3 * size) : -1;
       end
       if (!collecting) return;
       stream.push_back(value);
@@ -209,12 +292,15 @@ package fzo_tb_far_pkg;
     endfunction
 
     function void vc_done(const ref byte_t vc[], ref string fault);
-      byte_t v5 = vc[0];
+      byte_t    v5 = vc[0];
+      bit [1:0] bip2 = '0;
+      bit       bip_known = prev_valid;
       vc_count++;
       v5_last = v5;
       if (prev_valid) begin
         bip_checked++;
-        if (bip2_of(bip8(prev_vc, 0, prev_vc.size())) != v5[7:6]) begin
+        bip2 = bip2_of(bip8(prev_vc, 0, prev_vc.size()));
+        if (bip2 != v5[7:6]) begin
           bip_viol++;
           if (fault == "") fault = $sformatf("V5 %02h BIP-2 wrong", v5);
         end
@@ -235,6 +321,120 @@ package fzo_tb_far_pkg;
       k4_seen.push_back(vc[3*size]);
       if (j2_seen.size() > 64) void'(j2_seen.pop_front());
       if (k4_seen.size() > 64) void'(k4_seen.pop_front());
+      if (source != null) check_vc(vc, bip2, bip_known, fault);
+    endfunction
+
+    // ---- transmit model ------------------------------------------------------------
+
+    function bit overhead_place(int unsigned i);
+      return i == 0 || i == size || i == 3 * size;
+    endfunction
+
+    function void note(string msg, ref string fault);
+      string text = $sformatf("tributary %0d VC %0d: %s", source.index, vc_count, msg);
+      if (shown < 4) $display("far-end %s", text);
+      shown++;
+      if (fault == "") fault = text;
+    endfunction
+
+    // Start of the add side's VC in source.sent: the one after the last VC
+    // matched, or after a loss of alignment the kept VC whose bytes outside
+    // V5, J2 and K4 are those received
+    function int source_vc(const ref byte_t vc[], ref string fault);
+      int at = -1;
+      if (source_synced) begin
+        at = int'(source_next - source.sent_base);
+        if (at < 0 || at + int'(range) > source.sent.size()) begin
+          payload_errors++;
+          note("not among the VCs the add side gave", fault);
+          source_synced = 0;
+          return -1;
+        end
+      end else begin
+        foreach (source.spe_start[j]) begin
+          int first = int'(source.spe_start[j] - source.sent_base);
+          bit same = first >= 0 && first + int'(range) <= source.sent.size();
+          for (int unsigned i = 1; i < range && same; i++)
+          if (!overhead_place(i) && source.sent[first+i] != vc[i]) same = 0;
+          if (same) begin
+            at = first;
+            break;
+          end
+        end
+        if (at < 0) begin
+          payload_errors++;
+          note("matches no VC of the add side", fault);
+          return -1;
+        end
+        source_synced = 1;
+      end
+      source_next = source.sent_base + at + range;
+      return at;
+    endfunction
+
+    // Every byte of the VC against the add side's, except the V5, J2 and K4
+    // of a terminated tributary, which are compared with the expected
+    // overhead. A terminated VC that started before the first AIS-V was
+    // read is sent before the generator took the tributary over, so its
+    // overhead is not compared.
+    function void check_vc(const ref byte_t vc[], input bit [1:0] bip2, input bit bip_known,
+                           ref string fault);
+      int    at = source_vc(vc, fault);
+      bit    same = (at >= 0);
+      byte_t want;
+      byte_t mask;
+
+      // payload
+      for (int unsigned i = 0; i < range && at >= 0; i++) begin
+        if (overhead_place(i) || source.sent[at+i] == vc[i]) continue;
+        payload_errors++;
+        same = 0;
+        note($sformatf("byte %0d is %02h, add side sent %02h", i, vc[i], source.sent[at+i]), fault);
+        break;
+      end
+      if (same) vc_matched++;
+
+      // passed overhead
+      if (model == null) begin
+        if (at < 0) return;
+        compare_byte("V5", vc[0], source.sent[at], 8'hFF, v5_compared, v5_wrong, fault);
+        compare_byte("J2", vc[size], source.sent[at+size], 8'hFF, j2_compared, j2_wrong, fault);
+        compare_byte("K4", vc[3*size], source.sent[at+3*size], 8'hFF, k4_compared, k4_wrong, fault);
+        return;
+      end
+      if (stream_seq < 0) return;
+
+      // generated V5, J2 at its message position, and K4
+      mask = bip_known ? 8'hFF : 8'h3F;
+      compare_byte("V5", vc[0], model.v5(bip2), mask, v5_compared, v5_wrong, fault);
+      compare_byte("J2", vc[size], model.j2[stream_seq%16], 8'hFF, j2_compared, j2_wrong, fault);
+      want = model.k4((at >= 0) ? source.sent[at+3*size] : source.k4, ext_next(vc[3*size][7]));
+      compare_byte("K4", vc[3*size], want, 8'hFF, k4_compared, k4_wrong, fault);
+    endfunction
+
+    function void compare_byte(string what, byte_t got, byte_t want, byte_t mask,
+                               ref int unsigned compared, ref int unsigned wrong, ref string fault);
+      compared++;
+      if (((got ^ want) & mask) == 0) return;
+      wrong++;
+      note($sformatf("%s %02h, expected %02h under mask %02h", what, got, want, mask), fault);
+    endfunction
+
+    // Bit 1 of a K4 under label 101: the received bit when some position of
+    // the extended label frame still fits every K4 since alignment, its
+    // inverse otherwise. The frame position advances at every K4 byte.
+    function bit ext_next(bit got);
+      bit [31:0] fit = '0;
+      if (model.label != 3'b101) return 0;
+      for (int unsigned p = 0; p < 32; p++)
+      if ((k4_fit == 0 || k4_fit[p]) && model.ext_bit(p) == got) fit[(p+1)%32] = 1;
+      if (fit != 0) begin
+        k4_fit = fit;
+        return got;
+      end
+      for (int unsigned p = 0; p < 32; p++) if (model.ext_bit(p) == got) fit[(p+1)%32] = 1;
+      k4_fit = fit;
+      return !got;
     endfunction
 
     // One SPE's share of the tributary in the given phase

@@ -603,6 +603,9 @@ package fzo_tb_tx_pkg;
   // ===========================================================================
 
   class fzo_tb_tx_test extends fzo_tb_path_test;
+    localparam int unsigned LPG_J2_MSG = 'h004;
+    localparam int unsigned LPG_J2_COMMIT = 'h008;
+
     fzo_tb_add_src           add;
     fzo_tb_far_end           far_end;
     fzo_tb_add_plan          add_hook;
@@ -641,6 +644,28 @@ package fzo_tb_tx_pkg;
       if (s % 16 != 1 && s % 4 != 2) void'(add.add_path(s, 1, $urandom_range(20, 760)));
       p = add.add_path(1, 3, $urandom_range(20, 760));
       p = add.add_path(2, 12, $urandom_range(20, 760));
+    endfunction
+
+    // VT-structured STS-1 on the add bus, with a J2 trace and a fixed K4 in
+    // every tributary. None justifies, so the far end takes each tributary's
+    // first pointer after AIS-V and compares every VC with the add side's.
+    function void add_vt(int unsigned head, const ref int unsigned types[VT_GROUPS]);
+      fzo_tb_path p = add.gen.path[head];
+      p.set_vt(types, head % 8);
+      far_end.path[head].set_vt(p);
+      far_end.path[head].compare_on = 0;
+      foreach (p.trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[head].trib[k];
+        byte_t          trace[16];
+        make_trace16($sformatf("ADD %0d.%0d", head, k), trace);
+        p.trib[k].j2_trace.delete();
+        foreach (trace[i]) p.trib[k].j2_trace.push_back(trace[i]);
+        p.trib[k].k4         = 8'h5B;
+        p.trib[k].keep_bytes = 1;
+        t.source             = p.trib[k];
+        t.quick              = 1;
+        t.exp_label          = p.trib[k].label;
+      end
     endfunction
 
     // One justification per path every four frames, in a random phase, and
@@ -861,6 +886,20 @@ package fzo_tb_tx_pkg;
       foreach (trace[i]) far_end.path[head].exp_j1.push_back(trace[i]);
     endtask
 
+    // Terminated tributary with its label, ERDI choice, extended label and
+    // J2 trace, and the overhead the far end expects of it
+    task tx_lo_terminate(int unsigned head, int unsigned key, bit [2:0] label, bit erdi,
+                         byte_t ext_label, string text);
+      fzo_tb_trib_poh poh = new(sdh, label, erdi, ext_label, text);
+      int unsigned    t = 32 * head + key;
+      for (int w = 0; w < 4; w++)
+        tx_write(TX_LPG + LPG_J2_MSG + w, {poh.j2[4*w], poh.j2[4*w+1], poh.j2[4*w+2], poh.j2[4*w+3]});
+      tx_write(TX_LPG + LPG_J2_COMMIT, t);
+      tx_write(TX_LPG + LPG_TRIB + t, {16'b0, ext_label, 1'b0, erdi, label, 3'b001});
+      far_end.path[head].trib[key].model     = poh;
+      far_end.path[head].trib[key].exp_label = -1;
+    endtask
+
     // Sets or clears a force bit of a path record
     task tx_force(int unsigned base, int unsigned record, bit value);
       bit [31:0] word;
@@ -956,12 +995,71 @@ package fzo_tb_tx_pkg;
   // ---------------------------------------------------------------------------
 
   class test_tx_model extends fzo_tb_tx_test;
+    // VT1.5 only, and VT1.5, VT2 and VT6 groups mixed
+    localparam int unsigned VT_HEAD = 8;
+    localparam int unsigned MIXED_HEAD = 13;
+
     function new(fzo_tb_env env);
       super.new(env, "tx_model");
     endfunction
 
     function void add_provision();
+      int unsigned types[VT_GROUPS] = '{default: 0};
       add_mixed();
+      add_vt(VT_HEAD, types);
+      types = '{0, 1, 2, 1, 0, 2, 1};
+      add_vt(MIXED_HEAD, types);
+    endfunction
+
+    // Every other tributary terminated, with labels 010, 101, 100 and 011 in
+    // turn, ERDI on every third and an extended label of its own
+    task configure_lo();
+      bit [2:0] labels[4] = '{3'b010, 3'b101, 3'b100, 3'b011};
+      foreach (add.gen.path[h]) begin
+        if (!add.gen.path[h].lo_vt) continue;
+        tx_terminate(h, 8'h02, $sformatf("FZO VT %0d", h));
+        foreach (add.gen.path[h].trib[k])
+        if ((h + k) % 2 == 0)
+          tx_lo_terminate(h, k, labels[(k/2)%4], k % 3 == 0, byte_t'(8'h40 + k),
+                          $sformatf("FZO J2 %0d.%0d", h, k));
+      end
+
+      // Tributaries are taken over only after the slot mode is written, so
+      // every terminated VC sent carries its trace from byte 0.
+      foreach (add.gen.path[h])
+      if (add.gen.path[h].lo_vt) tx_write(TX_LPI + LPI_SLOT + h, add.gen.path[h].slot_word());
+    endtask
+
+    // V5, J2 and K4 against the model, and every VC against the add side
+    function void check_lo();
+      int unsigned count[8];
+      foreach (far_end.path[h])
+      foreach (far_end.path[h].trib[k]) begin
+        fzo_tb_far_trib t = far_end.path[h].trib[k];
+        count[0] += t.v5_compared;
+        count[1] += t.v5_wrong;
+        count[2] += t.j2_compared;
+        count[3] += t.j2_wrong;
+        count[4] += t.k4_compared;
+        count[5] += t.k4_wrong;
+        count[6] += t.vc_matched;
+        count[7] += t.payload_errors;
+        if (t.bip_viol + t.illegal + t.label_errors != 0)
+          defer($sformatf(
+                "path %0d tributary %0d: %0d BIP-2 errors, %0d illegal pointers, %0d wrong labels",
+                h, k, t.bip_viol, t.illegal, t.label_errors));
+        if (t.model != null && (t.v5_compared == 0 || t.j2_compared == 0 || t.k4_compared == 0))
+          defer($sformatf("path %0d tributary %0d: terminated, but no V5, J2 or K4 compared", h, k));
+        if (t.model == null && t.vc_matched == 0)
+          defer($sformatf("path %0d tributary %0d: no VC matched", h, k));
+      end
+      $display("FIGURE top_%s_lo_poh compared V5 %0d J2 %0d K4 %0d, mismatched V5 %0d J2 %0d K4 %0d",
+               name, count[0], count[2], count[4], count[1], count[3], count[5]);
+      $display("FIGURE top_%s_vc_matched %0d of %0d", name, count[6], count[6] + count[7]);
+      if (count[1] + count[3] + count[5] + count[7] != 0)
+        defer($sformatf(
+              "far end: %0d V5, %0d J2 and %0d K4 bytes differ from the model, %0d VCs from the add side",
+              count[1], count[3], count[5], count[7]));
     endfunction
 
     function void add_plan(fzo_tb_line_src src, int unsigned number);
@@ -986,7 +1084,9 @@ package fzo_tb_tx_pkg;
       tx_terminate(2, 8'h13, "FZO STS-12C");
       tx_terminate(4, 8'h04, "FZO SLOT 4");
       tx_terminate(5, 8'h02, "FZO SLOT 5");
+      configure_lo();
       for (int i = 0; i < 3; i++) tx_write(TX_HPTR + TX_ADD_MISS + i, '0);
+      tx_write(TX_LPG + LPG_MARK_COUNT, '0);
       wait_far_frames(2);
       far_end.toh_check = 1;
     endtask
@@ -1035,6 +1135,9 @@ package fzo_tb_tx_pkg;
           defer($sformatf(
                 "add front counter %03h is %0d after configuration", TX_ADD_MISS + i, value));
       end
+      tx_read(TX_LPG + LPG_MARK_COUNT, value);
+      if (value != 0) defer($sformatf("%0d tributary bytes with a V1 mark mismatch", value));
+      check_lo();
       finish_tx();
     endtask
   endclass
