@@ -3208,6 +3208,28 @@ package fzo_tb_test_pkg;
     endtask
   endclass
 
+  // STS-1 0 with VT1.5, VT2 and VT6 groups at fixed VT pointers, label 010
+  // and its tributaries in both models, the other STS-1s unstructured
+  function automatic fzo_tb_path provision_mixed_sts(test_lo_defects test);
+    int unsigned types[VT_GROUPS] = '{0, 1, 2, 0, 1, 2, 0};
+    fzo_tb_path  p;
+    p = test.env.src.add_path(0, 1, 0);
+    p.set_vt(types, 0);
+    for (int unsigned s = 1; s < test.env.sts_num; s++) void'(test.env.src.add_path(s, 1, 40 + s));
+    test.lpi.sdh = test.sdh;
+    test.lpm.sdh = test.sdh;
+    test.lpi.add(p);
+    p.lo_log_all = 1;
+    foreach (p.trib[k]) begin
+      fzo_tb_trib t = p.trib[k];
+      t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+      t.ptr_old = t.ptr;
+      t.label   = 3'b010;
+      test.lpm.cfg_of(t.index).exp_label = 3'b010;
+    end
+    return p;
+  endfunction
+
   // Window detector state of one tributary under one block phase
   class lo_window;
     int unsigned kind;
@@ -3289,21 +3311,10 @@ package fzo_tb_test_pkg;
     // 12, 16 and 20 one or two bits in a random share of VCs, the rest none.
     // The window closes at the frame given here or, in SONET, earlier.
     function void provision();
-      int unsigned types[VT_GROUPS] = '{0, 1, 2, 0, 1, 2, 0};
-      fzo_tb_path  p;
-      p = env.src.add_path(0, 1, 0);
-      p.set_vt(types, 0);
-      for (int unsigned s = 1; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
-      lpi.sdh = sdh;
-      lpm.sdh = sdh;
-      lpi.add(p);
-      p.lo_log_all = 1;
+      fzo_tb_path p;
+      p = provision_mixed_sts(this);
       foreach (p.trib[k]) begin
         fzo_tb_trib t = p.trib[k];
-        t.ptr     = (k % 4) * t.size + (5 * k) % 14;
-        t.ptr_old = t.ptr;
-        t.label   = 3'b010;
-        lpm.cfg_of(t.index).exp_label = 3'b010;
         tribs.push_back(t.index);
         for (int unsigned c = 0; c < PHASES; c++) begin
           lo_window w = new();
@@ -3678,22 +3689,7 @@ package fzo_tb_test_pkg;
     endfunction
 
     function void provision();
-      int unsigned types[VT_GROUPS] = '{0, 1, 2, 0, 1, 2, 0};
-      fzo_tb_path  p;
-      p = env.src.add_path(0, 1, 0);
-      p.set_vt(types, 0);
-      for (int unsigned s = 1; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
-      lpi.sdh = sdh;
-      lpm.sdh = sdh;
-      lpi.add(p);
-      p.lo_log_all = 1;
-      foreach (p.trib[k]) begin
-        fzo_tb_trib t = p.trib[k];
-        t.ptr     = (k % 4) * t.size + (5 * k) % 14;
-        t.ptr_old = t.ptr;
-        t.label   = 3'b010;
-        lpm.cfg_of(t.index).exp_label = 3'b010;
-      end
+      void'(provision_mixed_sts(this));
       traced = '{0, 4, 8, 12};
       foreach (traced[i]) begin
         lpm_cfg c = lpm.cfg_of(traced[i]);

@@ -2694,11 +2694,16 @@ package fzo_tb_tx_pkg;
 
     string       back;
     int unsigned flips[int unsigned];
+    int unsigned ais_pointers;
+    bit          ais_ndf;
 
     function new(fzo_tb_env env);
       super.new(env, "tx_lo_back");
-      back = "rei";
+      back         = "rei";
+      ais_pointers = 1;
       void'($value$plusargs("lo_back=%s", back));
+      void'($value$plusargs("lo_ais=%d", ais_pointers));
+      void'($value$plusargs("lo_ndf=%d", ais_ndf));
     endfunction
 
     function bit vt_slot(int unsigned slot);
@@ -2738,8 +2743,9 @@ package fzo_tb_tx_pkg;
     endfunction
 
     // Errored blocks by a flipped BIP-2 bit, one flip a superframe at most:
-    // every block of the first slot, about half of the second's. One AIS
-    // pointer on the RDI tributary.
+    // every block of the first slot, about half of the second's. A run of
+    // AIS pointers on the RDI tributary, ended by an NDF pointer with
+    // +lo_ndf=1 or else by the normal pointer.
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       if (back == "rei" && number >= FIRST_ERROR && number < FIRST_ERROR + 4 * ERROR_SFS &&
           (number - FIRST_ERROR) % 4 == 0)
@@ -2751,8 +2757,22 @@ package fzo_tb_tx_pkg;
             flips[TRIBS_PER_SLOT*s+k]++;
           end
         end
-      if (back == "rdi" && src.path.exists(ALL_SLOT))
-        src.path[ALL_SLOT].trib[RDI_KEY].ais = (number == AIS_FRAME);
+      if (back == "rdi" && src.path.exists(ALL_SLOT)) begin
+        fzo_tb_trib t = src.path[ALL_SLOT].trib[RDI_KEY];
+        t.ais = number >= AIS_FRAME && number < AIS_FRAME + 4 * ais_pointers;
+        if (ais_ndf && number == AIS_FRAME + 4 * ais_pointers) t.ndf_next = t.ptr;
+      end
+    endfunction
+
+    // Superframes in which the receiver's records of the RDI tributary carry
+    // server failure. SONET fails every superframe of an AIS pointer at once.
+    // The AIS state runs from the third AIS pointer up to the NDF pointer, or
+    // up to the third normal pointer, because no offset is active in AIS.
+    function int unsigned failed_superframes();
+      int unsigned in_ais;
+      if (ais_pointers < 3) return sdh ? 0 : ais_pointers;
+      in_ais = ais_pointers - 2 + (ais_ndf ? 0 : 2);
+      return sdh ? in_ais : 2 + in_ais;
     endfunction
 
     task terminate_all();
@@ -2830,21 +2850,28 @@ package fzo_tb_tx_pkg;
       if (total == 0) check_fail("no REI-V sent");
     endtask
 
-    // One AIS pointer gives one superframe of server failure in SONET, so
-    // exactly one V5 answer has RDI set and RDI-V is sent in exactly 20
-    // V5 bytes. No other tributary sends RDI-V.
+    // RDI-V is sent in the V5 bytes answered during the failure and, in
+    // SONET, held for 19 more, so the far end sees one run of that length.
+    // No other tributary sends RDI-V.
     task run_rdi();
       fzo_tb_far_trib t = far_end.path[ALL_SLOT].trib[RDI_KEY];
-      wait_add_frame(AIS_FRAME + 96);
-      $display("FIGURE top_%s_rdi_v_runs %p open %0d", name, t.rdi_runs, t.rdi_run);
-      if (t.rdi_runs.size() != 1 || t.rdi_runs[0] != 20 || t.rdi_run != 0)
-        check_fail($sformatf("tributary %0d: RDI-V runs %p and %0d open, expected one run of 20 V5 bytes",
-                             TRIBS_PER_SLOT * ALL_SLOT + RDI_KEY, t.rdi_runs, t.rdi_run));
+      int unsigned    failed = failed_superframes();
+      int unsigned    expected = (failed == 0) ? 0 : failed + (sdh ? 0 : 19);
+      int unsigned    first = (sdh && ais_pointers >= 3) ? 2 : 0;
+      int unsigned    last_frame = AIS_FRAME + 4 * (first + expected) + 16;
+      int unsigned    least_vcs = (last_frame - TERMINATE_AT) / 4 - 6;
+      wait_add_frame(last_frame);
+      $display("FIGURE top_%s_rdi_v_runs %p open %0d expected %0d", name, t.rdi_runs, t.rdi_run,
+               expected);
+      if (expected == 0 ? t.rdi_count != 0 :
+          t.rdi_runs.size() != 1 || t.rdi_runs[0] != expected || t.rdi_run != 0)
+        check_fail($sformatf("tributary %0d: RDI-V runs %p and %0d open, expected %0d V5 bytes in one run",
+                             TRIBS_PER_SLOT * ALL_SLOT + RDI_KEY, t.rdi_runs, t.rdi_run, expected));
       foreach (far_end.path[s])
       foreach (far_end.path[s].trib[k]) begin
         fzo_tb_far_trib other = far_end.path[s].trib[k];
         if (other == t) continue;
-        if (other.rdi_count != 0 || other.vc_count < 20 || other.bip_viol + other.illegal != 0)
+        if (other.rdi_count != 0 || other.vc_count < least_vcs || other.bip_viol + other.illegal != 0)
           check_fail($sformatf("tributary %0d: RDI-V in %0d of %0d VCs, %0d BIP-2 errors, %0d illegal pointers",
                                TRIBS_PER_SLOT * s + k, other.rdi_count, other.vc_count,
                                other.bip_viol, other.illegal));
