@@ -203,9 +203,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
        only, and coverage is not collected yet. The directed tests run on one
        seed. Of the tests with a fixed stimulus seed in the test list, the
        dEXC and dDEG tests and the VC-3 of a TU-3 run on three seeds in each
-       standard, and the count, error-rate and transmit model tests on three
-       seeds across the two standards. The SDH dDEG and SD test
-       (``top_lo_deg_sdh``) runs on one.
+       standard, the SDH dDEG and SD test (``top_lo_deg_sdh*``) on three
+       seeds, and the count, error-rate and transmit model tests on three
+       seeds across the two standards.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not
@@ -303,10 +303,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        ``top_tx_tu3_loop_sdh`` loops the TU-3s into the receiver.
    * - Top level, transmit
      - REI-V at ±20 ppm counts errored blocks made by one flipped BIP-2 bit
-       a superframe, not random line errors, and the RDI-V run of 20 V5
-       bytes is run in SONET only, after a one-superframe server failure.
-       A longer defect, for which the run is the defect's V5 count plus 19,
-       is not run at the top level.
+       a superframe, not random line errors. The length of an RDI-V run is
+       checked only after a server failure made by AIS pointers.
    * - Top level, transmit
      - The far end keeps the J2 and K4 (Z7) bytes of every VC but no test
        compares them, and the transmit model of ``top_tx_model_*`` does not

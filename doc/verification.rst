@@ -523,7 +523,9 @@ top_lo_pm_sonet_2            48     56      The same as top_lo_pm_sonet with see
 top_lo_deg_sdh               48     56      The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
                                             dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
                                             every second, against the model's bad seconds, once two equal
-                                            seconds have fixed the model's state
+                                            seconds have fixed the model's state (seed 12)
+top_lo_deg_sdh_2             48     56      The same with seed 112
+top_lo_deg_sdh_3             48     56      The same with seed 212
 top_lo_exc_sonet             48     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
                                             both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
                                             until the open block takes the model's window sum past SET, one
@@ -1048,6 +1050,30 @@ files (a second BIP-2 error bit in the line source and a tick count in the
 environment) change no stimulus or check of an existing test. No unit bench
 was run, because no unit and no bench changed.
 
+7.6 Added dDEG seeds and shared provisioning
+--------------------------------------------
+
+The SDH dDEG test was given two more seeds, and the provisioning of STS-1 0
+that ``top_lo_exc_*`` and ``top_lo_tim_*`` share was moved into one
+function with no change to either test. The affected tests were run with
+``scripts/run_tests.py`` (seed 1) on four cores shared with other runs. The
+results are given in the following table.
+
+==========================  ======  ======  ====================================================
+Test                        Result  Wall    Note
+==========================  ======  ======  ====================================================
+top_lo_deg_sdh              pass    171 s   122 dDEG and SD words, 10 with dDEG set, as before
+top_lo_deg_sdh_2            pass    153 s   124 dDEG and SD words, 17 with dDEG set
+top_lo_deg_sdh_3            pass    136 s   117 dDEG and SD words, 18 with dDEG set
+top_lo_exc_sonet            pass    607 s   4,180 status and 4,180 change words and 46
+                                            protection events, as before
+top_lo_exc_sdh              pass    272 s   1,780 status words and 50 protection events, as
+                                            before
+top_lo_tim_sdh              pass    1298 s  2,292 status and 9,360 accepted-trace words, as
+                                            before
+top_lo_tim_sonet            pass    1047 s  The same figures in SONET mode, as before
+==========================  ======  ======  ====================================================
+
 8 Unit benches, proofs and mutants
 ==================================
 
@@ -1137,7 +1163,6 @@ Test                         Case                                               
 ``top_rei_ppm_fast``         Line 20 ppm fast, B3 errors on every frame of a path: every    64
                              error is sent once in the transmitted G1 REI, none lost
 ``top_rei_ppm_slow``         Line 20 ppm slow, the same: no error reported twice            64
-``top_rdi_v_short_sdh``      A one-frame server failure of a VT: at least one RDI-V sent    16
 ``top_lop_v_ais_time``       LOP-V declared: AIS-V on the drop bus within 500 us (SONET)    24
                              or 1 ms (SDH), reported at the V3 record
 ``top_lo_bip2``              BIP-2 counts block for block through the one-second counts     22
@@ -1472,6 +1497,12 @@ top_tx_rdi_v_sonet         125     The same structure, tributaries terminated at
                                    AIS pointer on receive tributary 117 (one superframe of server
                                    failure in SONET): exactly one run of 20 RDI-V bits on the
                                    transmitted tributary 117 and none on any other
+top_tx_rdi_v_sdh           57      The same in SDH mode with three AIS pointers ended by an NDF
+                                   pointer (``+lo_ais=3``, ``+lo_ndf=1``), so the receiver is in
+                                   AIS-V for one superframe: exactly one RDI-V bit
+top_tx_rdi_v_long_sonet    145     The same as top_tx_rdi_v_sonet with four AIS pointers
+                                   (``+lo_ais=4``) followed by normal pointers, six superframes of
+                                   server failure: exactly one run of 25 RDI-V bits
 =========================  ======  ==================================================================
 
 The TUG-2 tributaries do not justify, because the transmit interpreter
@@ -1484,6 +1515,19 @@ transmitted V5 falls between them, which needs the receive and transmit
 phases of that tributary to cross. At 20 ppm they drift by about one cycle a
 superframe, so no crossing is expected in six superframes, and a reported
 crossing would show as one REI-V missing.
+
+The RDI-V tests take the length of the server failure from the pointer rules
+(LO pointer, sections 5.3 and 7, and HO pointer, sections 4.3 and 4.5),
+counted in superframes whose records carry it. In SONET every superframe with an AIS pointer fails at once. The AIS
+state starts at the third AIS pointer in a row and ends at an NDF pointer, or
+else at the third normal pointer, because no offset is active in AIS. Three
+AIS pointers ended by NDF therefore give one superframe in SDH, and four
+followed by normal pointers give six in SONET. Receive and add frames run at
+the same rate, so exactly one transmitted V5 of the tributary is answered in
+each failed superframe. The far end must see one run of exactly that many
+RDI-V bits in SDH and of that many plus 19 in SONET (transmit, 8.5). The run
+is checked 16 frames after it is due to end, which leaves time for the V5
+that closes it and for the rest of that VC at the far end.
 
 10.5 Results
 ------------
@@ -1640,4 +1684,22 @@ top_tx_lo_reset_core       pass    329 s     Far end clean at frame 59, and at f
                                              after the core reset in frame 60
 top_tx_lo_reset_host       pass    293 s     Far end clean at frame 59 and 12 frames after
                                              the host reset
+=========================  ======  ========  ==============================================
+
+The RDI-V tests of SDH mode and of a longer SONET defect were added, and
+the three RDI-V tests were run with ``scripts/run_tests.py`` (seed 1) on
+four cores shared with other runs. The two new tests were run first with
+budgets of 1,000,000 and 2,000,000 cycles and then again, with the same
+result, with the budgets of the test list. The results are given in the
+following table.
+
+=========================  ======  ========  ==============================================
+Test                       Result  Run time  Note
+=========================  ======  ========  ==============================================
+top_tx_rdi_v_sonet         pass    376 s     One run of exactly 20 RDI-V bits, as before,
+                                             in 1,512,809 cycles
+top_tx_rdi_v_sdh           pass    99 s      One run of exactly 1 RDI-V bit, in 696,809
+                                             cycles
+top_tx_rdi_v_long_sonet    pass    410 s     One run of exactly 25 RDI-V bits, in
+                                             1,752,809 cycles
 =========================  ======  ========  ==============================================
