@@ -64,7 +64,8 @@ finding whose covering test does not exist yet says so.
        (``line_tx`` looped to ``line_rx``, no B1, B2 or B3 count),
        ``top_tx_loop_error_sonet`` and ``top_tx_loop_error_sdh`` (one bit
        error counted once),
-       the far-end B1 check of every ``top_tx_*`` test in the 48-slot build,
+       the far-end B1 check of every ``top_tx_*`` test in the 24- and
+       48-slot builds,
        and at unit level ``tx_toh_basic``, ``tx_toh_basic_192`` and
        ``tx_toh_random`` (transport overhead stage looped into the receive
        framer and section monitor).
@@ -124,7 +125,7 @@ finding whose covering test does not exist yet says so.
      - With 48,000 cycles a frame in every build, the long trace, label and
        persistence tests alone need about 92 million cycles.
      - medium
-     - The frame period scales with ``STS_NUM`` (12,000 cycles in the 48-slot
+     - The frame period scales with ``STS_NUM`` (6,000 cycles in the 24-slot
        build). Long tests run in that build, and the trace, label and
        persistence machines also in unit benches. Each test has a frame budget.
      - The run time printed by ``make test``.
@@ -226,9 +227,12 @@ table says.
        ``top_tx_lo_loop_mixed_sdh`` (a tributary back from forced AIS sends
        RDI-V in at least one V5 for the receiver's AIS-V) and
        ``top_tx_lo_force_sonet`` (the same run still open after 6 V5 bytes,
-       because the whole 20-byte run needs about 90 frames), and
+       because the whole 20-byte run needs about 90 frames),
        ``top_tx_rdi_v_sonet`` (one superframe of server failure gives one
-       run of exactly 20 RDI-V bits at the far end).
+       run of exactly 20 RDI-V bits at the far end), ``top_tx_rdi_v_sdh``
+       (one superframe in AIS-V gives a run of exactly one RDI-V bit) and
+       ``top_tx_rdi_v_long_sonet`` (six failed superframes give a run of
+       exactly 25).
 
 3. Review of the changes for traces, count tables and back-reporting
 ====================================================================
