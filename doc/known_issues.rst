@@ -207,6 +207,15 @@ the design against its specification, or by reasoning, and are not fixed yet.
        seeds, and the count, error-rate and transmit model tests on three
        seeds across the two standards.
    * - Top level
+     - Most top-level tests run in the 24-slot simulation build, which
+       carries fewer paths and tributaries beside the ones under test than
+       the 48-slot build did. In the 24-slot build ``top_pm_bip_sonet`` reads
+       a far-end (M1) count that differs from the model's, and the
+       self-checks, the transmit model tests and ``top_tx_add_silent`` fail
+       on layouts and figures drawn for 48 slots, so these stay in the
+       48-slot build. Whether the design or the model is right about the M1
+       byte of a rate that the standards do not define was not examined.
+   * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not
        derived from the AU-4 pointer and the pipeline latency. The seconds
