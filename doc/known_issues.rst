@@ -186,7 +186,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - LO path
      - The TU-3 record is tested in the unit bench of the path monitor, which
        drives the marks of a TU-3 itself, and at the top level by
-       ``top_lo_tu3_*``, whose defect-second check fails (section 3).
+       ``top_lo_tu3_*``.
    * - LO path
      - A clear taken by a scrub travels with the scrub's update, and a real
        read of the same record inside the four update stages takes it from
@@ -213,8 +213,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        a far-end (M1) count that differs from the model's, and the
        self-checks, the transmit model tests and ``top_tx_add_silent`` fail
        on layouts and figures drawn for 48 slots, so these stay in the
-       48-slot build. Whether the design or the model is right about the M1
-       byte of a rate that the standards do not define was not examined.
+       48-slot build. The cause of the M1 difference was not examined.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not
@@ -346,7 +345,9 @@ Of the 30 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 24 are
 caught by a test and 4 are proved equivalent. Mutant 7 left the table when
 its line went into the shared pointer classifier, and mutant 31 was drawn in
 its place with ``scripts/mutants.py redraw``. Mutant 25 follows its statement
-into the shared trace machine, where its variable is named ``at_o``. Mutant 6 is proved by eqy.
+into the shared trace machine, where its variable is named ``at_o``, and
+mutant 17 follows its statement seven lines down in the elastic store's read
+stage. Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
 are proved by a Yosys miter closed by ABC's ``dprove`` instead
@@ -407,6 +408,24 @@ compare and the record writeback. The flop array was kept, so -4,611 ps is
 the best figure. Copies of the stage-3 record address for each of its users,
 and a write mask decoded one stage early, are the next step.
 
+Two attempts at the CI time have been made. The first ran the mutants beside
+the tests and started the longest tests first, and ``.ci/run`` took 80
+minutes on 8 cores. The second moved the top-level tests that need no full
+line into a 24-slot simulation build and reuses the recorded equivalence
+proofs of the surviving mutants. On a clean clone with an empty ``HOME``,
+``.ci/run`` then took 37 minutes on 8 cores with 4.5 CPU-hours in all, and
+113 minutes when held to two cores (``taskset -c 0,1 bash .ci/run``), inside
+the 120-minute limit of a CI run. Both figures stay above the half hour
+sought on 8 cores and the 100 minutes sought on two. The five longest tests
+(section 7 of the verification plan) are the two default-build full-line
+targets and the J2 and 64-byte J1 trace tests, which need 583 to 612 frames
+for their X, Y and X messages. A 12-slot build would halve the cost of the
+moved tests again. It needs a bank scheme for an odd number of words per
+column in the transmit low-order lane (``fzo_tx_lpg_lane``), a correlator
+window with no leaf word (``fzo_dcpm_win``), and word indices of at least one
+bit in ``fzo_rx_lpi_pos``, ``fzo_rx_lpm_lane``, ``fzo_rx_hpm_b3`` and
+``fzo_tx_hpoh_b3``.
+
 The requirement figures and their state are given in the following table.
 
 =================================================  ============================  =================================
@@ -430,8 +449,9 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    transmit unit (-4,611 ps).
                                                    The whole design and layout
                                                    not measured
-CI suite near ten minutes                          Not met. 80 minutes on 8      ``.ci/run``
-                                                   cores (tests 72), 9.5
-                                                   CPU-hours in all, so about
-                                                   4.8 hours on two cores
+CI suite near ten minutes                          Not met. 37 minutes on 8      ``.ci/run``
+                                                   cores (tests 31), 4.5
+                                                   CPU-hours in all, and
+                                                   113 minutes on two cores
+                                                   (tests 102)
 =================================================  ============================  =================================

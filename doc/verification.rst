@@ -396,9 +396,8 @@ quarter of their cost in the 48-slot build. The 48-slot build keeps the tests
 of an STS-48c, the low-order full line and error-rate tests of 48 STS-1s, the
 latency and add-side miss tests, whose figures are drawn for its frame
 length, the self-checks and transmit model tests, whose add-side layouts are
-drawn for 48 slots, and the one-second BIP test. The M1 byte of that test
-carries line REI by rules that the standards give for the standard rates
-only, and in the 24-slot build its far-end count differs from the model's. The
+drawn for 48 slots, and the one-second BIP test, whose far-end (M1) count
+differs from the model's in the 24-slot build for a cause not yet found. The
 default build runs the full-line targets and the register and framer checks
 of its own size. The cycle budgets of the tests moved to the 24-slot build
 were set from a run there, at half the 48-slot budget or a tenth over the
@@ -822,19 +821,40 @@ byte skipped by the drop-bus sink, ``top_soh_kbytes_sonet``,
 change. These altered copies were built by hand outside the suite.
 
 Coverage data was not collected. In the last ``.ci/run`` on a clean clone
-(8 cores, eight tests at a time) the five longest tests are given in the
-following table. The whole test target took 72 minutes and 9.5 CPU-hours
-with the mutant runs.
+(8 cores, eight tests at a time, the machine otherwise idle) every one of the
+506 tests passed. The test target took 31 minutes and the whole run 37
+minutes, with 4.5 CPU-hours in all. Held to two cores (``taskset -c 0,1``)
+the same suite passed again, in 102 minutes for the test target and 113 for
+the whole run. The five longest tests of the 8-core run are given in the
+following table.
 
-===========================  ========  ================================================
-Test                         Run time  Why it is long
-===========================  ========  ================================================
-top_lo_tim_sonet             1,483 s   612 frames for J2 X, Y and X, 16-byte messages
-top_lo_tim_sdh               1,468 s   The same in SDH mode
-top_hpm_trace_xyx_sonet      1,395 s   64-byte J1 traces X, Y and X
-top_lo_fullline_noloss       1,022 s   Full 192-slot line, 28 VT1.5 in every STS-1
-top_lo_exc_sonet               614 s   248 frames of SONET dEXC and dDEG windows
-===========================  ========  ================================================
+===========================  ========  =====  ===================================================
+Test                         Run time  Build  Why it is long
+===========================  ========  =====  ===================================================
+top_lo_fullline_noloss         744 s   192    Full line, 28 VT1.5 in every STS-1, 40 frames
+top_lo_tim_sonet               510 s   24     612 frames for J2 X, Y and X, 16-byte messages
+top_lo_tim_sdh                 502 s   24     The same in SDH mode
+top_hpm_trace_xyx_sonet        458 s   24     64-byte J1 traces X, Y and X
+top_fullline_noloss            393 s   192    Full line, every pointer justifying, 20 frames
+===========================  ========  =====  ===================================================
+
+The run before the move to the 24-slot build took 80 minutes on the same
+machine, with 9.5 CPU-hours. The run times of the tests that moved fell to
+between a quarter and a third, because a 24-slot frame has half the cycles
+of a 48-slot frame and each cycle costs less with the smaller tables.
+
+The simulation cost was profiled on ``top_lo_tu3_vc3_sonet`` in the 48-slot
+build. Instruction counts under callgrind over 20,000 cycles put about three
+quarters of the work in the design's own clocked and combinational logic,
+evaluated once a cycle and spread over every unit with no single hot spot,
+12% in the sampled-value copies of the bound checkers and 7% in trigger
+evaluation. Breaking the elastic store's lane-0 loop into separate signals
+removed its logic from the simulator's loop-breaking region but did not
+change the run time. The same test ran in 149 s, 146 s and 148 s with the
+C++ compiled at ``-O1``, ``-O2`` and ``-O3``, while ``-O2`` and ``-O3`` cost
+four times the compile time of ``-O1``, so the benches are compiled at
+``-O1``. Verilator threads were not used, because the suite already runs one
+test a core.
 
 7.1 Receive-path rework
 -----------------------

@@ -155,10 +155,10 @@ targets are given beside them.
 | Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes, counted by the drop-bus sink, 432 drop-side adjustments in 20 frames (STS-level payload) | `make test` (`top_fullline_noloss`) |
 | Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 2,394,174 tributary bytes lost or duplicated in 40 frames, 5,376 VT justifications, counted from the end of each tributary's AIS-V of acquisition | `make test` (`top_lo_fullline_noloss`) |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
-| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) except the two TU-3 defect-second tests listed in the known issues | `make test` (`top_*`) |
-| Test suite | all pass | In the last `.ci/run` on a clean clone, 500 of 502 tests passed and the two TU-3 defect-second tests, then listed in `dv/known_failing.txt`, failed as listed. Their test was corrected after that run, they pass when run alone, and the list is now empty | `make test` |
-| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed in the last `.ci/run`, 4 surviving as proved equivalent (mutants 6, 12, 14, 15, each proof run again), 2 waived (20, 21) | `make mutants` |
-| CI run time | about ten minutes | 80 minutes in the last `.ci/run` on a clean clone on 8 cores with the machine otherwise idle: the test target 72 minutes, lint and elab beside it, the mutant runs ending 8 minutes after the tests. The run used 9.5 CPU-hours, so a two-core machine would need about 4.8 hours, past the 120-minute CI limit (an estimate from the CPU time, not a measured run) | `.ci/run` |
+| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make test` (`top_*`) |
+| Test suite | all pass | All 506 tests passed in each of the last two `.ci/run`s on a clean clone (8 cores, and held to two cores), none listed as known failing | `make test` |
+| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed in the two-core `.ci/run`, 4 surviving as proved equivalent (mutants 6, 12, 14, 15, each proof reused by its recorded input hashes), 2 waived (20, 21) | `make mutants` |
+| CI run time | about ten minutes | 37 minutes for `.ci/run` on a clean clone with an empty HOME on 8 cores, the machine otherwise idle: the test target 31 minutes, lint and elab beside it, the mutant runs ending 6 minutes after the tests, 4.5 CPU-hours in all. Held to two cores (`taskset -c 0,1 bash .ci/run`) the suite took 113 minutes, the test target 102, with 3.7 CPU-hours, inside the 120-minute CI limit | `.ci/run`, and `taskset -c 0,1 bash .ci/run` |
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
 run, count table, both pointer machines, path monitor filters, framer,
