@@ -2516,6 +2516,20 @@ package fzo_tb_test_pkg;
       return env.src.path[index/TRIBS_PER_SLOT].trib[index%TRIBS_PER_SLOT];
     endfunction
 
+    // VT-structured path in both models, its tributaries at spread VT
+    // pointers with label 010
+    function void monitor_vt_path(fzo_tb_path p);
+      lpi.add(p);
+      p.lo_log_all = 1;
+      foreach (p.trib[k]) begin
+        fzo_tb_trib t = p.trib[k];
+        t.ptr     = (k % 4) * t.size + (5 * k) % 14;
+        t.ptr_old = t.ptr;
+        t.label   = 3'b010;
+        lpm.cfg_of(t.index).exp_label = 3'b010;
+      end
+    endfunction
+
     function void provision();
       int unsigned vt15[VT_GROUPS] = '{default: 0};
       int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
@@ -2527,18 +2541,7 @@ package fzo_tb_test_pkg;
       for (int unsigned s = 2; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
       lpi.sdh = sdh;
       lpm.sdh = sdh;
-      for (int unsigned s = 0; s < 2; s++) begin
-        p = env.src.path[s];
-        lpi.add(p);
-        p.lo_log_all = 1;
-        foreach (p.trib[k]) begin
-          fzo_tb_trib t = p.trib[k];
-          t.ptr     = (k % 4) * t.size + (5 * k) % 14;
-          t.ptr_old = t.ptr;
-          t.label   = 3'b010;
-          lpm.cfg_of(t.index).exp_label = 3'b010;
-        end
-      end
+      for (int unsigned s = 0; s < 2; s++) monitor_vt_path(env.src.path[s]);
       lpm.cfg_of(5).erdi_en  = 1;
       lpm.cfg_of(29).nim     = 1;
       lpm.cfg_of(30).nim     = 1;
@@ -3218,15 +3221,7 @@ package fzo_tb_test_pkg;
     for (int unsigned s = 1; s < test.env.sts_num; s++) void'(test.env.src.add_path(s, 1, 40 + s));
     test.lpi.sdh = test.sdh;
     test.lpm.sdh = test.sdh;
-    test.lpi.add(p);
-    p.lo_log_all = 1;
-    foreach (p.trib[k]) begin
-      fzo_tb_trib t = p.trib[k];
-      t.ptr     = (k % 4) * t.size + (5 * k) % 14;
-      t.ptr_old = t.ptr;
-      t.label   = 3'b010;
-      test.lpm.cfg_of(t.index).exp_label = 3'b010;
-    end
+    test.monitor_vt_path(p);
     return p;
   endfunction
 
