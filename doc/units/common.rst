@@ -281,7 +281,13 @@ Array               ``fzo_ram_sp``                       ``fzo_ram_1r1w``
 
 The ``fakeram7`` macros have one port without a write mask. The register
 files have separate read and write clocks, both tied to ``clk``, and a bit
-write mask tied to all ones.
+write mask. ``fzo_ram_1r1w`` has a write mask port ``wr_mask_i`` of one bit
+per data bit, which defaults to all ones when left unconnected. A write
+changes only the bits set in the mask. The flop array takes it as a bit
+enable, and a tiled array passes it to ``wmask_in`` of every tile in the
+written row. A caller packs several entries into one word by writing the
+entry's own field through the mask (elastic store specification, section
+4.5), so a write never reads the word back.
 
 ``fzo_ram_1r1w`` takes a parameter ``FORCE_MACRO`` (default 0). When it is
 set, the array is built from macros at any size, for a copy that needs a
@@ -289,7 +295,7 @@ read port of its own but would take a unit past its flop budget. Such an
 array may pack ``PACK`` entries into one macro word, a power of two chosen
 with the macro for the least total cost and the smaller pack on a tie. Entry
 ``a`` then lives in word ``a div PACK`` at bit ``(a mod PACK) * WIDTH``, a
-write sets the write mask on its own entry only, and the entry select of the
+write sets its own entry's bits of ``wr_mask_i`` only, and the entry select of the
 last read is registered beside the tile row. A read and a write of two
 entries of one word in the same cycle leave the read entry unchanged, so the
 wrapper keeps its read-during-write rule. The packed sizes run by the wrapper
@@ -466,12 +472,15 @@ Test                                Content
                                     and then on both, host accesses. Every record must be
                                     scrubbed and the host served during the run. Also at
                                     latency 5 and at ``DEPTH = 8``
-``common_ram_flops``                Both wrappers against an array model, flop build
+``common_ram_flops``                Both wrappers against an array model, flop build. In every
+                                    ``fzo_ram_1r1w`` test half of the writes have a full mask,
+                                    a quarter one random field and a quarter random bits
 ``common_ram_tiled``                700 x 45, tiled in depth
 ``common_ram_tiled_wide``           96 x 300, tiled in width
 ``common_ram_tiled_deep``           5000 x 39, tiled in depth with large macros
 ``common_ram_packed_1``             1,344 x 1 with ``FORCE_MACRO``, 32 entries a macro word
 ``common_ram_packed_4``             336 x 4 with ``FORCE_MACRO``, 8 entries a macro word
+``common_ram_masked_60``            128 x 60, one tile, the shape of the packed elastic store FIFO
 ==================================  ==============================================================
 
 8 One-second count table

@@ -4,6 +4,7 @@
 
 // Read data appears the cycle after the read and holds until the next read.
 // A read and a write of the same address in one cycle return the old data.
+// A write changes only the bits set in its mask, which defaults to all ones.
 module fzo_ram_1r1w #(
     parameter  int unsigned DEPTH       = 64,
     parameter  int unsigned WIDTH       = 32,
@@ -16,7 +17,8 @@ module fzo_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data_o,
     input  logic             wr_en_i,
     input  logic [   AW-1:0] wr_addr_i,
-    input  logic [WIDTH-1:0] wr_data_i
+    input  logic [WIDTH-1:0] wr_data_i,
+    input  logic [WIDTH-1:0] wr_mask_i = '1
 );
 
   // ===========================================================================
@@ -127,7 +129,11 @@ module fzo_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+        for (int b = 0; b < WIDTH; b++) begin
+          if (wr_mask_i[b]) begin
+            mem_q[wr_addr_i][b] <= wr_data_i[b];
+          end
+        end
       end
     end
 
@@ -162,7 +168,7 @@ module fzo_ram_1r1w #(
       assign wr_word = WORD_AW'(wr_addr_i >> PACK_W);
       assign wr_part = PACK_W'(wr_addr_i);
       assign wr_data_wide = (TILES_WIDE * MACRO_WIDTH)'({PACK{wr_data_i}});
-      assign wr_mask_wide = (TILES_WIDE * MACRO_WIDTH)'({WIDTH{1'b1}}) << (wr_part * WIDTH);
+      assign wr_mask_wide = (TILES_WIDE * MACRO_WIDTH)'(wr_mask_i) << (wr_part * WIDTH);
 
       // Entry select of the word last read
       always_ff @(posedge clk) begin
@@ -176,7 +182,7 @@ module fzo_ram_1r1w #(
       assign rd_word      = rd_addr_i;
       assign wr_word      = wr_addr_i;
       assign wr_data_wide = (TILES_WIDE * MACRO_WIDTH)'(wr_data_i);
-      assign wr_mask_wide = '1;
+      assign wr_mask_wide = (TILES_WIDE * MACRO_WIDTH)'(wr_mask_i);
       assign rd_data_o    = WIDTH'(rd_data_tile[rd_sel_q]);
     end
 

@@ -24,6 +24,7 @@ module tb_ram #(
   logic             rf_wr_en;
   logic [   AW-1:0] rf_wr_addr;
   logic [WIDTH-1:0] rf_wr_data;
+  logic [WIDTH-1:0] rf_wr_mask;
 
   initial begin
     clk = 1'b0;
@@ -53,7 +54,8 @@ module tb_ram #(
       .rd_data_o(rf_rd_data),
       .wr_en_i  (rf_wr_en),
       .wr_addr_i(rf_wr_addr),
-      .wr_data_i(rf_wr_data)
+      .wr_data_i(rf_wr_data),
+      .wr_mask_i(rf_wr_mask)
   );
 
   // ===========================================================================
@@ -73,10 +75,28 @@ module tb_ram #(
   int unsigned             seed;
   int unsigned             sp_reads;
   int unsigned             rf_reads;
+  int unsigned             rf_masked;
 
   function automatic void fail(string why);
     $display("TEST FAILED: %s at cycle %0d", why, cycle);
     $fatal(1, "TEST FAILED: %s", why);
+  endfunction
+
+  // A write keeps every bit, one random field or random bits
+  function automatic logic [WIDTH-1:0] random_mask();
+    int unsigned kind;
+    int unsigned low;
+    int unsigned high;
+    kind = $urandom_range(3);
+    case (kind)
+      0, 1: return '1;
+      2: begin
+        low  = $urandom_range(WIDTH - 1);
+        high = $urandom_range(WIDTH - 1, low);
+        return (WIDTH'(1) << high << 1) - (WIDTH'(1) << low);
+      end
+      default: return random_word();
+    endcase
   endfunction
 
   function automatic logic [WIDTH-1:0] random_word();
@@ -111,6 +131,7 @@ module tb_ram #(
       rf_wr_en      = 1'b1;
       rf_wr_addr    = AW'(a);
       rf_wr_data    = random_word();
+      rf_wr_mask    = '1;
       sp_model[a]   = sp_wdata;
       rf_model[a]   = rf_wr_data;
       sp_written[a] = 1'b1;
@@ -146,18 +167,26 @@ module tb_ram #(
       rf_wr_en   = ($urandom_range(99) < 70);
       rf_wr_addr = ($urandom_range(3) == 0) ? rf_rd_addr : AW'($urandom_range(DEPTH - 1));
       rf_wr_data = random_word();
+      rf_wr_mask = random_mask();
       if (rf_rd_en) begin
         rf_expect = rf_model[rf_rd_addr];
         rf_known  = 1'b1;
         rf_reads++;
       end
       if (rf_wr_en) begin
-        rf_model[rf_wr_addr] = rf_wr_data;
+        rf_model[rf_wr_addr] = (rf_model[rf_wr_addr] & ~rf_wr_mask) | (rf_wr_data & rf_wr_mask);
+        if (rf_wr_mask != '1) begin
+          rf_masked++;
+        end
       end
     end
 
     $display("FIGURE common_ram_sp_reads %0d", sp_reads);
     $display("FIGURE common_ram_1r1w_reads %0d", rf_reads);
+    $display("FIGURE common_ram_1r1w_masked_writes %0d", rf_masked);
+    if (rf_masked == 0) begin
+      fail("no masked write");
+    end
     if (DEPTH * WIDTH > u_sp.FLOP_MAX_BITS) begin
       $display("FIGURE common_ram_sp_macro %s tiles %0d", u_sp.MACRO.name(),
                u_sp.TILES_DEEP * u_sp.TILES_WIDE);
