@@ -56,6 +56,7 @@ rtl/lpm/fzo_rx_lpm_host.sv
 rtl/lpm/fzo_rx_lpm.sv
 rtl/es/fzo_es_pkg.sv
 rtl/es/fzo_es_timing.sv
+rtl/es/fzo_es_mem.sv
 rtl/es/fzo_es_wr.sv
 rtl/es/fzo_es_rd.sv
 rtl/es/fzo_es_drop.sv

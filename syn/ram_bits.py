@@ -8,9 +8,11 @@ import sys
 WRAPPERS = ("fzo_ram_sp", "fzo_ram_1r1w")
 
 
-def value(parameter):
-    text = str(parameter.get("value", ""))
-    return int(text.split("'d")[1]) if "'d" in text else text
+def value(parameters, name):
+    text = str(parameters[name].get("value", ""))
+    if "'d" not in text:
+        raise ValueError(f"parameter {name} reads {text!r}, not a number")
+    return int(text.split("'d")[1])
 
 
 def main():
@@ -83,7 +85,9 @@ def main():
                  and not m.get("isUninstantiated")]
         if not macro:
             continue
-        p = {m["name"]: value(m) for m in members if m.get("kind") == "Parameter"}
+        p = {m["name"]: m for m in members if m.get("kind") == "Parameter"}
+        p = {name: value(p, name) for name in
+             ("DEPTH", "WIDTH", "TILES_DEEP", "TILES_WIDE", "MACRO_DEPTH", "MACRO_WIDTH")}
         used = p["DEPTH"] * p["WIDTH"]
         tiles = p["TILES_DEEP"] * p["TILES_WIDE"]
         bits = tiles * p["MACRO_DEPTH"] * p["MACRO_WIDTH"]

@@ -762,6 +762,13 @@ Tributary defect    4      ``T / 4``     NDS, FDS, one bit each
 seconds
 ==================  =====  ============  ===========================================
 
+The tributary tables keep one entry a word of the 128 by 64 register file.
+The 66-bit word of the counts cannot share a 64-bit macro word, and the 4-bit
+word of the defect seconds is not packed through the write mask, because a
+count table reads, adds and writes back its entries in a pipeline with its
+own proof (common blocks specification, section 8) that a packed word would
+change.
+
 Path ``p`` lives in lane ``p mod 4`` at entry ``p div 4``. A count table gives
 every entry without an increment in a second a zero for it only when the
 second leaves each lane ``P / 4`` cycles without an increment (common blocks

@@ -24,6 +24,7 @@ File                       Contents
 ``fzo_es_pkg.sv``          Internal types of the unit
 ``fzo_es.sv``              Top of the unit, register window, IRQ
 ``fzo_es_timing.sv``       System timing and system word position
+``fzo_es_mem.sv``          FIFO memory of one lane, six entries a word
 ``fzo_es_wr.sv``           Write side, write pointers, structure change
 ``fzo_es_rd.sv``           Read side, pointer generator, J1 check
 ``fzo_es_drop.sv``         Drop bus formatter
@@ -254,29 +255,30 @@ every sample point.
 4.5 FIFO memory
 ---------------
 
-Each lane keeps the FIFOs of its slots in one ``fzo_ram_1r1w`` of
-``DEPTH * STS_NUM / 4`` entries. An entry holds the byte, its J1 tag and its
-V1 tag (10 bits), and entry ``p`` of the slot with word index ``w`` is at
-address ``w * DEPTH + p``. The resulting memory per lane is given in the
-following table.
+Each lane keeps the FIFOs of its slots in one ``fzo_es_mem``. An entry holds
+the byte, its J1 tag and its V1 tag (10 bits). The memory takes one write and
+one read in every valid cycle, and the two belong to unrelated slots, so only
+the two-port register files fit. Six entries are packed into one 60-bit word
+of ``fzo_ram_1r1w``. Entry ``p`` of the slot with word index ``w`` is field
+``w mod 6`` (bits ``10 * (w mod 6) + 9`` to ``10 * (w mod 6)``) of RAM word
+``(w div 6) * DEPTH + p``. Both parts come from constant tables indexed by
+``w``, so no division is built. A write sets the write mask of its own field
+only, so it never reads the word back, and the five other slots of the word
+keep their entries. The field of a read is registered with the read and
+selects the entry from the read data. A read and a write of two fields of one
+word in the same cycle return the old word, which holds the read field
+unchanged. The resulting memory per lane is given in the following table.
 
-=====  =======  =============  ==================================  ============
-Build  Entries  Bits per lane  Storage per lane                    Bits in use
-=====  =======  =============  ==================================  ============
-192    768      7,680          Six ``fakeregfile_128x64`` macros   16 %
-48     192      1,920          Flops (below the 4,096-bit limit)   100 %
-=====  =======  =============  ==================================  ============
+=====  =============  ===============  ==================================  ============
+Build  Entries        RAM words        Storage per lane                    Bits in use
+=====  =============  ===============  ==================================  ============
+192    768            128 x 60         One ``fakeregfile_128x64`` macro    94 %
+48     192            32 x 60          Flops (below the 4,096-bit limit)   100 %
+=====  =============  ===============  ==================================  ============
 
-The memory takes one write and one read in every valid cycle, and the two
-belong to unrelated slots, so only the two-port register files fit (32 by 46,
-64 by 64 and 128 by 64). The single-port SRAM shapes cannot serve a read and
-a write in one cycle. Packing six entries into one 64-bit word would fit a
-lane into a single 128 by 64 macro, but a write then changes one entry of a
-word whose other five entries belong to other slots. The register files have
-a per-bit write mask for this, and ``fzo_ram_1r1w`` ties it high, so the
-packing needs a write-mask port on the wrapper. Rewriting the whole word
-instead would need a third, read-before-write port. The unpacked layout is
-kept until the wrapper has that port.
+With fewer than six slots a lane (the 12-slot build) a word holds one field
+per slot. The sweep after reset still writes one entry a cycle, so its length
+is unchanged by the packing.
 
 5 Pointer generator
 ===================

@@ -455,6 +455,13 @@ RAM use is 110,208 bits per lane and 440,832 bits for the unit. The SLOT
 registers (3,072 bits) and the posted clears (1,536 bits) are flops shared by
 the lanes.
 
+The pointer frame table and the V1 table keep one entry a word of the
+128 by 64 register file (11 tiles each) and are not packed through the write
+mask, because the field decode would hang on the registered record address
+that already feeds the lane memory and both tables, and the one decode of
+that kind that was synthesized, in the J2 state memory of the low-order
+generator, missed 384 MHz (known issues, section 4).
+
 10 Registers
 ============
 

@@ -601,7 +601,11 @@ Trace memory           3 x 2,688     64       Expected trace, two message buffer
 =====================  ============  =======  ====================================
 
 RAM use is 745,920 bits per lane and 2,983,680 bits for the unit, of which
-the trace memory takes 69%.
+the trace memory takes 69%. The configuration and byte tables keep one entry a
+word of the 128 by 64 register file (11 tiles each) and are not packed
+through the write mask, because the field decode would hang on the record
+address shared with the lane memory, as in the low-order pointer interpreter
+(its specification, section 9).
 
 The per-channel state held in flops is listed in the following table, with
 the sizes of the default build and, in parentheses, of the 48-slot build.

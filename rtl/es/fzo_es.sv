@@ -150,10 +150,10 @@ module fzo_es #(
   logic [LANE_NUM-1:0][ENTRY_W-1:0] ram_rd_data;
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane_ram
-    fzo_ram_1r1w #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
+    fzo_es_mem #(
+        .WORDS(WORDS),
+        .DEPTH(DEPTH)
+    ) u_mem (
         .clk      (clk),
         .rd_en_i  (rd_ram_en[l]),
         .rd_addr_i(rd_ram_addr[l]),

@@ -7,6 +7,7 @@ rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_irq_reg.sv
 rtl/common/fzo_cnt_table.sv
 rtl/es/fzo_es_timing.sv
+rtl/es/fzo_es_mem.sv
 rtl/es/fzo_es_wr.sv
 rtl/es/fzo_es_rd.sv
 rtl/es/fzo_es_drop.sv

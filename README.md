@@ -162,8 +162,8 @@ targets are given beside them.
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
 run, count table, both pointer machines, path monitor filters, framer,
-B2, system timing, host handshake) were each run on their own when their
-unit changed. The whole target has not been run on the merged tree.
+B2, system timing, elastic store FIFO, host handshake) were each run on
+their own when their unit changed. The whole target has not been run on the merged tree.
 
 Synthesis figures are given in the following table, at the default size
 (192 slots) and before placement, with the setup slack at the slow corner
@@ -176,7 +176,10 @@ on the design as it stands, the correlator with its tributary lookup RAMs
 in packed macros (worst path from the report RAM's read data to the write
 data of the take-tag RAM). The other rows were measured before the lane of
 the low-order generator was split into two files and before those two
-changes, so `fzo_tx` has not been measured as it stands.
+changes, so `fzo_tx` has not been measured as it stands. The `fzo_es` row
+was also measured with one FIFO entry a macro word. With the packed FIFO
+`syn/ram_bits.py` gives the unit 4 macros and 30,720 of 32,768 bits, and that
+design has not been synthesized.
 
 | Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
 |--------------|---------|---------|--------|-----------------------------|----------------|---------------|
@@ -200,25 +203,26 @@ design. The layout flow
 (`make pnr`) has not been run.
 
 The memories that use less than half of their macro bits are listed in the
-following table. Every one of them is a two-port table of 768 or 1,344
-entries per lane. The register-file macros hold at most 128 words and
-`fzo_ram_1r1w` keeps one entry in each word, so such a table takes 6 or 11
-tiles whatever its width up to 64 bits. The 66-bit tributary count table
-takes two tiles across for each group of 128 entries. `fzo_ram_1r1w` can
-pack several entries into one word through the macros' write mask
-(`FORCE_MACRO`), which only the correlator's lookup RAMs use (1 and 4 bits
-wide, 33 % and 66 % of one tile each). The tables below still keep one entry
-a word. Packing them is not done, and in the one attempt outside the
-correlator, the J2 state memory of the low-order generator, the mask decode
-behind a record address shared by other logic missed 384 MHz by 5,793 ps
-(known issues, section 4). The shapes are
-the wrapper parameters as listed by `syn/ram_bits.py`, which `make synth`
-runs on each design it synthesizes and which was also run by hand on
-`fzo_top`.
+following table. Every one of them is a two-port table of 1,344 entries per
+lane. The register-file macros hold at most 128 words and these tables keep
+one entry in each word, so such a table takes 11 tiles whatever its width up
+to 64 bits. The 66-bit tributary count table takes two tiles across for each
+group of 128 entries. `fzo_ram_1r1w` has a bit write-mask port, through which
+the elastic store packs six 10-bit FIFO entries into one 60-bit word (one
+tile per lane and 94 % of its bits, where one entry a word takes six tiles at
+16 %). The
+correlator's lookup RAMs are packed inside the wrapper (`FORCE_MACRO`, 1 and
+4 bits wide, 33 % and 66 % of one tile each). The tables below are not
+packed, and the unit specifications give the reason for each. In the one
+attempt on such a lane table, the J2 state memory of the low-order generator,
+the mask decode behind a record address shared by other logic missed 384 MHz
+by 5,793 ps (known issues, section 4). The shapes are the wrapper parameters
+as listed by `syn/ram_bits.py`, which `make synth` runs on each design it
+synthesizes and which was also run by hand on `fzo_top` (1,496 macros in
+all).
 
 | Memory (per lane)                                   | Depth x width | Tiles of 128 x 64 | Bits used |
 |-----------------------------------------------------|---------------|-------------------|-----------|
-| `fzo_es` FIFO (`g_lane_ram`)                        | 768 x 10      | 6                 | 16 %      |
 | `fzo_rx_lpi` and transmit interpreter, `u_v1`       | 1,344 x 9     | 11                | 13 %      |
 | `fzo_rx_lpi` and transmit interpreter, `u_frame`    | 1,344 x 16    | 11                | 24 %      |
 | `fzo_rx_lpm` `u_byte_table`                         | 1,344 x 14    | 11                | 21 %      |
