@@ -136,10 +136,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        different structures is not re-centred when only a member group
        changes, because only a slot that is a group head takes its clear.
    * - Elastic store
-     - The FIFO and the pointer generator have no proof. A 768 by 10 FIFO per
-       lane tiles onto six 128 by 64 macros and uses 16 % of their bits,
-       because ``fzo_ram_1r1w`` has no write-mask port for packing six
-       entries into one word (elastic store specification, section 4.5).
+     - The pointer generator has no proof. Its thresholds and J1 check are
+       checked by the unit and top-level testbenches only.
    * - LO pointer
      - The line source of the unit testbench drives ``poh_row`` as 0 on every
        TU-3 byte, so the bench cannot tell whether the unit clears

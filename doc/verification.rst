@@ -1173,6 +1173,9 @@ Proof                       Property                                      Engine
 ``hpm_filt``                C2 acceptance and RDI filter of one path,     abc pdr, unbounded
                             SONET and SDH persistence
 ``es``                      System timing phase and re-phase rule         abc pdr, unbounded
+``es_fifo``                 One slot's FIFO bytes out equal bytes in, in  smtbmc yices, unbounded by
+                            order, shifted only at H3 and the byte after  k-induction, and a cover
+                            it, through the packed memory                 run of depth 24
 ``host_hs``                 APB request handshake across both resets      abc pdr, unbounded, and a
                                                                           cover run
 ``cnt``                     Count table of two lanes and four entries:    abc pdr, unbounded, and a

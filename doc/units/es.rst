@@ -565,5 +565,31 @@ unbounded) at ``STS_NUM = 4``, which gives a 1,000-cycle frame with the same
 logic. It proves the counter ranges, the agreement state against a history of
 the pulses, and that a re-phase always follows two earlier misplaced pulses at
 the same phase. The same ranges and the re-phase rule are concurrent assertions
-in the checker. The FIFO and pointer generator have no proof, and the read-side
-stage 2 has not been timed at 384 MHz.
+in the checker.
+
+The FIFO of one slot has a SymbiYosys proof (``dv/formal/es_fifo``, engine
+smtbmc with yices, unbounded by k-induction) of the write side, the packed
+memory of lane 0 and the read side at ``STS_NUM = 12`` and ``DEPTH = 4``
+(``FILL_CENTRE = 2``), with the stream, the read positions, the AIS-P action
+and every clear left free. The proof starts in reset and may reset again. For
+slot 0 it proves the following properties, which the checker also holds as
+concurrent assertions on slot 0 of every test at full size.
+
+=====================  ============================================================
+Property               Statement
+=====================  ============================================================
+Order                  After a reset or a re-centre of the group the first
+                       ``FILL_CENTRE`` reads return older entries. Every later
+                       read returns the oldest byte written since then and not
+                       yet read, so no byte is lost, duplicated or reordered.
+Read positions         The slot is read at every payload position except the
+                       byte after H3 of an increment frame, at H3 only in a
+                       decrement frame, and at no other overhead position.
+Justification          Increment and decrement change only at the head's H1
+                       decision and never occur together.
+=====================  ============================================================
+
+The other two slots of lane 0 write their own fields of the same RAM words, so
+the proof also covers the write mask. A copy of ``fzo_es_mem`` that writes the
+whole word fails it. The pointer generator's thresholds and the J1 check have
+no proof, and the read-side stage 2 has not been timed at 384 MHz.

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module fzo_es_chk #(
-    parameter int unsigned STS_NUM = 192
+    parameter int unsigned STS_NUM     = 192,
+    parameter int unsigned FILL_CENTRE = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +38,17 @@ module fzo_es_chk #(
     input logic                      [fzo_pkg::LANE_NUM-1:0][fzo_pkg::WORD_W-1:0] rd_hit_word,
     input fzo_es_pkg::fzo_es_frame_t [fzo_pkg::LANE_NUM-1:0]                      rd_frame_cur,
     input fzo_es_pkg::fzo_es_frame_t [fzo_pkg::LANE_NUM-1:0]                      rd_frame_next,
-    input fzo_es_pkg::fzo_es_j1_t    [fzo_pkg::LANE_NUM-1:0]                      rd_j1_cur
+    input fzo_es_pkg::fzo_es_j1_t    [fzo_pkg::LANE_NUM-1:0]                      rd_j1_cur,
+
+    input logic                           fifo_wr,
+    input logic [fzo_es_pkg::ENTRY_W-1:0] fifo_wr_data,
+    input logic                           fifo_rd,
+    input logic [fzo_es_pkg::ENTRY_W-1:0] fifo_rd_data,
+    input logic                           fifo_recentre,
+    input logic                           fifo_pos,
+    input logic                           fifo_toh,
+    input logic                           fifo_h3,
+    input logic                           fifo_q0
 );
 
   import fzo_pkg::*;
@@ -146,6 +157,72 @@ module fzo_es_chk #(
     else $error("J1 hit and head update on one record in one cycle");
   end
 
+  // ===========================================================================
+  // FIFO of slot 0, also proved in dv/formal/es_fifo
+  // ===========================================================================
+
+  // After a reset or a re-centre the reader first meets FILL_CENTRE entries
+  // from before it. Every later read must return the oldest byte written
+  // since then and not yet read.
+  localparam int unsigned HIST_NUM = 64;
+  localparam int unsigned HIST_W = $clog2(HIST_NUM);
+
+  typedef logic [HIST_W-1:0] hist_idx_t;
+
+  logic        [ENTRY_W-1:0] hist_q      [HIST_NUM];
+  hist_idx_t                 hist_wr_q;
+  hist_idx_t                 hist_rd_q;
+  hist_idx_t                 hist_wr;
+  hist_idx_t                 hist_rd;
+  int unsigned               stale_q;
+  int unsigned               stale;
+  logic                      fifo_known;
+  logic        [ENTRY_W-1:0] fifo_expect;
+
+  assign hist_wr     = fifo_recentre ? '0 : hist_wr_q;
+  assign hist_rd     = fifo_recentre ? '0 : hist_rd_q;
+  assign stale       = fifo_recentre ? FILL_CENTRE : stale_q;
+  assign fifo_known  = (stale == 0);
+  assign fifo_expect = hist_q[hist_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_wr_q <= '0;
+      hist_rd_q <= '0;
+      stale_q   <= FILL_CENTRE;
+    end else begin
+      hist_wr_q <= hist_wr + hist_idx_t'(fifo_wr);
+      stale_q   <= stale;
+      hist_rd_q <= hist_rd;
+      if (fifo_wr) begin
+        hist_q[hist_wr] <= fifo_wr_data;
+      end
+      if (fifo_rd && fifo_known) begin
+        hist_rd_q <= hist_rd + hist_idx_t'(1);
+      end else if (fifo_rd) begin
+        stale_q <= stale - 1;
+      end
+    end
+  end
+
+  a_fifo_order :
+  assert property (fifo_rd && fifo_known |=> fifo_rd_data == $past(fifo_expect))
+  else $error("slot 0 FIFO byte out of order, lost or duplicated");
+
+  a_fifo_written :
+  assert property (fifo_rd && fifo_known |-> hist_rd != hist_wr)
+  else $error("slot 0 FIFO read ahead of its writes");
+
+  a_fifo_read_pos :
+  assert property (fifo_pos |-> fifo_rd == ((!fifo_toh && !(fifo_q0 && rd_frame_next[0].inc))
+      || (fifo_h3 && rd_frame_next[0].dec)))
+  else $error("slot 0 FIFO read off the payload and its justification positions");
+
+  a_fifo_adjust_at_h1 :
+  assert property (fifo_pos && !rd_decide[0] |-> (rd_frame_next[0].inc == rd_frame_cur[0].inc)
+      && (rd_frame_next[0].dec == rd_frame_cur[0].dec))
+  else $error("slot 0 justification changed outside its H1");
+
 endmodule
 
 bind fzo_es fzo_es_chk #(
@@ -190,5 +267,14 @@ bind fzo_es fzo_es_chk #(
     }),
     .rd_frame_cur(u_rd.frame_cur),
     .rd_frame_next(u_rd.frame_next),
-    .rd_j1_cur(u_rd.j1_cur)
+    .rd_j1_cur(u_rd.j1_cur),
+    .fifo_wr(wr_ram_en[0] && (u_wr.word_sel == '0)),
+    .fifo_wr_data(wr_ram_data[0]),
+    .fifo_rd(rd_ram_en[0] && (u_rd.word_sel == '0)),
+    .fifo_rd_data(ram_rd_data[0]),
+    .fifo_recentre(rd_event[0].valid && (rd_event[0].head == '0)),
+    .fifo_pos(u_rd.pos_q2.valid && (u_rd.word_sel == '0)),
+    .fifo_toh(u_rd.pos_q2.toh),
+    .fifo_h3(u_rd.pos_q2.h3),
+    .fifo_q0(u_rd.pos_q2.q0)
 );
