@@ -24,6 +24,7 @@ File                       Contents
 ``fzo_es_pkg.sv``          Internal types of the unit
 ``fzo_es.sv``              Top of the unit, register window, IRQ
 ``fzo_es_timing.sv``       System timing and system word position
+``fzo_es_mem.sv``          FIFO memory of one lane, six entries a word
 ``fzo_es_wr.sv``           Write side, write pointers, structure change
 ``fzo_es_rd.sv``           Read side, pointer generator, J1 check
 ``fzo_es_drop.sv``         Drop bus formatter
@@ -254,29 +255,30 @@ every sample point.
 4.5 FIFO memory
 ---------------
 
-Each lane keeps the FIFOs of its slots in one ``fzo_ram_1r1w`` of
-``DEPTH * STS_NUM / 4`` entries. An entry holds the byte, its J1 tag and its
-V1 tag (10 bits), and entry ``p`` of the slot with word index ``w`` is at
-address ``w * DEPTH + p``. The resulting memory per lane is given in the
-following table.
+Each lane keeps the FIFOs of its slots in one ``fzo_es_mem``. An entry holds
+the byte, its J1 tag and its V1 tag (10 bits). The memory takes one write and
+one read in every valid cycle, and the two belong to unrelated slots, so only
+the two-port register files fit. Six entries are packed into one 60-bit word
+of ``fzo_ram_1r1w``. Entry ``p`` of the slot with word index ``w`` is field
+``w mod 6`` (bits ``10 * (w mod 6) + 9`` to ``10 * (w mod 6)``) of RAM word
+``(w div 6) * DEPTH + p``. Both parts come from constant tables indexed by
+``w``, so no division is built. A write sets the write mask of its own field
+only, so it never reads the word back, and the five other slots of the word
+keep their entries. The field of a read is registered with the read and
+selects the entry from the read data. A read and a write of two fields of one
+word in the same cycle return the old word, which holds the read field
+unchanged. The resulting memory per lane is given in the following table.
 
-=====  =======  =============  ==================================  ============
-Build  Entries  Bits per lane  Storage per lane                    Bits in use
-=====  =======  =============  ==================================  ============
-192    768      7,680          Six ``fakeregfile_128x64`` macros   16 %
-48     192      1,920          Flops (below the 4,096-bit limit)   100 %
-=====  =======  =============  ==================================  ============
+=====  =============  ===============  ==================================  ============
+Build  Entries        RAM words        Storage per lane                    Bits in use
+=====  =============  ===============  ==================================  ============
+192    768            128 x 60         One ``fakeregfile_128x64`` macro    94 %
+48     192            32 x 60          Flops (below the 4,096-bit limit)   100 %
+=====  =============  ===============  ==================================  ============
 
-The memory takes one write and one read in every valid cycle, and the two
-belong to unrelated slots, so only the two-port register files fit (32 by 46,
-64 by 64 and 128 by 64). The single-port SRAM shapes cannot serve a read and
-a write in one cycle. Packing six entries into one 64-bit word would fit a
-lane into a single 128 by 64 macro, but a write then changes one entry of a
-word whose other five entries belong to other slots. The register files have
-a per-bit write mask for this, and ``fzo_ram_1r1w`` ties it high, so the
-packing needs a write-mask port on the wrapper. Rewriting the whole word
-instead would need a third, read-before-write port. The unpacked layout is
-kept until the wrapper has that port.
+With fewer than six slots a lane (the 12-slot build) a word holds one field
+per slot. The sweep after reset still writes one entry a cycle, so its length
+is unchanged by the packing.
 
 5 Pointer generator
 ===================
@@ -563,5 +565,31 @@ unbounded) at ``STS_NUM = 4``, which gives a 1,000-cycle frame with the same
 logic. It proves the counter ranges, the agreement state against a history of
 the pulses, and that a re-phase always follows two earlier misplaced pulses at
 the same phase. The same ranges and the re-phase rule are concurrent assertions
-in the checker. The FIFO and pointer generator have no proof, and the read-side
-stage 2 has not been timed at 384 MHz.
+in the checker.
+
+The FIFO of one slot has a SymbiYosys proof (``dv/formal/es_fifo``, engine
+smtbmc with yices, unbounded by k-induction) of the write side, the packed
+memory of lane 0 and the read side at ``STS_NUM = 12`` and ``DEPTH = 4``
+(``FILL_CENTRE = 2``), with the stream, the read positions, the AIS-P action
+and every clear left free. The proof starts in reset and may reset again. For
+slot 0 it proves the following properties, which the checker also holds as
+concurrent assertions on slot 0 of every test at full size.
+
+=====================  ============================================================
+Property               Statement
+=====================  ============================================================
+Order                  After a reset or a re-centre of the group the first
+                       ``FILL_CENTRE`` reads return older entries. Every later
+                       read returns the oldest byte written since then and not
+                       yet read, so no byte is lost, duplicated or reordered.
+Read positions         The slot is read at every payload position except the
+                       byte after H3 of an increment frame, at H3 only in a
+                       decrement frame, and at no other overhead position.
+Justification          Increment and decrement change only at the head's H1
+                       decision and never occur together.
+=====================  ============================================================
+
+The other two slots of lane 0 write their own fields of the same RAM words, so
+the proof also covers the write mask. A copy of ``fzo_es_mem`` that writes the
+whole word fails it. The pointer generator's thresholds and the J1 check have
+no proof, and the read-side stage 2 has not been timed at 384 MHz.
