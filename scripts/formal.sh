@@ -9,6 +9,7 @@ set -u
 filter=${1:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 budget=${FORMAL_BUDGET:-600}
+wall=$((budget * 5))
 jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 out="$root/build/formal"
@@ -50,33 +51,37 @@ if [ ${#names[@]} -eq 0 ]; then
 fi
 
 # ---- one proof --------------------------------------------------------------
-# Every solver runs in the process group of timeout, so the whole proof is
-# stopped at its budget. An undecided proof leaves no PASS and fails.
+# The budget is CPU time, so a proof decides the same on a loaded machine.
+# Every process of a proof gets it, and a solver that reaches it is killed,
+# which leaves no PASS. A wall-clock limit of five budgets stops a hang.
 run_one() {
   local name=$1 dir=$2 file=$3 task=$4
-  local work="$out/$name" start code status secs result
-  rm -rf "$work" "$out/$name.result"
+  local work="$out/$name" start code status secs cpu result
+  rm -rf "$work" "$out/$name.result" "$out/$name.cpu"
   [ "$task" = "." ] && task=""
   start=$(date +%s)
-  (cd "$dir" && timeout -k 10 "$budget" sby -f -d "$work" "$file" $task \
-    > "$out/$name.log" 2>&1)
+  (cd "$dir" && ulimit -t "$budget" && /usr/bin/time -f '%U %S' -o "$out/$name.cpu" \
+    timeout -k 10 "$wall" sby -f -d "$work" "$file" $task > "$out/$name.log" 2>&1)
   code=$?
   secs=$(($(date +%s) - start))
+  cpu=$(awk 'NF == 2 {printf "%d", $1 + $2}' "$out/$name.cpu" 2>/dev/null)
   status=$(awk '{print $1}' "$work/status" 2>/dev/null)
+  result=$(printf '%-36s %5d s %6s CPU-s' "$name" "$secs" "${cpu:-?}")
 
-  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
-    result="FAIL     $(printf '%-36s %5d s' "$name" "$secs")  undecided at the ${budget} s budget"
-  elif [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
-    result="pass     $(printf '%-36s %5d s' "$name" "$secs")"
+  if [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
+    result="pass     $result"
+  elif [ "$code" -eq 124 ] || [ "$code" -eq 137 ] \
+    || grep -q 'returncode=-24\|returncode=-9\b' "$out/$name.log"; then
+    result="FAIL     $result  undecided at the budget"
   else
-    result="FAIL     $(printf '%-36s %5d s' "$name" "$secs")  ${status:-ERROR}, see build/formal/$name.log"
+    result="FAIL     $result  ${status:-ERROR}, see build/formal/$name.log"
   fi
   echo "$result" > "$out/$name.result"
   echo "$result"
 }
 
 # ---- side by side -----------------------------------------------------------
-echo "${#names[@]} proofs, $jobs at a time, ${budget} s each"
+echo "${#names[@]} proofs, $jobs at a time, ${budget} CPU-s each"
 running=0
 for index in "${!names[@]}"; do
   if [ "$running" -ge "$jobs" ]; then
