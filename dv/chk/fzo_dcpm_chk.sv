@@ -5,10 +5,11 @@
 module fzo_dcpm_chk
   import fzo_pkg::*;
 #(
-    parameter  int unsigned STS_NUM  = 192,
-    localparam int unsigned PATH_NUM = STS_NUM * 4 / 3,
-    localparam int unsigned KEEP_W   = DEF_HP_INIT + 1,
-    localparam int unsigned TRIB_NUM = STS_NUM * TRIB_PER_STS
+    parameter  int unsigned STS_NUM     = 192,
+    localparam int unsigned PATH_NUM    = STS_NUM * 4 / 3,
+    localparam int unsigned KEEP_W      = DEF_HP_INIT + 1,
+    localparam int unsigned TRIB_NUM    = STS_NUM * TRIB_PER_STS,
+    localparam int unsigned TRIB_WORD_W = DEF_LP_INIT + 1 + $bits(fzo_prov_t) + 24
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -29,7 +30,29 @@ module fzo_dcpm_chk
     input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_path_rsp_o,
     input fzo_back_req_t [    LANE_NUM-1:0]             tx_dcpm_trib_req_i,
     input fzo_back_rsp_t [    LANE_NUM-1:0]             dcpm_tx_trib_rsp_o,
-    input fzo_prot_t     [    LANE_NUM-1:0]             trib_lane_event
+    input fzo_prot_t     [    LANE_NUM-1:0]             trib_lane_event,
+
+    // tributary table of each lane, issue inputs and stage-2 writeback
+    input logic           [LANE_NUM-1:0]                                       trib_init_i,
+    input logic           [LANE_NUM-1:0]                                       trib_rec_valid_i,
+    input logic           [LANE_NUM-1:0][                 7:0]                 trib_rec_slot_i,
+    input logic           [LANE_NUM-1:0][                 4:0]                 trib_rec_member_i,
+    input logic           [LANE_NUM-1:0][       DEF_LP_INIT:0]                 trib_rec_defect_i,
+    input fzo_prov_t      [LANE_NUM-1:0]                                       trib_rec_prov_i,
+    input logic           [LANE_NUM-1:0][                15:0]                 trib_rec_ne_i,
+    input logic           [LANE_NUM-1:0]                                       trib_rec_ais_i,
+    input logic           [LANE_NUM-1:0][                 1:0]                 trib_rec_class_i,
+    input fzo_trib_type_e [LANE_NUM-1:0]                                       trib_rec_type_i,
+    input logic           [LANE_NUM-1:0][STS_NUM/LANE_NUM-1:0]                 trib_slot_clear_i,
+    input logic           [LANE_NUM-1:0][STS_NUM/LANE_NUM-1:0][VT_GRP_NUM-1:0] trib_group_clear_i,
+    input logic           [LANE_NUM-1:0]                                       trib_host_req_i,
+    input logic           [LANE_NUM-1:0][                15:0]                 trib_host_entry_i,
+    input logic           [LANE_NUM-1:0]                                       trib_sweep_i,
+    input logic           [LANE_NUM-1:0]                                       trib_sec_tag_i,
+    input logic           [LANE_NUM-1:0]                                       trib_line_live_i,
+    input logic           [LANE_NUM-1:0]                                       trib_wb_valid_i,
+    input logic           [LANE_NUM-1:0][                15:0]                 trib_wb_entry_i,
+    input logic           [LANE_NUM-1:0][     TRIB_WORD_W-1:0]                 trib_wb_word_i
 );
 
   // ===========================================================================
@@ -228,6 +251,180 @@ module fzo_dcpm_chk
   else $error("two tributary lanes send in one cycle");
 
   // ===========================================================================
+  // Tributary table visits
+  // ===========================================================================
+
+  // Every lane keeps an expected copy of the fields that records and clears
+  // write, built from the lane's inputs. Visits are issued record first, then
+  // host access, then sweep, and the sweep walks the entries in turn. A clear
+  // is applied by the first visit started in its cycle or later, and a record
+  // in the cycle of its clear is dropped. Each visit's word must carry every
+  // earlier record and clear of its entry, so an update lost between two
+  // visits in consecutive cycles shows at the next visit.
+  localparam int unsigned TRIB_SLOT_NUM = STS_NUM / LANE_NUM;
+  localparam int unsigned TRIB_ENTRY_NUM = TRIB_SLOT_NUM * TRIB_PER_STS;
+  localparam int unsigned LP_KEEP_W = DEF_LP_INIT + 1;
+
+  typedef struct packed {
+    logic [LP_KEEP_W-1:0] defect;
+    fzo_prov_t            prov;
+    logic                 present;
+    logic                 seen;
+    logic [15:0]          ne_sec;
+    logic                 sec_tag;
+    logic                 act_ais;
+    logic [1:0]           act_class;
+    fzo_trib_type_e       lo_type;
+  } trib_expect_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [15:0]          entry;
+    logic                 clear;
+    logic                 record;
+    logic                 sec_tag;
+    logic [LP_KEEP_W-1:0] defect;
+    fzo_prov_t            prov;
+    logic [15:0]          ne;
+    logic                 ais;
+    logic [1:0]           class_code;
+    fzo_trib_type_e       lo_type;
+  } trib_visit_t;
+
+  function automatic logic [15:0] ne_add(logic [15:0] base, logic [15:0] amount);
+    logic [16:0] sum;
+    sum = {1'b0, base} + {1'b0, amount};
+    return sum[16] ? '1 : sum[15:0];
+  endfunction
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_trib
+    trib_expect_t                      expect_q      [TRIB_ENTRY_NUM];
+    logic         [TRIB_ENTRY_NUM-1:0] owed_q;
+    logic         [              15:0] sweep_entry_q;
+    trib_visit_t                       visit_q1;
+    trib_expect_t                      expect_next;
+    trib_expect_t                      expect_q2;
+    logic                              visit_q2;
+    logic         [              15:0] entry_q2;
+    logic                              take_rec;
+    logic                              take_host;
+    logic                              take_sweep;
+    logic         [              15:0] rec_entry;
+    logic         [              15:0] take_entry;
+    logic                              take;
+    logic                              rec_clear;
+    logic         [TRIB_ENTRY_NUM-1:0] clear_vec;
+
+    assign rec_entry = 16'(trib_rec_slot_i[l]) * 16'(TRIB_PER_STS) + 16'(trib_rec_member_i[l]);
+    assign take_rec = trib_rec_valid_i[l] && !trib_init_i[l];
+    assign take_host = trib_host_req_i[l] && !trib_rec_valid_i[l] && !trib_init_i[l];
+    assign take_sweep = trib_sweep_i[l] && !trib_rec_valid_i[l] && !trib_host_req_i[l]
+                     && !trib_init_i[l];
+    assign take = take_rec || take_host || take_sweep;
+    assign take_entry = take_rec ? rec_entry : (take_host ? trib_host_entry_i[l] : sweep_entry_q);
+
+    always_comb begin
+      for (int unsigned e = 0; e < TRIB_ENTRY_NUM; e++) begin
+        clear_vec[e] = trib_slot_clear_i[l][e/TRIB_PER_STS]
+                    || trib_group_clear_i[l][e/TRIB_PER_STS][(e%TRIB_PER_STS)/4];
+      end
+    end
+
+    assign rec_clear = clear_vec[rec_entry];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_entry_q <= '0;
+        owed_q        <= '0;
+        visit_q1      <= '0;
+      end else begin
+        if (take_sweep) begin
+          sweep_entry_q <= (32'(sweep_entry_q) == TRIB_ENTRY_NUM - 1) ? '0 : sweep_entry_q + 16'd1;
+        end
+        owed_q <= owed_q | clear_vec;
+        if (take) begin
+          owed_q[take_entry] <= 1'b0;
+        end
+        visit_q1 <= '{
+            valid: take,
+            entry: take_entry,
+            clear: owed_q[take_entry] || clear_vec[take_entry],
+            record: take_rec && !rec_clear,
+            sec_tag: trib_sec_tag_i[l],
+            defect: trib_rec_defect_i[l],
+            prov: trib_rec_prov_i[l],
+            ne: trib_rec_ne_i[l],
+            ais: trib_rec_ais_i[l],
+            class_code: trib_rec_class_i[l],
+            lo_type: trib_rec_type_i[l]
+        };
+      end
+    end
+
+    // Clear, second close with age expiry, then the record
+    always_comb begin
+      expect_next = expect_q[visit_q1.entry];
+      if (visit_q1.clear) begin
+        expect_next.defect    = '0;
+        expect_next.prov      = '0;
+        expect_next.present   = 1'b0;
+        expect_next.seen      = 1'b0;
+        expect_next.act_ais   = 1'b0;
+        expect_next.act_class = '0;
+        expect_next.lo_type   = TRIB_VT15;
+      end
+      if (expect_next.sec_tag != visit_q1.sec_tag) begin
+        if (expect_next.present && !expect_next.seen && trib_line_live_i[l]) begin
+          expect_next.present = 1'b0;
+          expect_next.defect  = '0;
+        end
+        expect_next.seen    = 1'b0;
+        expect_next.ne_sec  = '0;
+        expect_next.sec_tag = visit_q1.sec_tag;
+      end
+      if (visit_q1.record) begin
+        expect_next.defect    = visit_q1.defect;
+        expect_next.prov      = visit_q1.prov;
+        expect_next.present   = 1'b1;
+        expect_next.seen      = 1'b1;
+        expect_next.ne_sec    = ne_add(expect_next.ne_sec, visit_q1.ne);
+        expect_next.act_ais   = visit_q1.ais;
+        expect_next.act_class = visit_q1.class_code;
+        expect_next.lo_type   = visit_q1.lo_type;
+      end
+    end
+
+    // The reset sweep leaves every word at zero
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned e = 0; e < TRIB_ENTRY_NUM; e++) begin
+          expect_q[e] <= '0;
+        end
+        visit_q2  <= 1'b0;
+        entry_q2  <= '0;
+        expect_q2 <= '0;
+      end else begin
+        visit_q2 <= visit_q1.valid;
+        if (visit_q1.valid) begin
+          expect_q[visit_q1.entry] <= expect_next;
+          entry_q2                 <= visit_q1.entry;
+          expect_q2                <= expect_next;
+        end
+      end
+    end
+
+    trib_visit_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trib_wb_valid_i[l] == visit_q2 && (!visit_q2 || trib_wb_entry_i[l] == entry_q2))
+    else $error("tributary visit of lane %0d not written back two cycles after its start", l);
+
+    trib_visit_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        visit_q2 |-> trib_wb_word_i[l] == expect_q2)
+    else $error("tributary entry %0d of lane %0d lost a record or a clear", entry_q2, l);
+  end
+
+  // ===========================================================================
   // Back-reporting
   // ===========================================================================
 
@@ -289,24 +486,184 @@ endmodule
 bind fzo_dcpm fzo_dcpm_chk #(
     .STS_NUM(STS_NUM)
 ) u_fzo_dcpm_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .soh_dcpm_event_i      (soh_dcpm_event_i),
-    .hpm_dcpm_event_i      (hpm_dcpm_event_i),
-    .hpi_all_clr_i         (hpi_all_clr_i),
-    .lpi_all_clr_i         (lpi_all_clr_i),
-    .path_defect_q         (u_path.defect_q),
-    .path_present_q        (u_path.present_q),
-    .rs_defect_q           (u_line.rs_defect_q),
-    .ms_defect_q           (u_line.ms_defect_q),
-    .win_req_i             (win_req_i),
-    .win_rsp_o             (win_rsp_o),
-    .dcpm_prot_o           (dcpm_prot_o),
-    .dcpm_tx_line_rei_o    (dcpm_tx_line_rei_o),
+    .clk(clk),
+    .rst_n(rst_n),
+    .soh_dcpm_event_i(soh_dcpm_event_i),
+    .hpm_dcpm_event_i(hpm_dcpm_event_i),
+    .hpi_all_clr_i(hpi_all_clr_i),
+    .lpi_all_clr_i(lpi_all_clr_i),
+    .path_defect_q(u_path.defect_q),
+    .path_present_q(u_path.present_q),
+    .rs_defect_q(u_line.rs_defect_q),
+    .ms_defect_q(u_line.ms_defect_q),
+    .win_req_i(win_req_i),
+    .win_rsp_o(win_rsp_o),
+    .dcpm_prot_o(dcpm_prot_o),
+    .dcpm_tx_line_rei_o(dcpm_tx_line_rei_o),
     .tx_dcpm_line_rei_max_i(tx_dcpm_line_rei_max_i),
-    .tx_dcpm_path_req_i    (tx_dcpm_path_req_i),
-    .dcpm_tx_path_rsp_o    (dcpm_tx_path_rsp_o),
-    .tx_dcpm_trib_req_i    (tx_dcpm_trib_req_i),
-    .dcpm_tx_trib_rsp_o    (dcpm_tx_trib_rsp_o),
-    .trib_lane_event       (u_trib.lane_event)
+    .tx_dcpm_path_req_i(tx_dcpm_path_req_i),
+    .dcpm_tx_path_rsp_o(dcpm_tx_path_rsp_o),
+    .tx_dcpm_trib_req_i(tx_dcpm_trib_req_i),
+    .dcpm_tx_trib_rsp_o(dcpm_tx_trib_rsp_o),
+    .trib_lane_event(u_trib.lane_event),
+    .trib_init_i({
+      u_trib.g_lane[3].u_lane.init_busy_q,
+      u_trib.g_lane[2].u_lane.init_busy_q,
+      u_trib.g_lane[1].u_lane.init_busy_q,
+      u_trib.g_lane[0].u_lane.init_busy_q
+    }),
+    .trib_rec_valid_i({
+      u_trib.g_lane[3].u_lane.rec_valid_i,
+      u_trib.g_lane[2].u_lane.rec_valid_i,
+      u_trib.g_lane[1].u_lane.rec_valid_i,
+      u_trib.g_lane[0].u_lane.rec_valid_i
+    }),
+    .trib_rec_slot_i({
+      8'(u_trib.g_lane[3].u_lane.rec_slot_i),
+      8'(u_trib.g_lane[2].u_lane.rec_slot_i),
+      8'(u_trib.g_lane[1].u_lane.rec_slot_i),
+      8'(u_trib.g_lane[0].u_lane.rec_slot_i)
+    }),
+    .trib_rec_member_i({
+      u_trib.g_lane[3].u_lane.rec_member_i,
+      u_trib.g_lane[2].u_lane.rec_member_i,
+      u_trib.g_lane[1].u_lane.rec_member_i,
+      u_trib.g_lane[0].u_lane.rec_member_i
+    }),
+    .trib_rec_defect_i({
+      u_trib.g_lane[3].u_lane.rec_defect_i,
+      u_trib.g_lane[2].u_lane.rec_defect_i,
+      u_trib.g_lane[1].u_lane.rec_defect_i,
+      u_trib.g_lane[0].u_lane.rec_defect_i
+    }),
+    .trib_rec_prov_i({
+      u_trib.g_lane[3].u_lane.rec_prov_i,
+      u_trib.g_lane[2].u_lane.rec_prov_i,
+      u_trib.g_lane[1].u_lane.rec_prov_i,
+      u_trib.g_lane[0].u_lane.rec_prov_i
+    }),
+    .trib_rec_ne_i({
+      u_trib.g_lane[3].u_lane.rec_ne_i,
+      u_trib.g_lane[2].u_lane.rec_ne_i,
+      u_trib.g_lane[1].u_lane.rec_ne_i,
+      u_trib.g_lane[0].u_lane.rec_ne_i
+    }),
+    .trib_rec_ais_i({
+      u_trib.g_lane[3].u_lane.rec_ais_i,
+      u_trib.g_lane[2].u_lane.rec_ais_i,
+      u_trib.g_lane[1].u_lane.rec_ais_i,
+      u_trib.g_lane[0].u_lane.rec_ais_i
+    }),
+    .trib_rec_class_i({
+      u_trib.g_lane[3].u_lane.rec_class_i,
+      u_trib.g_lane[2].u_lane.rec_class_i,
+      u_trib.g_lane[1].u_lane.rec_class_i,
+      u_trib.g_lane[0].u_lane.rec_class_i
+    }),
+    .trib_rec_type_i({
+      u_trib.g_lane[3].u_lane.rec_type_i,
+      u_trib.g_lane[2].u_lane.rec_type_i,
+      u_trib.g_lane[1].u_lane.rec_type_i,
+      u_trib.g_lane[0].u_lane.rec_type_i
+    }),
+    .trib_slot_clear_i({
+      u_trib.g_lane[3].u_lane.slot_clear_i,
+      u_trib.g_lane[2].u_lane.slot_clear_i,
+      u_trib.g_lane[1].u_lane.slot_clear_i,
+      u_trib.g_lane[0].u_lane.slot_clear_i
+    }),
+    .trib_group_clear_i({
+      u_trib.g_lane[3].u_lane.group_clear_i,
+      u_trib.g_lane[2].u_lane.group_clear_i,
+      u_trib.g_lane[1].u_lane.group_clear_i,
+      u_trib.g_lane[0].u_lane.group_clear_i
+    }),
+    .trib_host_req_i({
+      u_trib.g_lane[3].u_lane.host_req_i,
+      u_trib.g_lane[2].u_lane.host_req_i,
+      u_trib.g_lane[1].u_lane.host_req_i,
+      u_trib.g_lane[0].u_lane.host_req_i
+    }),
+    .trib_host_entry_i({
+      16'(u_trib.g_lane[3].u_lane.host_entry_i),
+      16'(u_trib.g_lane[2].u_lane.host_entry_i),
+      16'(u_trib.g_lane[1].u_lane.host_entry_i),
+      16'(u_trib.g_lane[0].u_lane.host_entry_i)
+    }),
+    .trib_sweep_i({
+      u_trib.g_lane[3].u_lane.sweep_slot_i,
+      u_trib.g_lane[2].u_lane.sweep_slot_i,
+      u_trib.g_lane[1].u_lane.sweep_slot_i,
+      u_trib.g_lane[0].u_lane.sweep_slot_i
+    }),
+    .trib_sec_tag_i({
+      u_trib.g_lane[3].u_lane.sec_tag_i,
+      u_trib.g_lane[2].u_lane.sec_tag_i,
+      u_trib.g_lane[1].u_lane.sec_tag_i,
+      u_trib.g_lane[0].u_lane.sec_tag_i
+    }),
+    .trib_line_live_i({
+      u_trib.g_lane[3].u_lane.line_live_i,
+      u_trib.g_lane[2].u_lane.line_live_i,
+      u_trib.g_lane[1].u_lane.line_live_i,
+      u_trib.g_lane[0].u_lane.line_live_i
+    }),
+    .trib_wb_valid_i({
+      u_trib.g_lane[3].u_lane.op_valid_q2,
+      u_trib.g_lane[2].u_lane.op_valid_q2,
+      u_trib.g_lane[1].u_lane.op_valid_q2,
+      u_trib.g_lane[0].u_lane.op_valid_q2
+    }),
+    .trib_wb_entry_i({
+      16'(u_trib.g_lane[3].u_lane.op_entry_q2),
+      16'(u_trib.g_lane[2].u_lane.op_entry_q2),
+      16'(u_trib.g_lane[1].u_lane.op_entry_q2),
+      16'(u_trib.g_lane[0].u_lane.op_entry_q2)
+    }),
+    .trib_wb_word_i({
+      {
+        u_trib.g_lane[3].u_lane.update.defect,
+        u_trib.g_lane[3].u_lane.update.prov,
+        u_trib.g_lane[3].u_lane.update.present,
+        u_trib.g_lane[3].u_lane.update.seen,
+        u_trib.g_lane[3].u_lane.update.ne_sec,
+        u_trib.g_lane[3].u_lane.update.sec_tag,
+        u_trib.g_lane[3].u_lane.update.act_ais,
+        u_trib.g_lane[3].u_lane.update.act_class,
+        u_trib.g_lane[3].u_lane.update.lo_type
+      },
+      {
+        u_trib.g_lane[2].u_lane.update.defect,
+        u_trib.g_lane[2].u_lane.update.prov,
+        u_trib.g_lane[2].u_lane.update.present,
+        u_trib.g_lane[2].u_lane.update.seen,
+        u_trib.g_lane[2].u_lane.update.ne_sec,
+        u_trib.g_lane[2].u_lane.update.sec_tag,
+        u_trib.g_lane[2].u_lane.update.act_ais,
+        u_trib.g_lane[2].u_lane.update.act_class,
+        u_trib.g_lane[2].u_lane.update.lo_type
+      },
+      {
+        u_trib.g_lane[1].u_lane.update.defect,
+        u_trib.g_lane[1].u_lane.update.prov,
+        u_trib.g_lane[1].u_lane.update.present,
+        u_trib.g_lane[1].u_lane.update.seen,
+        u_trib.g_lane[1].u_lane.update.ne_sec,
+        u_trib.g_lane[1].u_lane.update.sec_tag,
+        u_trib.g_lane[1].u_lane.update.act_ais,
+        u_trib.g_lane[1].u_lane.update.act_class,
+        u_trib.g_lane[1].u_lane.update.lo_type
+      },
+      {
+        u_trib.g_lane[0].u_lane.update.defect,
+        u_trib.g_lane[0].u_lane.update.prov,
+        u_trib.g_lane[0].u_lane.update.present,
+        u_trib.g_lane[0].u_lane.update.seen,
+        u_trib.g_lane[0].u_lane.update.ne_sec,
+        u_trib.g_lane[0].u_lane.update.sec_tag,
+        u_trib.g_lane[0].u_lane.update.act_ais,
+        u_trib.g_lane[0].u_lane.update.act_class,
+        u_trib.g_lane[0].u_lane.update.lo_type
+      }
+    })
 );
