@@ -894,4 +894,11 @@ Test                        Build      Scenario                                 
 ==========================  =========  =============================================  ======  =========
 
 The acceptance of an extended label is reached by ``lpm_ext_sdh`` of the unit
-bench and not by the bring-up bench. No proof of the unit has been run.
+bench and not by the bring-up bench.
+
+The proofs ``lpm_record`` and ``lpm_lane`` of ``make formal`` cover the
+record update of every read (order, scrub, clear, the label, RDI and RFI
+filters and the counts) and the channel clear of one record, the clear that
+a scrub hands to a real read included (verification plan, sections 8.1 and
+8.2). The checker ``fzo_rx_lpm_chk`` asserts the same properties for every
+record of every lane.

@@ -23,6 +23,20 @@ module fzo_rx_lpm_chk #(
     input fzo_rx_lpm_pkg::lpm_rec_t [fzo_pkg::LANE_NUM-1:0] upd_old_i,
     input fzo_rx_lpm_pkg::lpm_rec_t [fzo_pkg::LANE_NUM-1:0] upd_new_i,
     input logic                     [fzo_pkg::LANE_NUM-1:0] upd_clear_i,
+    input fzo_rx_lpm_pkg::lpm_info_t [fzo_pkg::LANE_NUM-1:0] upd_info_i,
+    input fzo_rx_lpm_pkg::lpm_cfg_t  [fzo_pkg::LANE_NUM-1:0] upd_cfg_i,
+
+    // record reads and writebacks of each lane, with the registered clears
+    input fzo_pkg::fzo_clr_t                         hpi_clr_i,
+    input fzo_pkg::fzo_clr_t                         lpi_clr_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] rd_fire_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] rd_real_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] rd_clear_i,
+    input logic [fzo_pkg::LANE_NUM-1:0][15:0]        rd_entry_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] wb_valid_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] wb_scrub_i,
+    input logic              [fzo_pkg::LANE_NUM-1:0] wb_drop_i,
+    input logic [fzo_pkg::LANE_NUM-1:0][15:0]        wb_entry_i,
 
     // trace stage of each lane, stage 5
     input logic                     [fzo_pkg::LANE_NUM-1:0] trace_swap_i,
@@ -196,6 +210,316 @@ module fzo_rx_lpm_chk #(
   end
 
   // ===========================================================================
+  // Filter steps and counts of every record update
+  // ===========================================================================
+
+  function automatic logic [3:0] next_count(logic same, logic [3:0] count, logic [3:0] persist);
+    if (!same || count == '0) return 4'd1;
+    if (count >= persist) return persist;
+    return count + 4'd1;
+  endfunction
+
+  // Defects of an accepted RDI code, G.783 and GR-253 ERDI-V
+  function automatic logic [3:0] rdi_expect(logic [2:0] code, logic erdi);
+    if (!erdi) return {code[2], 3'b000};
+    case (code)
+      3'b100, 3'b101, 3'b111: return 4'b1100;
+      3'b110:                 return 4'b1010;
+      3'b010:                 return 4'b0001;
+      default:                return 4'b0000;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] pend_sum(logic [2:0] count, logic [1:0] add);
+    logic [3:0] sum;
+    sum = 4'(count) + 4'(add);
+    return (sum > 4'd7) ? 3'd7 : sum[2:0];
+  endfunction
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_step
+    lpm_rec_t        rec_old;
+    lpm_rec_t        rec_new;
+    lpm_rec_t        initial_new;
+    lpm_ev_t         ev;
+    lpm_info_t       info;
+    lpm_cfg_t        cfg;
+    logic            valid;
+    logic            v5_applied;
+    logic            k4_applied;
+    logic            erdi;
+    logic      [3:0] persist;
+    logic      [2:0] label;
+    logic      [2:0] rdi_code;
+    logic            rdi_take;
+    logic            rfi_take;
+    logic      [1:0] bip_count;
+    logic      [2:0] rei_expect;
+    logic      [2:0] bip_expect;
+    logic            pend_expect;
+
+    assign rec_old    = upd_clear_i[l] ? '0 : upd_old_i[l];
+    assign rec_new    = upd_new_i[l];
+    assign ev         = upd_ev_i[l];
+    assign info       = upd_info_i[l];
+    assign cfg        = upd_cfg_i[l];
+    assign valid      = upd_valid_i[l];
+    assign v5_applied = ev.v5 && !info.srv_fail;
+    assign k4_applied = ev.k4 && !info.srv_fail;
+    assign erdi       = !sdh_i && cfg.erdi_en;
+    assign persist    = sdh_i ? 4'd5 : 4'd10;
+    assign label      = info.data[3:1];
+    assign rdi_code   = ev.k4 ? info.data[3:1] : {info.data[0], 2'b00};
+    assign rdi_take   = (v5_applied && !erdi) || (k4_applied && erdi);
+    assign rfi_take   = v5_applied && info.size == SIZE_VT15;
+
+    // BIP-2 count of one block, zero for a VC that was not whole
+    always_comb begin
+      if (!info.whole) begin
+        bip_count = '0;
+      end else if (sdh_i || cfg.erdi_en) begin
+        bip_count = {1'b0, info.bip_diff != '0};
+      end else begin
+        bip_count = {1'b0, info.bip_diff[1]} + {1'b0, info.bip_diff[0]};
+      end
+    end
+
+    assign rei_expect = v5_applied ? pend_sum(
+        rec_old.rei_pend, {1'b0, info.data[5]}
+    ) : rec_old.rei_pend;
+    assign bip_expect = v5_applied ? pend_sum(rec_old.bip_pend, bip_count) : rec_old.bip_pend;
+    assign pend_expect = rec_old.pend || v5_applied;
+
+    // The same byte applied to the initial record
+    fzo_rx_lpm_upd u_initial_upd (
+        .ev_i        (ev),
+        .rec_i       ('0),
+        .clear_i     (1'b0),
+        .byte_i      (info.data),
+        .cfg_i       (cfg),
+        .sdh_i       (sdh_i),
+        .size_i      (info.size),
+        .bip_diff_i  (info.bip_diff),
+        .whole_i     (info.whole),
+        .srv_fail_i  (info.srv_fail),
+        .rec_o       (initial_new),
+        .pend_o      (),
+        .bip_o       (),
+        .rei_o       (),
+        .j2_store_o  (),
+        .j2_at_o     (),
+        .j2_end_o    (),
+        .j2_crc_bad_o()
+    );
+
+    a_clear_from_initial :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && upd_clear_i[l] |-> rec_new == initial_new)
+    else $error("cleared record of lane %0d not updated from the initial state", l);
+
+    a_real_byte_live :
+    assert property (@(posedge clk) disable iff (!rst_n) valid && !ev.scrub |-> rec_new.live)
+    else $error("real byte left a record not live on lane %0d", l);
+
+    a_label_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && v5_applied |-> rec_new.label_cand == label
+        && 4'(rec_new.label_cnt) == next_count(
+        rec_old.label_cand == label, 4'(rec_old.label_cnt), 4'd5
+    ) && rec_new.label_acc == ((rec_new.label_cnt == 3'd5) ? label : rec_old.label_acc) &&
+        rec_new.label_ok == (rec_old.label_ok || rec_new.label_cnt == 3'd5))
+    else $error("label filter step wrong on lane %0d", l);
+
+    a_label_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && !v5_applied |-> rec_new.label_cand == rec_old.label_cand
+        && rec_new.label_cnt == rec_old.label_cnt && rec_new.label_acc == rec_old.label_acc
+        && rec_new.label_ok == rec_old.label_ok)
+    else $error("label filter moved without an applied V5 on lane %0d", l);
+
+    a_rdi_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && rdi_take |-> rec_new.rdi_cand == rdi_code
+        && rec_new.rdi_cnt == next_count(
+        rec_old.rdi_cand == rdi_code, rec_old.rdi_cnt, persist
+    ) && rec_new.rdi_acc == ((rec_new.rdi_cnt == persist) ? rdi_code : rec_old.rdi_acc))
+    else $error("RDI filter step wrong on lane %0d", l);
+
+    a_rdi_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && !rdi_take |-> rec_new.rdi_cand == rec_old.rdi_cand
+        && rec_new.rdi_cnt == rec_old.rdi_cnt && rec_new.rdi_acc == rec_old.rdi_acc)
+    else $error("RDI filter moved by a byte that does not carry it on lane %0d", l);
+
+    a_rfi_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && rfi_take |-> rec_new.rfi_cand == info.data[4]
+        && rec_new.rfi_cnt == next_count(
+        rec_old.rfi_cand == info.data[4], rec_old.rfi_cnt, persist
+    ) && rec_new.rfi_acc == ((rec_new.rfi_cnt == persist) ? info.data[4] : rec_old.rfi_acc) &&
+        rec_new.def.rfi == rec_new.rfi_acc)
+    else $error("RFI filter step wrong on lane %0d", l);
+
+    a_rfi_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && !rfi_take |-> rec_new.rfi_cand == rec_old.rfi_cand
+        && rec_new.rfi_cnt == rec_old.rfi_cnt && rec_new.rfi_acc == rec_old.rfi_acc
+        && rec_new.def.rfi == rec_old.def.rfi)
+    else $error("RFI filter moved without a VT1.5 V5 on lane %0d", l);
+
+    a_rdi_defects :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && (v5_applied || k4_applied)
+        |-> {rec_new.def.rdi, rec_new.def.rdis, rec_new.def.rdic, rec_new.def.rdip}
+        == rdi_expect(
+        rec_new.rdi_acc, erdi
+    ))
+    else $error("RDI defects differ from the accepted code on lane %0d", l);
+
+    a_path_defects_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && !v5_applied && !k4_applied
+        |-> {rec_new.def.rdi, rec_new.def.rdis, rec_new.def.rdic, rec_new.def.rdip,
+             rec_new.def.uneq, rec_new.def.plm, rec_new.def.vcais}
+        == {rec_old.def.rdi, rec_old.def.rdis, rec_old.def.rdic, rec_old.def.rdip,
+            rec_old.def.uneq, rec_old.def.plm, rec_old.def.vcais})
+    else $error("label or RDI defects moved without a V5 or K4 on lane %0d", l);
+
+    a_pending_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && !ev.rep && !ev.scrub |-> rec_new.pend == pend_expect
+        && rec_new.rei_pend == rei_expect && rec_new.bip_pend == bip_expect)
+    else $error("pending counts wrong on lane %0d", l);
+
+    // Report and scrub of stage 4, two cycles before their event record
+    logic [1:0]      rep_q;
+    logic [1:0]      scrub_q;
+    logic [1:0]      live_q;
+    logic [1:0]      pend_q;
+    logic [1:0][2:0] rei_q;
+    logic [1:0][2:0] bip_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rep_q   <= '0;
+        scrub_q <= '0;
+        live_q  <= '0;
+        pend_q  <= '0;
+        rei_q   <= '0;
+        bip_q   <= '0;
+      end else begin
+        rep_q   <= {rep_q[0], valid && ev.rep};
+        scrub_q <= {scrub_q[0], valid && ev.scrub};
+        live_q  <= {live_q[0], rec_old.live};
+        pend_q  <= {pend_q[0], pend_expect};
+        rei_q   <= {rei_q[0], rei_expect};
+        bip_q   <= {bip_q[0], bip_expect};
+      end
+    end
+
+    a_report_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rep_q[1] |-> lpm_dcpm_event_o[l].valid && !lpm_dcpm_event_o[l].scrub
+        && lpm_dcpm_event_o[l].rei_valid == pend_q[1]
+        && lpm_dcpm_event_o[l].bip_valid == pend_q[1]
+        && lpm_dcpm_event_o[l].rei == (pend_q[1] ? CNT_W'(rei_q[1]) : '0)
+        && lpm_dcpm_event_o[l].bip_err == (pend_q[1] ? CNT_W'(bip_q[1]) : '0))
+    else $error("report counts wrong on lane %0d", l);
+
+    a_scrub_record_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_q[1] |-> lpm_dcpm_event_o[l].valid == live_q[1])
+    else $error("scrub record of lane %0d not sent exactly for a live record", l);
+  end
+
+  // ===========================================================================
+  // Channel clears of every record read
+  // ===========================================================================
+
+  // A clear is owed to the next read of each record it marks, from the cycle
+  // after it is on the lane's clear input. A scrub that takes it hands it to
+  // every real read of the record until the scrub's writeback, and that
+  // writeback is dropped when such a read came before it.
+  localparam int unsigned WORD_NUM = STS_NUM / LANE_NUM;
+  localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM;
+  localparam int unsigned CLR_GROUP_NUM = STS_NUM / 3;
+
+  function automatic logic clear_marks(fzo_clr_t hpi, fzo_clr_t lpi, int unsigned lane,
+                                       int unsigned entry);
+    int unsigned k;
+    int unsigned slot;
+    logic        hit;
+    k    = entry / WORD_NUM;
+    slot = LANE_NUM * (entry % WORD_NUM) + lane;
+    hit  = 1'b0;
+    if (lpi.valid && 32'(lpi.slot) == slot) begin
+      hit = (lpi.kind == CLR_TUG3) || (lpi.kind == CLR_VTG && lpi.group < 3'd7
+                                      && 32'(lpi.group) == k / 4);
+    end
+    if (hpi.valid && hpi.kind == CLR_STS3 && 32'(hpi.slot) < CLR_GROUP_NUM) begin
+      hit = hit || slot == 32'(hpi.slot) || slot == 32'(hpi.slot) + CLR_GROUP_NUM
+          || slot == 32'(hpi.slot) + 2 * CLR_GROUP_NUM;
+    end
+    return hit;
+  endfunction
+
+  for (genvar l = 0; l < LANE_NUM; l++) begin : g_clear
+    logic [ENTRY_NUM-1:0]       owed_q;
+    logic [          3:0]       hist_scrub_clear_q;
+    logic [          3:0]       hist_real_q;
+    logic [          3:0][15:0] hist_entry_q;
+    logic                       handed;
+    logic                       expect_clear;
+    logic                       real_before_wb;
+
+    always_comb begin
+      handed         = 1'b0;
+      real_before_wb = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        handed = handed || (hist_scrub_clear_q[i] && hist_entry_q[i] == rd_entry_i[l]);
+        if (i < 3) begin
+          real_before_wb = real_before_wb || (hist_real_q[i] && hist_entry_q[i] == wb_entry_i[l]);
+        end
+      end
+      expect_clear = owed_q[rd_entry_i[l]] || handed;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q             <= '0;
+        hist_scrub_clear_q <= '0;
+        hist_real_q        <= '0;
+        hist_entry_q       <= '0;
+      end else begin
+        if (rd_fire_i[l]) begin
+          owed_q[rd_entry_i[l]] <= 1'b0;
+        end
+        if (hpi_clr_i.valid || lpi_clr_i.valid) begin
+          for (int unsigned e = 0; e < ENTRY_NUM; e++) begin
+            if (clear_marks(hpi_clr_i, lpi_clr_i, l, e)) begin
+              owed_q[e] <= 1'b1;
+            end
+          end
+        end
+        hist_scrub_clear_q <= {
+          hist_scrub_clear_q[2:0], rd_fire_i[l] && !rd_real_i[l] && expect_clear
+        };
+        hist_real_q <= {hist_real_q[2:0], rd_fire_i[l] && rd_real_i[l]};
+        hist_entry_q <= {hist_entry_q[2:0], rd_entry_i[l]};
+      end
+    end
+
+    a_read_takes_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_fire_i[l] |-> rd_clear_i[l] == expect_clear)
+    else $error("record read on lane %0d does not carry exactly its owed clear", l);
+
+    a_scrub_writeback_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_valid_i[l] |-> wb_drop_i[l] == (wb_scrub_i[l] && real_before_wb))
+    else $error("writeback on lane %0d dropped or kept against the scrub rule", l);
+  end
+
+  // ===========================================================================
   // Trace memory
   // ===========================================================================
 
@@ -262,6 +586,68 @@ bind fzo_rx_lpm fzo_rx_lpm_chk #(
       g_lane[2].u_lane.u_record.ev_q4.clear,
       g_lane[1].u_lane.u_record.ev_q4.clear,
       g_lane[0].u_lane.u_record.ev_q4.clear
+    }),
+    .upd_info_i({
+      g_lane[3].u_lane.u_record.ev_q4.info,
+      g_lane[2].u_lane.u_record.ev_q4.info,
+      g_lane[1].u_lane.u_record.ev_q4.info,
+      g_lane[0].u_lane.u_record.ev_q4.info
+    }),
+    .upd_cfg_i({
+      g_lane[3].u_lane.u_record.cfg_q4,
+      g_lane[2].u_lane.u_record.cfg_q4,
+      g_lane[1].u_lane.u_record.cfg_q4,
+      g_lane[0].u_lane.u_record.cfg_q4
+    }),
+    .hpi_clr_i(hpi_clr_q),
+    .lpi_clr_i(lpi_clr_q),
+    .rd_fire_i({
+      g_lane[3].u_lane.rd_fire,
+      g_lane[2].u_lane.rd_fire,
+      g_lane[1].u_lane.rd_fire,
+      g_lane[0].u_lane.rd_fire
+    }),
+    .rd_real_i({
+      g_lane[3].u_lane.ev_any_q2,
+      g_lane[2].u_lane.ev_any_q2,
+      g_lane[1].u_lane.ev_any_q2,
+      g_lane[0].u_lane.ev_any_q2
+    }),
+    .rd_clear_i({
+      g_lane[3].u_lane.clear_q2,
+      g_lane[2].u_lane.clear_q2,
+      g_lane[1].u_lane.clear_q2,
+      g_lane[0].u_lane.clear_q2
+    }),
+    .rd_entry_i({
+      16'(g_lane[3].u_lane.rd_entry),
+      16'(g_lane[2].u_lane.rd_entry),
+      16'(g_lane[1].u_lane.rd_entry),
+      16'(g_lane[0].u_lane.rd_entry)
+    }),
+    .wb_valid_i({
+      g_lane[3].u_lane.wb_valid_q6,
+      g_lane[2].u_lane.wb_valid_q6,
+      g_lane[1].u_lane.wb_valid_q6,
+      g_lane[0].u_lane.wb_valid_q6
+    }),
+    .wb_scrub_i({
+      g_lane[3].u_lane.wb_scrub_q6,
+      g_lane[2].u_lane.wb_scrub_q6,
+      g_lane[1].u_lane.wb_scrub_q6,
+      g_lane[0].u_lane.wb_scrub_q6
+    }),
+    .wb_drop_i({
+      g_lane[3].u_lane.wb_drop,
+      g_lane[2].u_lane.wb_drop,
+      g_lane[1].u_lane.wb_drop,
+      g_lane[0].u_lane.wb_drop
+    }),
+    .wb_entry_i({
+      16'(g_lane[3].u_lane.wb_entry_q6),
+      16'(g_lane[2].u_lane.wb_entry_q6),
+      16'(g_lane[1].u_lane.wb_entry_q6),
+      16'(g_lane[0].u_lane.wb_entry_q6)
     }),
     .trace_swap_i({
       g_lane[3].u_lane.lane_trace_swap_o,
