@@ -80,7 +80,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        tributary entry, so a tributary not visited for two seconds would miss
        one. The sweep period (at most a few thousand cycles) is far shorter,
        and a clear and a second tick on one tributary in one cycle are applied
-       clear first, which the bench model does not cover.
+       clear first, which the bench model does not cover. The proof
+       ``dcpm_trib`` and the checker cover that order for the fields that
+       records and clears write, but not for the window detectors and the
+       RFI and dDEG runs.
    * - Section monitor
      - The channel mismatch check is exercised only through the loopback of
        the transmit overhead stage's unit testbench. The section monitor's
@@ -190,10 +193,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - LO path
      - A clear taken by a scrub travels with the scrub's update, and a real
        read of the same record inside the four update stages takes it from
-       that stage. No unit or top-level test makes such a read meet such a
-       scrub. The new logic was compared with the earlier per-record flop
-       array in four clear and reset tests of the unit bench, with no
-       difference, by a check that is not kept in the bench.
+       that stage. The proof ``lpm_lane`` covers this for one lane of the
+       24-slot build with the host ports idle, and the checker asserts it in
+       every test, but no unit or top-level test is written to make such a
+       read meet such a scrub.
    * - LO path
      - A status, CRC count or trace access waits for a cycle without an event
        in its lane. The stated bound is measured at 81% and 100% valid cycles

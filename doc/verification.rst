@@ -1178,13 +1178,141 @@ Proof                       Property                                      Engine
 ``cnt``                     Count table of two lanes and four entries:    abc pdr, unbounded, and a
                             a read returns its completed second exactly,  cover run of depth 24
                             an idle entry reads zero
+``lpm_record``              Low-order record update of every read,        k-induction, depth 6
+                            section 8.1
+``lpm_lane``                Channel clear of one low-order record,        k-induction, depth 6
+                            section 8.2
+``dcpm_trib``               One entry of the correlator's tributary       k-induction, depth 5
+                            table, section 8.3
 ==========================  ============================================  ===========================
+
+``scripts/formal.sh`` runs every task of every ``.sby`` file under
+``dv/formal`` as a proof of its own, as many side by side as the cores it
+is given (``nproc``, which follows the affinity mask). Every process of a
+proof may use 600 s of CPU time (``FORMAL_BUDGET``), and a wall-clock limit
+of five budgets stops a hang. The budget is CPU time because a wall-clock
+limit failed ``lane_mem`` on the loaded machine. A proof that fails, errors
+or is still undecided at its budget fails the target, and the last line
+gives the counts of passed and failed proofs. The proofs that need the RAM
+contents of a lane replace the RAM wrappers by the one-entry models in
+``dv/formal/common``, which keep the data of one fixed entry and return a
+free value for every other read, so they allow every behaviour of the real
+RAM.
+
+The proofs of one run of ``make formal`` held to two cores of the shared
+machine (``taskset -c 0,1 make formal``, with other jobs running on the
+same cores) are listed in the following table, with the wall time and the
+CPU time of each. Every proof passed.
+
+==============================  =========  ========
+Proof                           Wall time  CPU time
+==============================  =========  ========
+``lane_mem``                    417 s      125 s
+``lane_mem_k6``                 799 s      259 s
+``lane_mem_dense`` (bmc)        133 s      45 s
+``lane_mem_dense`` (cover)      4 s        1 s
+``cnt`` (prove)                 137 s      38 s
+``cnt`` (cover)                 2 s        0 s
+``hpm_filt`` (SONET)            33 s       9 s
+``hpm_filt`` (SDH)              18 s       5 s
+``host_hs`` (prove)             12 s       3 s
+``host_hs`` (cover)             2 s        0 s
+``hpi`` (prove)                 5 s        1 s
+``hpi`` (cover)                 3 s        1 s
+``lpi`` (prove)                 5 s        1 s
+``lpi`` (cover)                 4 s        1 s
+``frm``                         1 s        0 s
+``soh_b2``                      6 s        1 s
+``es``                          2 s        0 s
+``lpm_record``                  13 s       3 s
+``lpm_lane``                    38 s       10 s
+``dcpm_trib``                   3 s        1 s
+==============================  =========  ========
+
+The whole run took 18 minutes of wall time and 8.5 minutes of CPU time.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (three per
 unit, drawn when the unit's own tests first passed) to a copy of the tree and
 runs the unit's tests against it. These rows are deliberate test bugs and are
 never applied to the product. A surviving row needs a new test, a proof of
 equivalence under ``dv/mutants/eqy/``, or one of at most two written waivers.
+
+8.1 Low-order record update
+---------------------------
+
+``lpm_record`` drives stage 3 of ``fzo_rx_lpm_record`` (built for 16 slots)
+with a free event, clear flag, record, configuration and byte, as the lane
+forms them, and checks the writeback and the event record three cycles
+later against a history of each read. A second instance reads the initial
+record instead. The properties are listed in the following table.
+
+==============================  ===================================================
+Property                        Statement
+==============================  ===================================================
+Order                           Every read leaves stages 4, 5 and 6 in order, with
+                                its entry, scrub and clear flags
+Scrub                           A scrub writes back the record it read, or the
+                                initial record when it carries a clear, and sends a
+                                record exactly when that record is live
+Clear                           The writeback and event record of a read that
+                                carries a clear equal those of the same byte
+                                applied to the initial record
+Label filter                    Only an applied V5 moves it. The count restarts at
+                                1 on a new label and steps to 5, and the label is
+                                accepted at 5
+RDI and RFI filters             Only an applied V5 (without ERDI) or K4 (with
+                                ERDI) moves the RDI filter, only an applied V5 of a
+                                VT1.5 the RFI filter. Both accept after 5 (SDH) or
+                                10 (SONET) equal values
+RDI defects                     Follow the accepted code at every applied V5 or K4
+                                (table of section 7.5 of the monitor
+                                specification), and hold otherwise with UNEQ, PLM
+                                and VC-AIS
+Counts                          An applied V5 adds its BIP-2 and REI counts to the
+                                pending counts, saturating at 7. A report sends and
+                                clears them
+==============================  ===================================================
+
+8.2 Low-order channel clear
+---------------------------
+
+``lpm_lane`` runs one lane of the 24-slot build (lane 1, 168 records) with
+a free stream in column order, free clears on both clear ports and free
+record stage data, and watches one record chosen by the solver. The host
+ports are idle. An independent copy of the clear table of section 10.1 of
+the monitor specification marks the clears owed to the watched record. The
+proof shows that every read of the record takes exactly the clears owed to
+it, that a scrub which takes a clear hands it to a real read of the record
+inside the update stages, that the scrub's writeback is then dropped while
+the real update stands, and that no scrub reads the record while an update
+of it is in flight. With the record proof, the real byte's update from the
+initial state is the result that stands. The proof also shows that stages 3
+to 6 and the lane memory's in-flight queue hold the reads of the last four
+cycles in order, which makes the properties inductive. Copies of the lane
+without the hand-over from the update stages, and of the lane memory without
+the cancel of a scrub's writeback, do not pass the proof.
+
+8.3 Tributary table entry
+-------------------------
+
+``dcpm_trib`` runs one lane of the correlator's tributary table in the
+8-slot build (56 entries) with free records, clears, host accesses, sweep
+slots, second and block tags and line state, and watches entry 37 (slot 1,
+group 2). A reference copy of the fields that records and clears write
+(defect vector, provisioning, ``present``, ``seen``, the running near-end
+count, the second tag, AIS action and class, and tributary type) is kept
+from the issue rules of section 3.4 of the correlator specification. Every
+visit of the entry must be written back two cycles after its start with
+every earlier record and clear in it, for records in consecutive cycles
+through both bypasses as well. A clear is applied by the first visit
+started in its cycle or later, before the second close and the record, and
+a record in the cycle of its clear is dropped. Copies of the lane with the
+stage-2 bypass, the last-word bypass or the record drop removed do not
+pass the proof.
+
+Each of these properties is also a concurrent assertion in the unit's
+checker (``fzo_rx_lpm_chk`` and ``fzo_dcpm_chk``), over every record and
+entry of every lane.
 
 9 Planned tests
 ===============

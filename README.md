@@ -160,10 +160,13 @@ targets are given beside them.
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed in the two-core `.ci/run`, 4 surviving as proved equivalent (mutants 6, 12, 14, 15, each proof reused by its recorded input hashes), 2 waived (20, 21) | `make mutants` |
 | CI run time | about ten minutes | 37 minutes for `.ci/run` on a clean clone with an empty HOME on 8 cores, the machine otherwise idle: the test target 31 minutes, lint and elab beside it, the mutant runs ending 6 minutes after the tests, 4.5 CPU-hours in all. Held to two cores (`taskset -c 0,1 bash .ci/run`) the suite took 113 minutes, the test target 102, with 3.7 CPU-hours, inside the 120-minute CI limit | `.ci/run`, and `taskset -c 0,1 bash .ci/run` |
 
-The proofs of `make formal` (lane memory at two window sizes and on a dense
-run, count table, both pointer machines, path monitor filters, framer,
-B2, system timing, host handshake) were each run on their own when their
-unit changed. The whole target has not been run on the merged tree.
+The 20 proofs of `make formal` (lane memory at two window sizes and on a
+dense run, count table, both pointer machines, path monitor filters, the
+low-order record update and channel clear, one entry of the correlator's
+tributary table, framer, B2, system timing, host handshake) run side by side
+on the cores given, each within 600 s of CPU time. Held to two cores of the
+shared machine (`taskset -c 0,1 make formal`) all 20 passed in 18 minutes of
+wall time and 8.5 minutes of CPU time (verification plan, section 8).
 
 Synthesis figures are given in the following table, at the default size
 (192 slots) and before placement, with the setup slack at the slow corner
