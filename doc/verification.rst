@@ -1310,9 +1310,12 @@ a record in the cycle of its clear is dropped. Copies of the lane with the
 stage-2 bypass, the last-word bypass or the record drop removed do not
 pass the proof.
 
-Each of these properties is also a concurrent assertion in the unit's
-checker (``fzo_rx_lpm_chk`` and ``fzo_dcpm_chk``), over every record and
-entry of every lane.
+Every property of sections 8.1 to 8.3 is also a concurrent assertion in the
+unit's checker (``fzo_rx_lpm_chk`` and ``fzo_dcpm_chk``), over every record
+and entry of every lane, except the stage order of section 8.1 and the
+invariants that make the proofs inductive. The unit benches of both units
+(70 tests) and ``top_lo_defects_sonet``, ``top_lo_pm_sdh`` and
+``top_lo_exc_sonet`` pass with them.
 
 9 Planned tests
 ===============
