@@ -1244,7 +1244,8 @@ equivalence under ``dv/mutants/eqy/``, or one of at most two written waivers.
 with a free event, clear flag, record, configuration and byte, as the lane
 forms them, and checks the writeback and the event record three cycles
 later against a history of each read. A second instance reads the initial
-record instead. The properties are listed in the following table.
+record instead. A copy of the update without the channel clear does not
+pass the proof. The properties are listed in the following table.
 
 ==============================  ===================================================
 Property                        Statement
@@ -1295,8 +1296,8 @@ the cancel of a scrub's writeback, do not pass the proof.
 8.3 Tributary table entry
 -------------------------
 
-``dcpm_trib`` runs one lane of the correlator's tributary table in the
-8-slot build (56 entries) with free records, clears, host accesses, sweep
+``dcpm_trib`` runs one lane of the correlator's tributary table built for
+8 slots (56 entries) with free records, clears, host accesses, sweep
 slots, second and block tags and line state, and watches entry 37 (slot 1,
 group 2). A reference copy of the fields that records and clears write
 (defect vector, provisioning, ``present``, ``seen``, the running near-end
