@@ -5,7 +5,10 @@
 """draw UNIT  adds three rows for UNIT to dv/mutants/mutants.tsv.
 redraw ID  removes row ID when its line is gone and adds one row of the same
            unit and kind in its place.
-run        applies each row to a copy of the tree and runs its test.
+run [ID..] applies each row (or the rows named) to a copy of the tree and runs
+           its test.
+try ID T   applies row ID to a copy and runs test T instead of the row's test,
+           to show that T kills it before the row is moved to T.
 
 Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
 Each line's fault is the first operator of OPERATORS that applies to it.
@@ -14,6 +17,7 @@ Each line's fault is the first operator of OPERATORS that applies to it.
 import concurrent.futures as cf
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -161,6 +165,11 @@ def redraw(row_id):
     print(f"row {row_id} left the table, row {next_id} drawn at {pos}")
 
 
+def cpu_seconds():
+    use = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return use.ru_utime + use.ru_stime
+
+
 def run_one(row):
     work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -205,10 +214,14 @@ def run_one(row):
     return row, "killed by " + ", ".join(killers[:3])
 
 
-def run():
+def run(ids):
     rows = read_table()
     if not rows:
         sys.exit("no mutants drawn")
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
+        if len(rows) != len(set(ids)):
+            sys.exit("unknown row in " + " ".join(ids))
     jobs = max(1, len(os.sched_getaffinity(0)) // 2)
     bad = 0
     waived = 0
@@ -216,7 +229,9 @@ def run():
 
     # The equivalence proofs run beside the mutants, and count only for
     # survivors marked equivalent
-    proof = subprocess.Popen(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
+    proof = None
+    if any(r["waiver"].startswith("equivalent") for r in rows):
+        proof = subprocess.Popen(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
     # Rows against a top-level test run last, when the tree's own tb_top
     # build has filled the compiler cache
     rows.sort(key=lambda r: (r["test"].startswith("top_"), int(r["id"])))
@@ -237,15 +252,28 @@ def run():
         bad += 1
 
     # Survivors marked equivalent count only when their proofs close again
-    if proof.wait() and equivalent:
+    if proof and proof.wait() and equivalent:
         bad += equivalent
-    print(f"mutants: {len(rows) - bad} killed or waived, {bad} open")
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} open, "
+          f"{cpu_seconds():.0f} s of CPU")
     sys.exit(1 if bad else 0)
+
+
+def try_test(row_id, test):
+    rows = [r for r in read_table() if r["id"] == row_id]
+    if not rows:
+        sys.exit(f"no row {row_id}")
+    row = dict(rows[0], test=test)
+    row["id"] = row_id + "_" + test
+    _, result = run_one(row)
+    print(f"mutant {row_id} against {test}: {result}, {cpu_seconds():.0f} s of CPU")
 
 
 if __name__ == "__main__":
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        run()
+        run(sys.argv[2:])
+    elif len(sys.argv) == 4 and sys.argv[1] == "try":
+        try_test(sys.argv[2], sys.argv[3])
     elif len(sys.argv) == 3 and sys.argv[1] == "draw":
         draw(sys.argv[2])
     elif len(sys.argv) == 3 and sys.argv[1] == "redraw":
