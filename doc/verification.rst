@@ -419,9 +419,9 @@ top_frm_acquire_sdh          24     16      The same in SDH mode
 top_frm_acquire_192          192    5       Acquisition in the default build at offset 13
 top_frm_oof_sonet            24     36      Errored pattern runs of 3, 4, 1 and 6 frames: OOF at the 4th
 top_frm_oof_sdh              24     36      Runs of 4, 5, 1 and 7 frames: OOF at the 5th
-top_frm_lof_sonet            24     130     LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
+top_frm_lof_sonet            24     116     LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
                                             in-frame gaps restart the count
-top_frm_lof_sdh              24     130     The same with SDH integration across short in-frame gaps
+top_frm_lof_sdh              24     116     The same with SDH integration across short in-frame gaps
 top_frm_los_sonet            24     75      LOS pin with an all-zero line: LOS, OOF, LOF and recovery
 top_frm_los_sdh              24     75      The same in SDH mode
 top_frm_slip_sonet           24     24      A bit slip: OOF after 4 frames, re-acquisition at the new offset
@@ -540,7 +540,7 @@ top_lo_deg_sdh               24     56      The plan of top_lo_pm_sdh with DEG_L
                                             seconds have fixed the model's state (seed 12)
 top_lo_deg_sdh_2             24     56      The same with seed 112
 top_lo_deg_sdh_3             24     56      The same with seed 212
-top_lo_exc_sonet             24     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+top_lo_exc_sonet             24     200     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
                                             both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
                                             until the open block takes the model's window sum past SET, one
                                             or two bits in 60% of the VCs of three more up to frame 112, the
@@ -549,8 +549,8 @@ top_lo_exc_sonet             24     248     STS-1 0 with VT1.5, VT2 and VT6 grou
                                             under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
                                             on the protection port, in every frame from frame 40 against
                                             the window model (seed 31)
-top_lo_exc_sonet_2           24     248     The same with BER_LP 39h (dDEG x = 3), seed 32
-top_lo_exc_sonet_3           24     248     The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sonet_2           24     200     The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           24     200     The same with BER_LP 33h (both x = 3), seed 33
 top_lo_exc_sdh               24     128     The same tributaries in error from frame 48 to 96 in SDH mode with
                                             DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
                                             clear (seed 34)
@@ -1108,6 +1108,128 @@ top_lo_tim_sdh              pass    1298 s  2,292 status and 9,360 accepted-trac
                                             before
 top_lo_tim_sonet            pass    1047 s  The same figures in SONET mode, as before
 ==========================  ======  ======  ====================================================
+
+7.7 Simulation cost
+-------------------
+
+The whole suite was last timed by the ``.ci/run`` above, at 4.5 CPU-hours
+with lint, elab and the mutants. A second run of ``make test`` on a shared
+machine stopped after its first ten tests, so the split of the test time
+below is an estimate. The cycles of each top-level test were taken from its
+frame budget, or from its cycle budget less a tenth where it has none, and
+divided by the measured speed of its build: 11,500 cycles per CPU-second for
+the 24-slot build (``top_hpi_moves_sonet`` and ``top_lo_exc_sonet*``, two
+at a time), and 3,600 and 2,500 for the 48-slot and default builds (section 5
+and the five longest tests above). The builds were timed one at a time with
+the compiler cache off. The results are given in the following table.
+
+===============================================  =====  ========  =========
+Part                                             Runs   Cycles    CPU time
+===============================================  =====  ========  =========
+Top-level tests, 24-slot build (estimate)        113    62 M      1.5 h
+Top-level tests, 48-slot build (estimate)        21     7.1 M     0.55 h
+Top-level tests, default build (estimate)        10     5.9 M     0.65 h
+Build of the 24-slot top-level bench (measured)  1      --        3.4 min
+Build of a unit bench (measured, 9 of 48)        48     --        0.6 to 6 min
+===============================================  =====  ========  =========
+
+The 24-slot build therefore carries more than half of the simulation, spread
+over many tests, and the 51 builds of a clean run (three top-level and 48
+unit-bench configurations) take roughly an hour of CPU before any test runs.
+The correlator bench alone takes 6.2 and 4.6 minutes to build in its 48-slot
+and 192-slot configurations.
+
+The frame budgets of the longest tests follow from the rules that they
+check. A J2 or J1 trace is accepted on the third identical message, so
+``top_lo_tim_*`` sends three whole messages of X, of Y and of X again. J2
+carries one byte a multiframe, so each 16-byte message takes 64 frames and
+the nine messages take 576 frames from the first message start after frame
+24, when every VT pointer has been acquired. ``top_hpm_trace_xyx_sonet``
+sends nine 64-byte J1 messages at one byte a frame from frame 4 and reads
+the accepted trace two frames after the last one ends (frame 582). Both
+budgets are set by these message counts, and neither test was shortened.
+
+The full-line targets were not shortened either. ``top_fullline_noloss``
+starts the line justifications at frame 6, every head once in four frames.
+A group starts at a sampled fill of 4 to 9, and its generator adjusts only
+at ``FILL_LOW`` or ``FILL_HIGH`` (elastic store specification, section 4.3),
+so a head can need up to five line justifications before its first drop
+adjustment. The 20 frames give every head three or four line justifications,
+and 432 drop adjustments were seen on the 192 heads. Whether every head
+adjusts within the run is not checked (known issues, section 2).
+``top_lo_fullline_noloss`` moves the VT pointers from frame 24, after the
+AIS-V of acquisition, each tributary once in four multiframes, so the last
+tributary moves in the multiframe that starts at frame 36 and its move
+reaches the drop bus by frame 40.
+
+``top_lo_exc_sonet*`` stop the steady errors once the window sum will pass
+SET, and the last event that they check is the clearing of the VT6 as its
+window slides past the errored blocks. With 184 frames every one of the three
+runs fails on that clearing, and with 200 frames every one passes with the
+same set and clear bits and protection events as with 248 frames. Their
+budget was cut to 200 frames, so the status and change words compared fall
+from 4,180 to 3,220 each, the words of the 48 frames cut.
+
+The framer state of ``top_frm_lof_*`` last changes when the last errored
+run ends and the framer is in frame again, by frame 113. By the model's
+rules the SONET OOF time never reaches 24 ticks in the second phase, and the
+SDH LOF declared there cannot clear before 24 ticks in frame, after frame
+130, so frames 113 to 130 compared an unchanged state. Their budget was cut
+to 116 frames.
+
+Every bench is built with ``--timing``. Every bench also waits on clock
+edges inside tasks, class methods or loops of an initial block, which
+Verilator runs only with ``--timing``, so none builds without it as written
+(a copy of ``tb_hpm`` built without it stops on the event controls of its
+host tasks). The cost of the delay-driven clock alone was measured on copies of
+``tb_top`` (24 slots) and ``tb_hpm`` (48 slots) whose core clock was driven
+from a C++ loop instead of a ``#`` delay, with ``--timing`` kept for the
+rest. The CPU times of the simulations, the mean of two runs each on the
+shared machine, are given in the following table.
+
+========================================  ===========  ===========  ======
+Run                                       ``#`` clock  C++ clock    Change
+========================================  ===========  ===========  ======
+``top_hpi_moves_sonet`` (246,297 cycles)  21.9 s       22.3 s       +2%
+``hpm_b3_all_lanes`` stimulus, 80 frames  4.7 s        3.9 s        -17%
+========================================  ===========  ===========  ======
+
+The design's own logic leaves nothing to gain at the top level, and 17% in a
+small unit bench does not pay for a second way of driving the benches, so
+the benches were left as they are.
+
+A row of ``make mutants`` that a test kills costs little more than the build
+of its bench in the mutant copy, because the test fails within seconds. Rows
+were run alone with the compiler cache off or empty (``scripts/mutants.py
+run ID`` for the row's own test, ``scripts/mutants.py try ID TEST`` for
+another test). The CPU time of each row, build and test together, and the
+wall time of its test until the kill are given in the following table.
+
+===  =====================  ========  ===============  ======================
+Row  Test                   Build     Test until kill  CPU time of the row
+                                      (wall)
+===  =====================  ========  ===============  ======================
+13   ``soh_basic``          48 slots  under 0.1 s      56 s
+13   ``soh_basic_192``      192       under 0.1 s      54 s
+16   ``es_full_mixed``      192       0.9 s            36 s
+16   ``es_ndf_in``          48        0.1 s            110 s
+19   ``dcpm_actions``       48        under 0.1 s      372 s
+19   ``dcpm_actions_192``   192       0.2 s            273 s
+23   ``lpi_lop_inv_sonet``  48        18.1 s           77 s
+24   ``lpi_just_majority``  48        5.1 s            66 s
+25   ``lpm_smoke_trace``    48        28.2 s           63 s
+===  =====================  ========  ===============  ======================
+
+The build time follows the largest C++ file that Verilator writes more than
+the slot count. The 48-slot builds of the elastic store, the high-order
+pointer interpreter and the correlator write a larger largest file (3.1 MB,
+5.7 MB and 11.8 MB against 1.1 MB, 2.9 MB and 4.7 MB at 192 slots), and the
+192-slot builds of the elastic store and the correlator were measured to
+compile faster. Row 19 was moved to
+``dcpm_actions_192``, which kills it with the same line SF check, and every
+other killed row stays on its test. The rows that survive (6, 12, 14, 15 and
+20) run every test of their unit and are the larger part of the run. Their
+tests were not changed, because no test kills them.
 
 8 Unit benches, proofs and mutants
 ==================================
