@@ -1130,14 +1130,15 @@ Top-level tests, 24-slot build (estimate)        113    62 M      1.5 h
 Top-level tests, 48-slot build (estimate)        21     7.1 M     0.55 h
 Top-level tests, default build (estimate)        10     5.9 M     0.65 h
 Build of the 24-slot top-level bench (measured)  1      --        3.4 min
-Build of a unit bench (measured, 9 of 48)        48     --        0.6 to 6 min
+Build of a unit bench (measured, 19 of 48)       48     --        0.2 to 6.2 min
 ===============================================  =====  ========  =========
 
 The 24-slot build therefore carries more than half of the simulation, spread
-over many tests, and the 51 builds of a clean run (three top-level and 48
-unit-bench configurations) take roughly an hour of CPU before any test runs.
-The correlator bench alone takes 6.2 and 4.6 minutes to build in its 48-slot
-and 192-slot configurations.
+over many tests. The 51 builds of a clean run (three top-level and 48
+unit-bench configurations) take roughly an hour of CPU by these figures,
+because the compiler cache of a fresh clone is empty, and the correlator
+bench alone takes 6.2 and 4.6 minutes in its 48-slot and 192-slot
+configurations.
 
 The frame budgets of the longest tests follow from the rules that they
 check. A J2 or J1 trace is accepted on the third identical message, so
