@@ -551,9 +551,11 @@ top_lo_exc_sonet             24     200     STS-1 0 with VT1.5, VT2 and VT6 grou
                                             the window model (seed 31)
 top_lo_exc_sonet_2           24     200     The same with BER_LP 39h (dDEG x = 3), seed 32
 top_lo_exc_sonet_3           24     200     The same with BER_LP 33h (both x = 3), seed 33
-top_lo_exc_sdh               24     128     The same tributaries in error from frame 48 to 96 in SDH mode with
+top_lo_exc_sdh               24     116     The same tributaries in error from frame 48 to 96 in SDH mode with
                                             DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
                                             clear (seed 34)
+top_lo_exc_sdh_2             24     116     The same with seed 134
+top_lo_exc_sdh_3             24     116     The same with seed 234
 top_lo_reprov_sonet          24     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
@@ -1170,6 +1172,12 @@ runs fails on that clearing, and with 200 frames every one passes with the
 same set and clear bits and protection events as with 248 frames. Their
 budget was cut to 200 frames, so the status and change words compared fall
 from 4,180 to 3,220 each, the words of the 48 frames cut.
+``top_lo_exc_sdh*`` stop the errors at frame 96, and with DEGM 3 the SD and
+dDEG of the errored tributaries clear after three good seconds of four
+frames. With 116 frames every seed passes with the same set and clear bits,
+protection events (52 each) and change write-backs as with 128 frames, so
+their budget was cut to 116 frames and the status and change words compared
+fall from 1,780 and 1,680 to 1,540 and 1,440.
 
 The framer state of ``top_frm_lof_*`` last changes when the last errored
 run ends and the framer is in frame again, by frame 113. By the model's
