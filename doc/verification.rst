@@ -540,7 +540,7 @@ top_lo_deg_sdh               24     56      The plan of top_lo_pm_sdh with DEG_L
                                             seconds have fixed the model's state (seed 12)
 top_lo_deg_sdh_2             24     56      The same with seed 112
 top_lo_deg_sdh_3             24     56      The same with seed 212
-top_lo_exc_sonet             24     200     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+top_lo_exc_sonet             24     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
                                             both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
                                             until the open block takes the model's window sum past SET, one
                                             or two bits in 60% of the VCs of three more up to frame 112, the
@@ -549,13 +549,13 @@ top_lo_exc_sonet             24     200     STS-1 0 with VT1.5, VT2 and VT6 grou
                                             under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
                                             on the protection port, in every frame from frame 40 against
                                             the window model (seed 31)
-top_lo_exc_sonet_2           24     200     The same with BER_LP 39h (dDEG x = 3), seed 32
-top_lo_exc_sonet_3           24     200     The same with BER_LP 33h (both x = 3), seed 33
-top_lo_exc_sdh               24     116     The same tributaries in error from frame 48 to 96 in SDH mode with
+top_lo_exc_sonet_2           24     248     The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           24     248     The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sdh               24     128     The same tributaries in error from frame 48 to 96 in SDH mode with
                                             DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
                                             clear (seed 34)
-top_lo_exc_sdh_2             24     116     The same with seed 134
-top_lo_exc_sdh_3             24     116     The same with seed 234
+top_lo_exc_sdh_2             24     128     The same with seed 134
+top_lo_exc_sdh_3             24     128     The same with seed 234
 top_lo_reprov_sonet          24     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
@@ -1165,19 +1165,13 @@ AIS-V of acquisition, each tributary once in four multiframes, so the last
 tributary moves in the multiframe that starts at frame 36 and its move
 reaches the drop bus by frame 40.
 
-``top_lo_exc_sonet*`` stop the steady errors once the window sum will pass
-SET, and the last event that they check is the clearing of the VT6 as its
-window slides past the errored blocks. With 184 frames every one of the three
-runs fails on that clearing, and with 200 frames every one passes with the
-same set and clear bits and protection events as with 248 frames. Their
-budget was cut to 200 frames, so the status and change words compared fall
-from 4,180 to 3,220 each, the words of the 48 frames cut.
-``top_lo_exc_sdh*`` stop the errors at frame 96, and with DEGM 3 the SD and
-dDEG of the errored tributaries clear after three good seconds of four
-frames. With 116 frames every seed passes with the same set and clear bits,
-protection events (52 each) and change write-backs as with 128 frames, so
-their budget was cut to 116 frames and the status and change words compared
-fall from 1,780 and 1,680 to 1,540 and 1,440.
+``top_lo_exc_*`` were not shortened, because they compare the one-second
+counts of every tributary to the end of the run. Their last defect event
+comes early. In SONET mode the clearing of the VT6 falls between frames 185
+and 200 (each of the three seeds fails on it with 184 frames and passes with
+200), and in SDH mode the runs of 116 frames give the same set and clear
+bits, protection events and change write-backs as those of 128 frames. The
+seconds after these frames are still compared, so they were kept.
 
 The framer state of ``top_frm_lof_*`` last changes when the last errored
 run ends and the framer is in frame again, by frame 113. By the model's
