@@ -1184,11 +1184,11 @@ Every bench is built with ``--timing``. Every bench also waits on clock
 edges inside tasks, class methods or loops of an initial block, which
 Verilator runs only with ``--timing``, so none builds without it as written
 (a copy of ``tb_hpm`` built without it stops on the event controls of its
-host tasks). The cost of the delay-driven clock alone was measured on copies of
-``tb_top`` (24 slots) and ``tb_hpm`` (48 slots) whose core clock was driven
-from a C++ loop instead of a ``#`` delay, with ``--timing`` kept for the
-rest. The CPU times of the simulations, the mean of two runs each on the
-shared machine, are given in the following table.
+host tasks). The cost of the delay-driven clock alone was measured on
+copies of ``tb_top`` (24 slots) and ``tb_hpm`` (48 slots) whose core clock
+was driven from a C++ loop instead of a ``#`` delay, with ``--timing`` kept
+for the rest. The CPU times of the simulations, the mean of two runs each on
+the shared machine, are given in the following table.
 
 ========================================  ===========  ===========  ======
 Run                                       ``#`` clock  C++ clock    Change
@@ -1228,11 +1228,12 @@ the slot count. The 48-slot builds of the elastic store, the high-order
 pointer interpreter and the correlator write a larger largest file (3.1 MB,
 5.7 MB and 11.8 MB against 1.1 MB, 2.9 MB and 4.7 MB at 192 slots), and the
 192-slot builds of the elastic store and the correlator were measured to
-compile faster. Row 19 was moved to
-``dcpm_actions_192``, which kills it with the same line SF check, and every
-other killed row stays on its test. The rows that survive (6, 12, 14, 15 and
-20) run every test of their unit and are the larger part of the run. Their
-tests were not changed, because no test kills them.
+compile faster. Row 19 was moved to ``dcpm_actions_192``, which kills it
+with the same line SF check and saves 99 s of CPU with a cold cache, and
+every other killed row stays on its test. The rows that survive (6, 12, 14,
+15 and 20) run every test of their unit, and row 14 (the section and line
+monitor's tests) took 130 s of CPU. Their tests were not changed, because no
+test kills them.
 
 8 Unit benches, proofs and mutants
 ==================================
