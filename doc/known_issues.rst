@@ -334,10 +334,11 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - ``top_fullline_noloss`` checks every drop byte of its 20 frames but
        not that every head's drop pointer moved. A group starts at a sampled
-       fill of 4 to 9 and its generator adjusts only at 4 or 9, so a head can
-       need five line justifications, up to frame 25, before its first drop
-       adjustment, and some of the 192 heads may not adjust in the run (432
-       adjustments were seen). ``top_lo_fullline_*`` require some VT pointer
+       fill of 4 to 9 and its generator adjusts only when the sampled fill
+       is at most 4 or at least 9, so a head can need five line
+       justifications, the last of them in frames 22 to 25, before its first
+       drop adjustment, and some of the 192 heads may not adjust in the run
+       (432 adjustments were seen). ``top_lo_fullline_*`` require some VT pointer
        adjustment on the drop bus, not one on every tributary.
 
 3. Failing tests and open mutants

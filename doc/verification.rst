@@ -1155,9 +1155,9 @@ budgets are set by these message counts, and neither test was shortened.
 The full-line targets were not shortened either. ``top_fullline_noloss``
 starts the line justifications at frame 6, every head once in four frames.
 A group starts at a sampled fill of 4 to 9, and its generator adjusts only
-at ``FILL_LOW`` or ``FILL_HIGH`` (elastic store specification, section 4.3),
-so a head can need up to five line justifications before its first drop
-adjustment. The 20 frames give every head three or four line justifications,
+when the sampled fill reaches ``FILL_LOW`` or ``FILL_HIGH`` (elastic store
+specification, section 4.3), so a head can need up to five line
+justifications before its first drop adjustment. The 20 frames give every head three or four line justifications,
 and 432 drop adjustments were seen on the 192 heads. Whether every head
 adjusts within the run is not checked (known issues, section 2).
 ``top_lo_fullline_noloss`` moves the VT pointers from frame 24, after the
