@@ -1122,8 +1122,8 @@ frame budget, or from its cycle budget less a tenth where it has none, and
 divided by the measured speed of its build: 11,500 cycles per CPU-second for
 the 24-slot build (``top_hpi_moves_sonet`` and ``top_lo_exc_sonet*``, two
 at a time), and 3,600 and 2,500 for the 48-slot and default builds (section 5
-and the five longest tests above). The builds were timed one at a time with
-the compiler cache off. The results are given in the following table.
+and the five longest tests above). The builds were timed at most two at a
+time with the compiler cache off. The results are given in the following table.
 
 ===============================================  =====  ========  =========
 Part                                             Runs   Cycles    CPU time
@@ -1203,7 +1203,7 @@ the benches were left as they are.
 
 A row of ``make mutants`` that a test kills costs little more than the build
 of its bench in the mutant copy, because the test fails within seconds. Rows
-were run alone with the compiler cache off or empty (``scripts/mutants.py
+were run one at a time with the compiler cache off or empty (``scripts/mutants.py
 run ID`` for the row's own test, ``scripts/mutants.py try ID TEST`` for
 another test). The CPU time of each row, build and test together, and the
 wall time of its test until the kill are given in the following table.
