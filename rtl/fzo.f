@@ -93,6 +93,7 @@ rtl/tx/fzo_tx_toh_b2.sv
 rtl/tx/fzo_tx_toh.sv
 rtl/tx/fzo_tx_lpg_pkg.sv
 rtl/tx/fzo_tx_lpg_flags.sv
+rtl/tx/fzo_tx_lpg_j2.sv
 rtl/tx/fzo_tx_lpg_poh.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv

@@ -169,59 +169,74 @@ module fzo_tx_lpg_poh
   // J2 buffer state, read in stage 2 and written in stage 3
   // ===========================================================================
 
+  // The state read, the trace read and the swap each take their own copy of
+  // the record address. One shared register drove the write decode, the
+  // lock compare and the writeback, and missed the clock before placement.
+  logic    [REC_AW-1:0] j2_rd_rec_q2;
+  logic    [REC_AW-1:0] j2_trace_rec_q3;
+  logic    [REC_AW-1:0] j2_lock_rec_q3;
   lpg_j2_t              j2_state_q3;
   logic                 j2_swap;
   logic                 j2_sel;
   logic                 j2_locked;
   logic                 j2_rd;
   logic    [REC_AW-1:0] j2_rd_addr;
-  logic                 j2_wr;
-  logic    [REC_AW-1:0] j2_wr_addr;
-  lpg_j2_t              j2_wr_data;
+  logic                 j2_first_byte;
+
+  assign j2_first_byte = j2_q2 && j2_first_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      j2_rd_rec_q2    <= '0;
+      j2_trace_rec_q3 <= '0;
+      j2_lock_rec_q3  <= '0;
+    end else begin
+      if (j2_i) begin
+        j2_rd_rec_q2 <= rec_addr_i;
+      end
+      if (j2_q2) begin
+        j2_trace_rec_q3 <= byte_q[2].rec;
+      end
+      if (j2_first_byte) begin
+        j2_lock_rec_q3 <= byte_q[2].rec;
+      end
+    end
+  end
 
   // The host reads and writes only in cycles the datapath leaves free
   assign commit_rd_grant_o = commit_rd_i && !j2_q2 && !sweep_i;
   assign j2_rd             = j2_q2 || commit_rd_grant_o;
-  assign j2_rd_addr        = j2_q2 ? byte_q[2].rec : commit_rec_i;
+  assign j2_rd_addr        = j2_q2 ? j2_rd_rec_q2 : commit_rec_i;
   assign commit_sel_o      = j2_state_q3.sel;
 
   // A committed message is taken at the start of the next message sent. The
   // swap waits while the host commits to the same tributary, because the
   // host writes the buffer that it read as not selected.
-  assign j2_locked         = commit_lock_i && (commit_rec_i == byte_q[3].rec);
+  assign j2_locked         = commit_lock_i && (commit_rec_i == j2_lock_rec_q3);
   assign j2_swap           = j2_q3 && j2_first_q3 && j2_state_q3.swap && !j2_locked;
   assign j2_sel            = j2_state_q3.sel ^ j2_swap;
 
   assign commit_wr_grant_o = commit_wr_i && !j2_swap && !sweep_i;
 
-  always_comb begin
-    j2_wr      = 1'b0;
-    j2_wr_addr = byte_q[3].rec;
-    j2_wr_data = '{swap: 1'b0, sel: j2_sel};
-    if (sweep_i) begin
-      j2_wr      = 32'(sweep_addr_i) < REC_DEPTH;
-      j2_wr_addr = REC_AW'(sweep_addr_i);
-      j2_wr_data = '0;
-    end else if (j2_swap) begin
-      j2_wr = 1'b1;
-    end else if (commit_wr_grant_o) begin
-      j2_wr      = 1'b1;
-      j2_wr_addr = commit_rec_i;
-      j2_wr_data = '{swap: 1'b1, sel: commit_wr_sel_i};
-    end
-  end
-
-  fzo_ram_1r1w #(
-      .DEPTH(REC_DEPTH),
-      .WIDTH($bits(lpg_j2_t))
-  ) u_j2_state_ram (
-      .clk      (clk),
-      .rd_en_i  (j2_rd),
-      .rd_addr_i(j2_rd_addr),
-      .rd_data_o(j2_state_q3),
-      .wr_en_i  (j2_wr),
-      .wr_addr_i(j2_wr_addr),
-      .wr_data_i(j2_wr_data)
+  // A swap always turns to the buffer not selected
+  fzo_tx_lpg_j2 #(
+      .DEPTH   (REC_DEPTH),
+      .SWEEP_AW(MEM_AW)
+  ) u_j2_state (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en_i      (j2_rd),
+      .rd_addr_i    (j2_rd_addr),
+      .rd_data_o    (j2_state_q3),
+      .swap_load_i  (j2_first_byte),
+      .swap_addr_i  (byte_q[2].rec),
+      .sweep_i      (sweep_i),
+      .sweep_addr_i (sweep_addr_i),
+      .commit_addr_i(commit_rec_i),
+      .swap_i       (j2_swap),
+      .swap_sel_i   (!j2_state_q3.sel),
+      .commit_i     (commit_wr_grant_o),
+      .commit_sel_i (commit_wr_sel_i)
   );
 
   // ===========================================================================
@@ -258,7 +273,7 @@ module fzo_tx_lpg_poh
   ) u_trace_ram (
       .clk      (clk),
       .rd_en_i  (j2_q3),
-      .rd_addr_i({byte_q[3].rec, j2_sel, j2_half_q3}),
+      .rd_addr_i({j2_trace_rec_q3, j2_sel, j2_half_q3}),
       .rd_data_o(trace_row_q4),
       .wr_en_i  (trace_wr_q),
       .wr_addr_i(trace_wr_addr_q),
