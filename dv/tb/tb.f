@@ -14,6 +14,7 @@ dv/chk/fzo_rx_soh_chk.sv
 dv/chk/fzo_tx_chk.sv
 dv/chk/fzo_tx_hpoh_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
+dv/chk/fzo_tx_lpg_j2_chk.sv
 dv/chk/fzo_tx_toh_chk.sv
 dv/tb/fzo_tb_if.sv
 dv/tb/fzo_tb_pkg.sv
