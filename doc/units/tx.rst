@@ -833,7 +833,7 @@ Memory                              Size per lane                    Kind
 ``TRIB`` configuration              1,536 x 16 bits                  ``fzo_ram_sp``
 Tributary records                   1,344 x 50 bits                  ``fzo_lane_mem``
 J2 message buffers                  5,376 x 64 bits                  ``fzo_ram_1r1w``
-J2 swap and select                  1,344 x 2 bits                   ``fzo_ram_1r1w``
+J2 swap and select                  1,344 x 2 bits                   flops (``fzo_tx_lpg_j2``)
 Pending clears                      48 x 28 bits                     flops
 Justification counts                2 banks x 1,536 x 50 bits        ``fzo_cnt_table``
 ==================================  ===============================  ==================
@@ -850,8 +850,13 @@ its own writeback.
 The configuration memory is addressed by ``32*(s div 4) + k``.
 
 The J2 swap and select bits of a tributary share the record address. A J2
-byte reads them in stage 2 and writes them in stage 3 when it takes a swap,
-and the trace read follows in stage 3. The pending clears stay in flops,
+byte reads them in stage 2 and decides its swap in stage 3, and the trace
+read follows in stage 3. The write reaches the flops one cycle later, from
+registered bank, group and row selects that were decoded a stage early, and
+a read in that cycle takes the pending write. The commit and sweep addresses
+are registered twice before their decode, which is possible because a commit
+writes at least three cycles after its word is set and the sweep passes
+every record more than once. The pending clears stay in flops,
 one 28-bit vector per slot, because a clear sets the bits of 4, 28 or 84
 tributaries in one cycle. The decision of a V1 (TU-3 H3) reads and clears
 the bit of its own tributary only.
