@@ -1178,6 +1178,9 @@ Proof                       Property                                      Engine
 ``cnt``                     Count table of two lanes and four entries:    abc pdr, unbounded, and a
                             a read returns its completed second exactly,  cover run of depth 24
                             an idle entry reads zero
+``lpg_j2``                  J2 swap and select bits of 40 tributaries:    smtbmc, bounded, 72 cycles,
+                            a read returns what a flop array written in   and a cover run of depth 60
+                            the cycle of each write would hold
 ==========================  ============================================  ===========================
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (three per

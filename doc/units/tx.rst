@@ -885,9 +885,17 @@ model answers each request 2 cycles later with its own pending REI, RDI
 level, ERDI code and RFI. The far end recomputes BIP-2 over the bytes that leave the stage and
 checks it in every generated V5, and it collects every J2 message and checks
 its CRC-7 by polynomial long division, independently of the generator's
-register form. The checkers ``dv/chk/fzo_tx_lpg_chk.sv`` and
-``fzo_lane_mem_chk`` are bound into the stage, and the first also holds the
-acknowledge latencies of section 8.11 for register and commit accesses. The tests are listed in the
+register form. The checkers ``dv/chk/fzo_tx_lpg_chk.sv``,
+``fzo_tx_lpg_j2_chk`` and ``fzo_lane_mem_chk`` are bound into the stage, and
+the first also holds the acknowledge latencies of section 8.11 for register
+and commit accesses. ``fzo_tx_lpg_j2_chk`` compares every read of the J2
+swap and select bits with a shadow written in the cycle of each write, and
+asserts the timing that the registered write relies on (no read during the
+sweep, no swap or commit in the sweep or the three cycles after it, a swap
+only after its address was loaded, a commit address held for the two cycles
+before its write). The same comparison is run by SymbiYosys
+(``dv/formal/lpg_j2``) on a 40-entry copy with a one-pass sweep, bounded at
+72 cycles. The tests are listed in the
 following table with the process time of each simulation on this machine.
 
 ====================  ======  ====  ==================================================================
@@ -962,11 +970,17 @@ and the J2 read was moved to stage 2. The second run meets the clock with
 176,576 cells, 21,457 flops and 336 macros of 2,752,512 bits, a worst setup
 slack of 705 ps at the slow corner (count table read to write data) and a
 worst hold slack of 21 ps at the fast corner. The J2 swap and select bits
-have since left the flops for their own memory, with the J2 trace read in
-stage 3, and the stage has not been synthesized again. Nor has it since the
-lane was split into ``fzo_tx_lpg_lane`` (cycle 0, memories, stage 1) and
-``fzo_tx_lpg_poh`` (J2, V5 and BIP-2, stages 2 to 5) and the record grew by
-the 10-bit TU-3 byte count. The record still fits one 64-bit macro column.
+then moved into a memory wrapper, the lane was split into
+``fzo_tx_lpg_lane`` (cycle 0, memories, stage 1) and ``fzo_tx_lpg_poh``
+(J2, V5 and BIP-2, stages 2 to 5), and the record grew by the 10-bit TU-3
+byte count. That stage missed the clock by 4,611 ps in the transmit unit
+(``make synth UNIT=fzo_tx STS_NUM=192``), on the J2 state write decode behind
+the stage-3 record address. With the registered write of section 8.12 the
+stage alone (``make synth UNIT=fzo_tx_lpg STS_NUM=192``) meets the clock
+with 194,959 cells, 23,418 flops and 336 macros of 2,752,512 bits, a worst
+setup slack of 638 ps at the slow corner (count table read select to its
+write data) and a worst hold slack of 21 ps at the fast corner. The record
+still fits one 64-bit macro column.
 
 8.14 Limits
 -----------

@@ -162,7 +162,8 @@ targets are given beside them.
 
 The proofs of `make formal` (lane memory at two window sizes and on a dense
 run, count table, both pointer machines, path monitor filters, framer,
-B2, system timing, host handshake) were each run on their own when their
+B2, system timing, host handshake, J2 state of the transmit low-order
+generator) were each run on their own when their
 unit changed. The whole target has not been run on the merged tree.
 
 Synthesis figures are given in the following table, at the default size
