@@ -387,26 +387,29 @@ it reads and the candidate row before their stores. The unit then meets the
 clock with 176 ps to spare, on the record entry of stage 4 to the read
 address of the trace RAM.
 
-The transmit unit (``make synth UNIT=fzo_tx STS_NUM=192``) misses the clock
-by 4,611 ps, and each of the 5,000 worst endpoints that the run reports lies
-in the flop array of the J2 state memory of the low-order generator
-(``g_lpi.u_lpg.g_lane[*].u_lane.u_j2_state_ram.g_flops.mem_q``). The worst
-path starts at ``g_lpi.u_lpg.word_q[989]`` and holds nine gates. Its first
-inverter drives 170 loads and takes 5,386 ps, and the AND gate after it
-takes 1,305 ps. An OpenSTA query of the same netlist, per instance, shows
-that the other parts of the transmit unit meet the clock, the transport
-overhead stage with 1,297 ps, the add front with 1,585 ps and the high-order
-pointer generator with 1,573 ps.
+The transmit unit (``make synth UNIT=fzo_tx STS_NUM=192``) first missed the
+clock by 4,611 ps, with each of the 5,000 worst endpoints of the run in the
+flop array of the J2 state memory of the low-order generator. Bit 2 of the
+stage-3 record address (``u_poh.byte_q[3].rec``, merged by synthesis with a
+bit of ``word_q`` in ``fzo_tx_lpg``) drove the write decode of that memory,
+the J2 write address, the lock compare and the record writeback, and its
+first inverter drove 170 loads in 5,386 ps. In a second attempt the J2 state
+memory was built from one 64 by 64 register file per lane, 32 entries to a
+word written through the bit write mask, and the low-order generator alone
+(``make synth UNIT=fzo_tx_lpg STS_NUM=192``) missed by 5,793 ps on the same
+address bit.
 
-In a second attempt the J2 state memory was built from one 64 by 64 register
-file per lane, 32 entries to a word written through the bit write mask. The
-low-order generator alone (``make synth UNIT=fzo_tx_lpg STS_NUM=192``) then
-missed by 5,793 ps, worse than the flop array. Bit 2 of the record address of
-stage 3 (``u_poh.byte_q[3].rec``) drives one inverter with 173 loads
-(5,396 ps), which feeds the mask decode, the J2 write address, the lock
-compare and the record writeback. The flop array was kept, so -4,611 ps is
-the best figure. Copies of the stage-3 record address for each of its users,
-and a write mask decoded one stage early, are the next step.
+In the third attempt the J2 state moved into a flop array of its own
+(``fzo_tx_lpg_j2``). A write is still decided in stage 3, but it reaches the
+flops one cycle later from registered bank, group and row selects decoded a
+stage early, and a read in that cycle takes the pending write. The state
+read, the trace read and the lock compare each take their own copy of the
+record address. The low-order generator alone now meets the clock with
+638 ps to spare, and no path of the J2 state is among its 5,000 worst
+endpoints. The transmit unit meets it with 564 ps to spare, at the slow
+corner before placement, and with a hold slack of 21 ps at the fast corner.
+In both runs the worst path runs from the read select of the generator's
+justification count table to the write data of its macros.
 
 Two attempts at the CI time have been made. The first ran the mutants beside
 the tests and started the longest tests first, and ``.ci/run`` took 80
@@ -445,9 +448,9 @@ frame as the reference model                       path layers, and for LOP-V,
 384 MHz on ASAP7                                   Not met. Every unit           ``make synth UNIT=<unit>
                                                    measured alone meets it at    STS_NUM=192``
                                                    the slow corner before
-                                                   placement except the
-                                                   transmit unit (-4,611 ps).
-                                                   The whole design and layout
+                                                   placement, the transmit
+                                                   unit with 564 ps. The
+                                                   whole design and layout
                                                    not measured
 CI suite near ten minutes                          Not met. 37 minutes on 8      ``.ci/run``
                                                    cores (tests 31), 4.5

@@ -175,9 +175,12 @@ wrapper instances ask for (depth times width) against the bits of the
 macros that hold them. The `fzo_rx_lpm` and `fzo_dcpm` rows were measured
 on the design as it stands, the correlator with its tributary lookup RAMs
 in packed macros (worst path from the report RAM's read data to the write
-data of the take-tag RAM). The other rows were measured before the lane of
-the low-order generator was split into two files and before those two
-changes, so `fzo_tx` has not been measured as it stands.
+data of the take-tag RAM). The `fzo_tx` and `fzo_tx_lpg` rows were also
+measured on the design as it stands, with the J2 state of the low-order
+generator in its own flop array and a registered write (worst path in both
+from the read select of the generator's justification count table to the
+write data of its macros). The other rows were measured before the lane of
+the low-order generator was split into two files and before those changes.
 
 | Unit         | Cells   | Flops   | Macros | Macro bits used / available | Setup slack WC | Hold slack BC |
 |--------------|---------|---------|--------|-----------------------------|----------------|---------------|
@@ -189,14 +192,15 @@ changes, so `fzo_tx` has not been measured as it stands.
 | `fzo_rx_lpm` | 188,428 | 19,082  | 436    | 2,983,680 / 3,620,864       | +176 ps        | +24 ps        |
 | `fzo_es`     | 199,154 | 33,336  | 24     | 30,720 / 196,608            | +560 ps        | +31 ps        |
 | `fzo_dcpm`   | 459,694 | 50,669  | 384    | 1,506,816 / 3,031,040       | +72 ps         | +18 ps        |
-| `fzo_tx`     | 702,495 | 113,642 | 488    | 2,875,904 / 3,997,696       | -4,611 ps      | +19 ps        |
+| `fzo_tx_lpg` | 194,959 | 23,418  | 336    | 2,357,760 / 2,752,512       | +638 ps        | +21 ps        |
+| `fzo_tx`     | 739,973 | 115,758 | 488    | 2,929,664 / 3,997,696       | +564 ps        | +21 ps        |
 | `fzo_host`   | 2,316   | 350     | 0      | 0 / 0                       | +1,539 ps      | +31 ps        |
 
-The transmit unit misses the clock on the write port of the J2 state
-memory of its low-order generator, as listed in the known issues
-(section 4). Every other part of the transmit unit meets the clock in that
-run. The whole design (`make synth`) has not been measured, because its
-last run was stopped after three hours in ABC's mapping of the flattened
+Every unit in the table meets the clock alone in its last run. The
+transmit unit first missed it by 4,611 ps on the write decode of the J2
+state memory of its low-order generator, as described in the known issues
+(section 4). The whole design (`make synth`) has not been measured, because
+its last run was stopped after three hours in ABC's mapping of the flattened
 design. The layout flow
 (`make pnr`) has not been run.
 
