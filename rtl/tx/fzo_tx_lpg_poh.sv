@@ -166,12 +166,13 @@ module fzo_tx_lpg_poh
   end
 
   // ===========================================================================
-  // J2 buffer state, read in stage 2 and written in stage 3
+  // J2 buffer state, read in stage 2 and swapped in stage 3
   // ===========================================================================
 
-  // The state read, the trace read and the swap each take their own copy of
-  // the record address. One shared register drove the write decode, the
-  // lock compare and the writeback, and missed the clock before placement.
+  // The state read, the trace read and the lock compare each take their own
+  // copy of the record address, loaded only for the bytes that use it, so
+  // synthesis keeps them apart. One shared register drove the write decode,
+  // the lock compare and the writeback, and missed the clock before placement.
   logic    [REC_AW-1:0] j2_rd_rec_q2;
   logic    [REC_AW-1:0] j2_trace_rec_q3;
   logic    [REC_AW-1:0] j2_lock_rec_q3;
