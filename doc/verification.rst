@@ -1313,6 +1313,9 @@ Proof                       Property                                      Engine
                             section 8.2
 ``dcpm_trib``               One entry of the correlator's tributary       k-induction, depth 5
                             table, section 8.3
+``lpg_j2``                  J2 swap and select bits of 40 tributaries:    smtbmc, bounded, 72 cycles,
+                            a read returns what a flop array written in   and a cover run of depth 60
+                            the cycle of each write would hold
 ==========================  ============================================  ===========================
 
 ``scripts/formal.sh`` runs every task of every ``.sby`` file under
