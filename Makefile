@@ -3,7 +3,7 @@
 # =============================================================================
 
 SHELL   := /bin/bash
-BUILDS  := rtl/fzo.f rtl/fzo_sts48.f rtl/fzo_sts24.f rtl/fzo_lo0.f rtl/fzo_dcc0.f
+BUILDS  := rtl/fzo.f rtl/fzo_sts48.f rtl/fzo_sts24.f rtl/fzo_sts12.f rtl/fzo_lo0.f rtl/fzo_dcc0.f
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test elab formal mutants mutants-draw synth clean

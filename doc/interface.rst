@@ -6,7 +6,7 @@ Faizabad-OHP interface specification
 ===========
 
 Faizabad-OHP terminates one STS-192 or STM-64 line (or STS-48/STM-16 in the
-48-slot build). The receive direction takes a 32-bit word stream from the SERDES
+48-slot build and STS-12/STM-4 in the 12-slot build). The receive direction takes a 32-bit word stream from the SERDES
 gearbox, finds the frame, monitors every overhead layer and retimes every STS-1
 time slot onto the drop telecom bus. The transmit direction takes the add
 telecom bus and builds the line signal. An APB4 port gives access to
@@ -41,15 +41,22 @@ build has its own file list in ``rtl/``.
 ============  ========  =======  ==================  ===========================================
 Parameter     Values    Default  File list           Effect
 ============  ========  =======  ==================  ===========================================
-``STS_NUM``   24, 48,   192      ``fzo_sts48.f``,    STS-1 time slots on the line
-              192                ``fzo_sts24.f``
+``STS_NUM``   12, 24,   192      ``fzo_sts48.f``,    STS-1 time slots on the line
+              48, 192            ``fzo_sts24.f``,
+                                 ``fzo_sts12.f``
 ``LO_EN``     0, 1      1        ``fzo_lo0.f``       Low-order pointer and path units present
 ``DCC_EN``    0, 1      1        ``fzo_dcc0.f``      DCC and order-wire ports active
 ============  ========  =======  ==================  ===========================================
 
-The 24-slot build is a simulation size with no line rate of its own. It
-carries every structure up to STS-12c (AU-4-4c) at half the frame length of
-the 48-slot build, so the top-level tests that need no full line run in it.
+The 12-slot and 48-slot builds terminate the standard STS-12/STM-4 and
+STS-48/STM-16 rates. The 24-slot build is a simulation size with no line rate
+of its own. It carries every structure up to STS-12c (AU-4-4c) at half the
+frame length of the 48-slot build, so the top-level tests that need no full
+line run in it. In the 12-slot build an STS-12c (AU-4-4c) spans all four
+lanes and is the largest group, as the STS-192c is in the default build. Its
+M1 byte carries a REI-L count of 0 to 96, and a received value above 96 counts
+as no error, as the standards set for STS-12 and STM-4. The larger builds use
+the whole 8-bit range, and the default build can also use M0 and M1 together.
 
 With ``LO_EN = 0`` the low-order registers answer with PSLVERR, low-order
 provisioning has no effect and ``drop_v1`` stays low. With ``DCC_EN = 0`` the
@@ -63,7 +70,8 @@ The block has two clock domains. ``clk`` (384 MHz nominal) runs the whole
 datapath, every register and every memory. ``pclk`` runs the APB4 slave only.
 The core clock is frequency-locked to the system timing reference, so
 ``sys_fp`` arrives every ``250 * STS_NUM`` cycles (48,000 in the default build,
-12,000 in the 48-slot build and 6,000 in the 24-slot build). The line is
+12,000 in the 48-slot build, 6,000 in the 24-slot build and 3,000 in the
+12-slot build). The line is
 plesiochronous to it, and the difference is carried by the gearbox valid
 pattern.
 

@@ -7,7 +7,7 @@ Common memory, synchronizer and interrupt blocks
 
 Every unit keeps its per-channel state in the blocks described here. The lane
 memory (``fzo_lane_mem``) holds the records that change once per frame or
-multiframe. It is single-port SRAM split into two banks, serves one datapath
+multiframe. It is single-port SRAM split into two or three banks, serves one datapath
 read and one writeback in every cycle, and gives idle bank cycles to the host
 and to the reset initialization sweep. The count table (``fzo_cnt_table``)
 holds every per-channel one-second count. The RAM wrappers (``fzo_ram_sp``,
@@ -26,13 +26,15 @@ The parameters are listed in the following table.
 ==============  =========  =======================================================
 Parameter       Default    Meaning
 ==============  =========  =======================================================
-``DEPTH``       64         Records. Must be even, at least 4
+``DEPTH``       64         Record addresses. A multiple of ``2 ** BANK_W``, at least 4
 ``WIDTH``       32         Bits per record
 ``INFLIGHT``    16         Read-modify-writes that may be outstanding at once
 ``INIT_VALUE``  0          Value written to every record by the sweep
+``BANKS``       2          Banks, 2 or 3
 ==============  =========  =======================================================
 
-The ports are listed in the following table. ``AW`` is ``$clog2(DEPTH)``.
+The ports are listed in the following table. ``AW`` is ``$clog2(DEPTH)`` and
+``BANK_W`` is ``$clog2(BANKS)``.
 Every port is synchronous to ``clk``.
 
 ==================  ===  ========  ==========================================================
@@ -43,7 +45,7 @@ Port                Dir  Width     Description
 ``rd_valid_i``      in   1         Read request
 ``rd_rmw_i``        in   1         The read will be followed by a writeback
 ``rd_scrub_i``      in   1         The read is a scrub pseudo-event
-``rd_addr_i``       in   AW        Record address. Bit 0 selects the bank
+``rd_addr_i``       in   AW        Record address. The low ``BANK_W`` bits select the bank
 ``rd_ready_o``      out  1         The read is accepted in this cycle
 ``rd_valid_o``      out  1         Read data valid, one cycle after acceptance
 ``rd_data_o``       out  WIDTH     Read data
@@ -87,13 +89,26 @@ of one address are never accepted in the same cycle.
 2.3 Bank rule
 -------------
 
-Record ``a`` lies in bank ``a[0]``, at bank address ``a >> 1``. Every bank is a
-``fzo_ram_sp`` of ``DEPTH/2`` records. The caller must keep two rules, and
-both are checked by assertions:
+Record ``a`` lies in bank ``a[BANK_W-1:0]``, at bank address ``a >> BANK_W``.
+Every bank is a ``fzo_ram_sp`` of ``DEPTH >> BANK_W`` records. With three
+banks the bank field value 3 names no record and must not be presented. The
+caller must keep three rules, and all are checked by assertions:
 
 * Real reads accepted in consecutive cycles address different banks.
 * Writebacks of real reads presented in consecutive cycles address different
   banks.
+* Every address presented lies in an existing bank.
+
+The lane units place records by the word of their slot within the lane. With
+an even number of words per column (``STS_NUM/4``), two banks are used and
+the bank is bit 0 of the word, which alternates from word to word and across
+column boundaries. The 12-slot build has three words per column, and no
+choice of two banks alternates from the last word of one column to the first
+word of the next, because consecutive event words of a lane can belong to
+three STS-1s with unrelated pointers. Its lane units use three banks, and the
+bank is the word itself, so consecutive words of a lane always address
+different banks. A record address there is the tributary or entry index
+followed by the two-bit word.
 
 A pipeline with a fixed writeback latency keeps the second rule whenever it
 keeps the first. Scrub reads and their writebacks are exempt from both rules.
@@ -107,7 +122,7 @@ of it.
 Each bank serves one access per cycle, in the following order of priority:
 the sweep, the read, the host, the oldest buffered writeback of that bank,
 and the writeback presented in this cycle. A writeback that cannot be written
-at once waits in its bank's buffer of two entries, four entries in all. Real
+at once waits in its bank's buffer of two entries. Real
 traffic under the bank rules holds at most one entry per bank, and each
 scrub or host access adds at most one more (section 2.5), so no writeback is
 ever refused.
@@ -227,9 +242,9 @@ pairs between its bursts. Inside a burst the host waits for the burst to end.
 ----------------------------------
 
 ``rst_n`` clears the in-flight queue, the buffers and any host request in
-service. After its release the sweep writes ``INIT_VALUE`` to both banks at
+service. After its release the sweep writes ``INIT_VALUE`` to every bank at
 one bank address per cycle, so ``init_busy_o`` is high for exactly
-``DEPTH/2`` cycles. During the sweep ``rd_ready_o`` is low and no host
+``DEPTH >> BANK_W`` cycles. During the sweep ``rd_ready_o`` is low and no host
 request is served. A read or a host request may be presented in the first
 cycle after ``init_busy_o`` falls.
 
@@ -345,15 +360,18 @@ following table.
 Assertion                           Meaning
 ==================================  ======================================================================
 ``rule_no_read_in_sweep``           No read is offered while ``init_busy_o`` is high
-``rule_read_banks_alternate``       A real read offered after an accepted real read uses the other bank
+``rule_read_banks_alternate``       A real read offered after an accepted real read uses another bank
 ``rule_writeback_banks_alternate``  Writebacks of real reads in consecutive cycles use different banks
+``rule_read_bank_exists``           A read address lies in an existing bank
+``rule_writeback_bank_exists``      A writeback address lies in an existing bank
+``rule_host_bank_exists``           A host address lies in an existing bank
 ``rule_writeback_has_read``         A writeback has an in-flight read
 ``rule_writeback_in_order``         A writeback carries the address of the oldest in-flight read
 ``rule_inflight_limit``             No read-modify-write beyond ``INFLIGHT`` outstanding
 ``rule_scrub_is_rmw``               A scrub read has ``rd_rmw_i`` set
 ``rule_real_read_not_in_flight``    No real read of a record with a real update in flight
 ``rule_host_held``                  The host request and command hold until the acknowledge
-``check_sweep_length``              ``init_busy_o`` is high for exactly ``DEPTH/2`` cycles
+``check_sweep_length``              ``init_busy_o`` is high for exactly ``DEPTH >> BANK_W`` cycles
 ``check_real_ready``                ``rd_ready_o`` is high for every real read after the sweep
 ``check_scrub_not_in_flight``       No scrub is accepted while its record is in flight
 ``check_read_valid``                ``rd_valid_o`` follows every accepted read by one cycle
@@ -466,6 +484,11 @@ Test                                Content
                                     and then on both, host accesses. Every record must be
                                     scrubbed and the host served during the run. Also at
                                     latency 5 and at ``DEPTH = 8``
+``common_lane_mem_*_three``         The random (also at ``DEPTH = 8``), races, saturated, reset
+                                    and dense tests with ``BANKS = 3``, the word-rotating bank
+                                    order of the 12-slot build. The dense run is also made at
+                                    writeback latency 3, where every writeback meets a read of
+                                    its own bank
 ``common_ram_flops``                Both wrappers against an array model, flop build
 ``common_ram_tiled``                700 x 45, tiled in depth
 ``common_ram_tiled_wide``           96 x 300, tiled in width
@@ -510,7 +533,8 @@ Parameter     Default  Meaning
 ``CNT_W``     16       Bits per counter. Counters saturate
 ============  =======  ==============================================
 
-The ports are listed in the following table. ``AW`` is ``$clog2(DEPTH)``. A
+The ports are listed in the following table. ``AW`` is ``$clog2(DEPTH)`` and
+``BANK_W`` is ``$clog2(BANKS)``. A
 channel's lane and entry are chosen by the caller.
 
 ================  ===  ===========================  =================================================

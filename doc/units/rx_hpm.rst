@@ -558,7 +558,12 @@ frame, so the scrub has no server-fail state to apply.
 
 The scrub keeps the bank rule of the lane memory: its bank differs from the
 bank of a read in the previous cycle and from the bank of the next word at
-the unit's input. It fires at most once in 4 cycles per lane and waits while
+the unit's input. With an even word count the bank is bit 0 of the entry.
+In the 12-slot build a lane has three words, and its lane memory has three
+banks. An STS-1 entry ``w`` lies in bank ``w`` and the group head entry
+``3`` in bank 0, the word of its head slot, at record address 4. The scrub
+walks each bank in turn and picks a bank other than those of the previous
+read and of the next word. It fires at most once in 4 cycles per lane and waits while
 a host read of a record of the lane is pending, so host reads still find
 quiet bank cycles. The lane memory refuses a scrub of a record whose update
 is in flight, and a real byte of a record under scrub drops the scrub's

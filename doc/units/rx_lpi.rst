@@ -428,10 +428,14 @@ The V2 bytes of every tributary of a slot lie in the slot's row-0 bytes, so a
 lane can see a V2 in every valid word for up to ``7*STS_NUM`` valid words
 (1,344 in the default build). Every one of them is read and written back with
 no stall. Reads in consecutive cycles come from consecutive slots of the lane
-and so alternate between the two banks of the lane memory. A word whose index
-does not follow the previous one (a framer realignment) could repeat a bank,
-and a pointer on it is then skipped. The bank of a record is bit 0 of its
-word index, so that check is registered one stage ahead of the read. The lane
+and so change banks of the lane memory. With an even word count ``W`` the
+memory has two banks and the bank of a record is bit 0 of its word index. In
+the 12-slot build (``W = 3``) it has three banks, the bank is the word index,
+and the record address is the tributary slot ``4 * group + member`` followed
+by the two-bit word. A word whose index does not follow the previous one (a
+framer realignment) could repeat a bank, and a pointer on it is then skipped.
+The bank follows from the word index alone, so that check is registered one
+stage ahead of the read. The lane
 memory, the V1 table and the pointer frame table each take their own copy of
 the registered record address, loaded only on the bytes that use it.
 

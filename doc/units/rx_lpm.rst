@@ -121,6 +121,15 @@ tributary column is the same. That holds for the V3 bytes of a slot group
 and for V5, J2 and K4 bytes of tributaries with equal pointers, so a lane
 takes one read-modify-write in every valid cycle.
 
+In the 12-slot build ``W`` is 3 and the entry is ``4 * k + p div 4``, so
+entries with word 3 are unused. The lane memory has three banks there, and
+the bank is the word ``p div 4``, so records of consecutive words of a lane
+lie in different banks whatever their columns. The scrub keeps one walking
+column per bank and picks a bank other than those of the previous read and
+of the byte at the read stage, which leaves at least one of the three. The
+byte table, configuration table, trace memory and host entries use the same
+numbering.
+
 A lane holds ``28 * W`` records (1,344 in the default build, 336 in the
 48-slot build). The TU-3 of slot ``p`` uses record ``28 * p`` (section 9.4).
 The other tributary indexes of a TU-3 slot and those of an unused group have

@@ -260,7 +260,8 @@ column (``word_idx`` = N/4 - 1).
 
 The REI-L count of a frame is decoded from M1, or from M0 and M1, as listed in
 the following table. The M0/M1 option is selected by CFG.M0M1_EN and applies to
-the N = 192 build only. The 48-slot build always uses the M1-only coding. The
+the N = 192 build only. The smaller builds always use the M1-only coding, and
+the 12-slot build takes the STS-12 and STM-4 range of 0 to 96. The
 SONET STS-192 coding of GR-253-CORE and the SDH STM-64 M1-only coding of G.707
 are the same, so the table does not depend on ``cfg_glob_i.sdh``.
 
@@ -271,9 +272,15 @@ are the same, so the table does not depend on ``cfg_glob_i.sdh``.
    * - Coding
      - Received value
      - REI-L count
-   * - M1 only (both builds)
+   * - M1 only (N = 24, 48, 192)
      - M1 = 0 to 255
      - M1 (the far end saturates at 255)
+   * - M1 only (N = 12)
+     - M1 = 0 to 96
+     - M1
+   * - M1 only (N = 12)
+     - M1 = 97 to 255
+     - 0
    * - M0/M1 (N = 192, M0M1_EN = 1)
      - ``V = M0*256 + M1`` = 0 to 1536
      - ``V``

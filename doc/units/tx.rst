@@ -37,8 +37,8 @@ Tributary (REI-V)  LP record of a PT tributary      1 when ``bip_err`` is not 0 
 
 The line increment is the same in both standards and whatever the M0/M1
 option, because the transmit side sets ``tx_dcpm_line_rei_max_i`` to the
-largest value its field can carry (255 for M1 alone, 1,536 for M0/M1 at
-STM-64). A record of a NIM path or tributary adds nothing. A record that is
+largest value its field can carry (255 for M1 alone, 96 for M1 in the
+12-slot build, 1,536 for M0/M1 at STM-64). A record of a NIM path or tributary adds nothing. A record that is
 dropped by a channel clear adds nothing, and a clear sets the pending count
 of every channel it hits to 0. After reset every pending count is 0.
 
@@ -847,6 +847,12 @@ of consecutive words of a lane lie in alternate banks because ``W`` is even,
 so a lane takes one read-modify-write in every valid cycle, and the next
 byte of the same tributary is at least ``W`` words away, so no read meets
 its own writeback.
+In the 12-slot build ``W`` is 3, and two banks cannot alternate from the last
+word of a column to the first of the next. The record memory then has three
+banks, the bank is the word ``s div 4``, and a record lies at address
+``4 * k + s div 4``. The J2 state keeps the record number ``k * W + s div 4``,
+so each read's bank address waits in a queue of eight entries in the lane
+until its writeback, which returns in read order.
 The configuration memory is addressed by ``32*(s div 4) + k``.
 
 The J2 swap and select bits of a tributary share the record address. A J2
@@ -1608,6 +1614,7 @@ the 192-slot build.
 Coding                 Maximum (rei_max)     Bytes sent for count ``V``
 =====================  ====================  =========================================
 M1 only                255                   M1 = ``V``, M0 position 00h
+M1 only (N = 12)       96                    M1 = ``V``, M0 position 00h
 M0/M1 (N = 192)        1536                  M0 = ``V[10:8]``, M1 = ``V[7:0]``
 =====================  ====================  =========================================
 

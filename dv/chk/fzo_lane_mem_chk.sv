@@ -28,7 +28,9 @@ module fzo_lane_mem_chk #(
     parameter  int unsigned             INFLIGHT     = 16,
     parameter  logic        [WIDTH-1:0] INIT_VALUE   = '0,
     parameter  int unsigned             QUIET_WINDOW = 4,
+    parameter  int unsigned             BANKS        = 2,
     localparam int unsigned             AW           = $clog2(DEPTH),
+    localparam int unsigned             BANK_W       = $clog2(BANKS),
     localparam int unsigned             IFW          = $clog2(INFLIGHT + 1),
     localparam int unsigned             WBUF_W       = 1 + AW + WIDTH,
     localparam int unsigned             FLIGHT_W     = 3 + AW
@@ -61,9 +63,9 @@ module fzo_lane_mem_chk #(
 
     // internal state
     input logic                                          host_fire,
-    input logic [         1:0][         1:0][WBUF_W-1:0] wbuf_q,
-    input logic [         1:0]                           bank_drain,
-    input logic [         1:0]                           bank_enqueue,
+    input logic [   BANKS-1:0][         1:0][WBUF_W-1:0] wbuf_q,
+    input logic [   BANKS-1:0]                           bank_drain,
+    input logic [   BANKS-1:0]                           bank_enqueue,
     input logic [INFLIGHT-1:0][FLIGHT_W-1:0]             flight_q,
     input logic [     IFW-1:0]                           flight_count_q
 );
@@ -86,11 +88,17 @@ module fzo_lane_mem_chk #(
     logic [WIDTH-1:0] data;
   } wbuf_t;
 
-  logic rd_fire;
-  logic wb_take;
+  logic              rd_fire;
+  logic              wb_take;
+  logic [BANK_W-1:0] rd_bank;
+  logic [BANK_W-1:0] wb_bank;
+  logic [BANK_W-1:0] host_bank;
 
-  assign rd_fire = rd_valid_i && rd_ready_o;
-  assign wb_take = wb_valid_i && !wb_drop_o;
+  assign rd_fire   = rd_valid_i && rd_ready_o;
+  assign wb_take   = wb_valid_i && !wb_drop_o;
+  assign rd_bank   = rd_addr_i[BANK_W-1:0];
+  assign wb_bank   = wb_addr_i[BANK_W-1:0];
+  assign host_bank = host_addr_i[BANK_W-1:0];
 
   // ===========================================================================
   // In-flight mirror
@@ -168,24 +176,24 @@ module fzo_lane_mem_chk #(
   // History
   // ===========================================================================
 
-  logic             real_fire_q;
-  logic             real_bank_q;
-  logic             real_wb_q;
-  logic             real_wb_bank_q;
-  logic             real_wb;
-  logic             rd_fire_q;
-  logic             host_pending_q;
-  logic             host_write_q;
-  logic [   AW-1:0] host_addr_q;
-  logic [WIDTH-1:0] host_wdata_q;
-  logic             host_ack_q;
-  logic             init_busy_q;
-  logic [     AW:0] init_count_q;
-  logic [AGE_W-1:0] busy_run_q;
-  logic [AGE_W-1:0] calm_age_q;
-  logic [AGE_W-1:0] host_wait_q;
-  logic             quiet;
-  logic             quiet_q;
+  logic              real_fire_q;
+  logic [BANK_W-1:0] real_bank_q;
+  logic              real_wb_q;
+  logic [BANK_W-1:0] real_wb_bank_q;
+  logic              real_wb;
+  logic              rd_fire_q;
+  logic              host_pending_q;
+  logic              host_write_q;
+  logic [    AW-1:0] host_addr_q;
+  logic [ WIDTH-1:0] host_wdata_q;
+  logic              host_ack_q;
+  logic              init_busy_q;
+  logic [      AW:0] init_count_q;
+  logic [ AGE_W-1:0] busy_run_q;
+  logic [ AGE_W-1:0] calm_age_q;
+  logic [ AGE_W-1:0] host_wait_q;
+  logic              quiet;
+  logic              quiet_q;
 
   // An outstanding scrub holds its bank for the host, so it counts as busy
   assign quiet   = !rd_fire && !wb_valid_i && !mirror_scrub_any;
@@ -194,9 +202,9 @@ module fzo_lane_mem_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       real_fire_q    <= 1'b0;
-      real_bank_q    <= 1'b0;
+      real_bank_q    <= '0;
       real_wb_q      <= 1'b0;
-      real_wb_bank_q <= 1'b0;
+      real_wb_bank_q <= '0;
       rd_fire_q      <= 1'b0;
       host_pending_q <= 1'b0;
       host_write_q   <= 1'b0;
@@ -211,9 +219,9 @@ module fzo_lane_mem_chk #(
       host_wait_q    <= '0;
     end else begin
       real_fire_q    <= rd_fire && !rd_scrub_i;
-      real_bank_q    <= rd_addr_i[0];
+      real_bank_q    <= rd_bank;
       real_wb_q      <= real_wb;
-      real_wb_bank_q <= wb_addr_i[0];
+      real_wb_bank_q <= wb_bank;
       rd_fire_q      <= rd_fire;
       host_pending_q <= host_req_i && !host_ack_o;
       host_write_q   <= host_write_i;
@@ -293,10 +301,10 @@ module fzo_lane_mem_chk #(
   // Buffer age
   // ===========================================================================
 
-  wbuf_t [1:0][1:0]            wbuf;
-  logic  [1:0][1:0][AGE_W-1:0] age_q;
-  logic                        age_over;
-  logic                        buffer_overflow;
+  wbuf_t [BANKS-1:0][1:0]            wbuf;
+  logic  [BANKS-1:0][1:0][AGE_W-1:0] age_q;
+  logic                              age_over;
+  logic                              buffer_overflow;
 
   assign wbuf = wbuf_q;
 
@@ -304,7 +312,7 @@ module fzo_lane_mem_chk #(
     if (!rst_n) begin
       age_q <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         logic [1:0][AGE_W-1:0] next;
         logic                  slot0_free;
         next = age_q[b];
@@ -333,7 +341,7 @@ module fzo_lane_mem_chk #(
   always_comb begin
     age_over        = 1'b0;
     buffer_overflow = 1'b0;
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < 2; i++) begin
         if (wbuf[b][i].valid && age_q[b][i] > AGE_W'(DRAIN_MAX)) begin
           age_over = 1'b1;
@@ -351,9 +359,12 @@ module fzo_lane_mem_chk #(
 
   `FZO_LM_RULE(rule_no_read_in_sweep, !rst_n || !(rd_valid_i && init_busy_o))
   `FZO_LM_RULE(rule_read_banks_alternate,
-               !rst_n || !(rd_valid_i && !rd_scrub_i && real_fire_q && rd_addr_i[0] == real_bank_q))
+               !rst_n || !(rd_valid_i && !rd_scrub_i && real_fire_q && rd_bank == real_bank_q))
   `FZO_LM_RULE(rule_writeback_banks_alternate,
-               !rst_n || !(real_wb && real_wb_q && wb_addr_i[0] == real_wb_bank_q))
+               !rst_n || !(real_wb && real_wb_q && wb_bank == real_wb_bank_q))
+  `FZO_LM_RULE(rule_read_bank_exists, !rst_n || !rd_valid_i || 32'(rd_bank) < BANKS)
+  `FZO_LM_RULE(rule_writeback_bank_exists, !rst_n || !wb_valid_i || 32'(wb_bank) < BANKS)
+  `FZO_LM_RULE(rule_host_bank_exists, !rst_n || !host_req_i || 32'(host_bank) < BANKS)
   `FZO_LM_RULE(rule_writeback_has_read, !rst_n || !(wb_valid_i && mirror_count_q == '0))
   `FZO_LM_RULE(rule_writeback_in_order, !rst_n || !wb_valid_i || wb_addr_i == mirror_q[0].addr)
   `FZO_LM_RULE(
@@ -370,7 +381,8 @@ module fzo_lane_mem_chk #(
   // Guarantees
   // ===========================================================================
 
-  `FZO_LM_CHECK(check_sweep_length, !rst_n || init_busy_o == (init_count_q < (AW + 1)'(DEPTH / 2)))
+  `FZO_LM_CHECK(check_sweep_length,
+                !rst_n || init_busy_o == (init_count_q < (AW + 1)'(DEPTH >> BANK_W)))
   `FZO_LM_CHECK(check_real_ready, !rst_n || rd_scrub_i || rd_ready_o == !init_busy_o)
   `FZO_LM_CHECK(check_scrub_not_in_flight,
                 !rst_n || !(rd_valid_i && rd_scrub_i && rd_ready_o && mirror_hit_any))
@@ -400,7 +412,8 @@ bind fzo_lane_mem fzo_lane_mem_chk #(
     .WIDTH       (WIDTH),
     .INFLIGHT    (INFLIGHT),
     .INIT_VALUE  (INIT_VALUE),
-    .QUIET_WINDOW(`FZO_LM_QUIET_WINDOW)
+    .QUIET_WINDOW(`FZO_LM_QUIET_WINDOW),
+    .BANKS       (BANKS)
 ) u_fzo_lane_mem_chk (.*);
 
 `undef FZO_LM_RULE

@@ -1191,6 +1191,7 @@ package fzo_tb_far_pkg;
 
       // REI-L
       rei = cur[idx(8, 1, m1)];
+      if (sts_num == 12 && rei > 96) rei = 0;
       if (m0m1_on && sts_num == 192) rei = cur[idx(8, 1, m0)] * 256 + rei;
       rei_l_sum += rei;
 

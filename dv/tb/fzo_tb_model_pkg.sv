@@ -280,6 +280,7 @@ package fzo_tb_model_pkg;
 
     function void rei(byte_t m0, byte_t m1);
       int unsigned count = m1;
+      if (sts_num == 12 && count > 96) count = 0;
       if (m0m1_en && sts_num == 192) begin
         count = m0 * 256 + m1;
         if (count > 1536) count = 0;

@@ -2,17 +2,21 @@
 // fzo_lane_mem.sv : banked lane state memory with writeback buffer
 // =============================================================================
 
-// Record addr[0] selects the bank. Callers place records so that real reads
-// in consecutive cycles alternate banks, and writebacks arrive in the order
-// of their reads. A scrub need not alternate, because the memory admits it
-// only when its writeback has a buffer entry of its own.
+// The low BANK_W record address bits select the bank. Callers place records
+// so that real reads in consecutive cycles change banks, and writebacks
+// arrive in the order of their reads. A scrub need not change banks, because
+// the memory admits it only when its writeback has a buffer entry of its own.
+// Three banks serve a lane with three words per column, where two banks
+// cannot alternate from the last word of a column to the first of the next.
 module fzo_lane_mem #(
     parameter  int unsigned             DEPTH      = 64,
     parameter  int unsigned             WIDTH      = 32,
     parameter  int unsigned             INFLIGHT   = 16,
     parameter  logic        [WIDTH-1:0] INIT_VALUE = '0,
+    parameter  int unsigned             BANKS      = 2,
     localparam int unsigned             AW         = $clog2(DEPTH),
-    localparam int unsigned             BANK_DEPTH = DEPTH / 2,
+    localparam int unsigned             BANK_W     = $clog2(BANKS),
+    localparam int unsigned             BANK_DEPTH = DEPTH >> BANK_W,
     localparam int unsigned             BAW        = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1
 ) (
     input logic clk,
@@ -46,8 +50,11 @@ module fzo_lane_mem #(
 );
 
   localparam int unsigned IFW = $clog2(INFLIGHT + 1);
-  localparam int unsigned BANKS = 2;
   localparam int unsigned QUEUE = 2;
+
+  if (BANKS != 2 && BANKS != 3) begin : g_banks_bad
+    $error("fzo_lane_mem takes two or three banks");
+  end
 
   typedef struct packed {
     logic             valid;
@@ -70,6 +77,14 @@ module fzo_lane_mem #(
     PORT_DRAIN,
     PORT_DIRECT
   } port_use_e;
+
+  logic [BANK_W-1:0] rd_bank;
+  logic [BANK_W-1:0] wb_bank;
+  logic [BANK_W-1:0] host_bank;
+
+  assign rd_bank   = rd_addr_i[BANK_W-1:0];
+  assign wb_bank   = wb_addr_i[BANK_W-1:0];
+  assign host_bank = host_addr_i[BANK_W-1:0];
 
   // ===========================================================================
   // Initialization sweep
@@ -126,8 +141,8 @@ module fzo_lane_mem #(
   logic             scrub_retire;
   logic             wbuf_rd_bank_busy;
 
-  assign scrub_bank_free = !scrub_pend_q[rd_addr_i[0]] && !wbuf_rd_bank_busy &&
-      !(host_req_i && host_addr_i[0] == rd_addr_i[0]);
+  assign scrub_bank_free = !scrub_pend_q[rd_bank] && !wbuf_rd_bank_busy &&
+      !(host_req_i && host_bank == rd_bank);
 
   // A scrub never reads a record whose update is still in the pipeline.
   assign rd_ready_o = !init_busy_q && !(rd_scrub_i && (flight_addr_hit || !scrub_bank_free));
@@ -199,9 +214,9 @@ module fzo_lane_mem #(
       scrub_pend_q <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (scrub_fire && rd_addr_i[0] == 1'(b)) begin
+        if (scrub_fire && rd_bank == BANK_W'(b)) begin
           scrub_pend_q[b] <= 1'b1;
-        end else if (scrub_retire && wb_addr_i[0] == 1'(b)) begin
+        end else if (scrub_retire && wb_bank == BANK_W'(b)) begin
           scrub_pend_q[b] <= 1'b0;
         end
       end
@@ -212,21 +227,15 @@ module fzo_lane_mem #(
   // Host port
   // ===========================================================================
 
-  wbuf_t [BANKS-1:0][QUEUE-1:0] wbuf_q;
-  logic  [BANKS-1:0]            wbuf_fresh_q;
-  logic                         rd_bank;
-  logic                         wb_bank;
-  logic                         host_bank;
-  logic                         host_wbuf_hit;
-  logic                         host_fire;
-  logic                         host_quiet;
-  logic                         host_fire_q;
-  logic                         host_ack_q;
-  logic                         host_bank_q;
+  wbuf_t [ BANKS-1:0][QUEUE-1:0] wbuf_q;
+  logic  [ BANKS-1:0]            wbuf_fresh_q;
+  logic                          host_wbuf_hit;
+  logic                          host_fire;
+  logic                          host_quiet;
+  logic                          host_fire_q;
+  logic                          host_ack_q;
+  logic  [BANK_W-1:0]            host_bank_q;
 
-  assign rd_bank           = rd_addr_i[0];
-  assign wb_bank           = wb_addr_i[0];
-  assign host_bank         = host_addr_i[0];
   assign wbuf_rd_bank_busy = wbuf_q[rd_bank][0].valid;
 
   always_comb begin
@@ -256,7 +265,7 @@ module fzo_lane_mem #(
     if (!rst_n) begin
       host_fire_q <= 1'b0;
       host_ack_q  <= 1'b0;
-      host_bank_q <= 1'b0;
+      host_bank_q <= '0;
     end else begin
       host_fire_q <= host_fire;
       host_ack_q  <= host_fire_q;
@@ -290,16 +299,16 @@ module fzo_lane_mem #(
     logic      [WIDTH-1:0] ram_wdata;
     wbuf_t     [QUEUE-1:0] queue_next;
 
-    assign take = wb_take && wb_bank == 1'(b);
+    assign take = wb_take && wb_bank == BANK_W'(b);
 
     // Bank priority: sweep, read, host, oldest buffered write, new write
     always_comb begin
       port_use = PORT_IDLE;
       if (init_busy_q) begin
         port_use = PORT_INIT;
-      end else if (rd_fire && rd_bank == 1'(b)) begin
+      end else if (rd_fire && rd_bank == BANK_W'(b)) begin
         port_use = PORT_READ;
-      end else if (host_fire && host_bank == 1'(b)) begin
+      end else if (host_fire && host_bank == BANK_W'(b)) begin
         port_use = PORT_HOST;
       end else if (wbuf_q[b][0].valid) begin
         port_use = PORT_DRAIN;
@@ -325,21 +334,21 @@ module fzo_lane_mem #(
           ram_wdata = INIT_VALUE;
         end
         PORT_READ: begin
-          ram_addr = BAW'(rd_addr_i >> 1);
+          ram_addr = BAW'(rd_addr_i >> BANK_W);
         end
         PORT_HOST: begin
           ram_write = host_write_i;
-          ram_addr  = BAW'(host_addr_i >> 1);
+          ram_addr  = BAW'(host_addr_i >> BANK_W);
           ram_wdata = host_wdata_i;
         end
         PORT_DRAIN: begin
           ram_write = 1'b1;
-          ram_addr  = BAW'(wbuf_q[b][0].addr >> 1);
+          ram_addr  = BAW'(wbuf_q[b][0].addr >> BANK_W);
           ram_wdata = wbuf_q[b][0].data;
         end
         PORT_DIRECT: begin
           ram_write = 1'b1;
-          ram_addr  = BAW'(wb_addr_i >> 1);
+          ram_addr  = BAW'(wb_addr_i >> BANK_W);
           ram_wdata = wb_data_i;
         end
         default: begin
@@ -392,14 +401,14 @@ module fzo_lane_mem #(
   // Read data with buffer bypass
   // ===========================================================================
 
-  logic          rd_fire_q;
-  logic          rd_bank_q;
-  logic [AW-1:0] rd_addr_q;
+  logic              rd_fire_q;
+  logic [BANK_W-1:0] rd_bank_q;
+  logic [    AW-1:0] rd_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_fire_q <= 1'b0;
-      rd_bank_q <= 1'b0;
+      rd_bank_q <= '0;
       rd_addr_q <= '0;
     end else begin
       rd_fire_q <= rd_fire;

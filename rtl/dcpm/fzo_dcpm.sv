@@ -46,7 +46,7 @@ module fzo_dcpm
 );
 
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
-  localparam int unsigned LEAF_NUM = PATH_NUM / 32;
+  localparam int unsigned LEAF_NUM = (PATH_NUM + 31) / 32;
   localparam int unsigned ENTRY_W = $clog2(PATH_NUM / LANE_NUM);
   localparam int unsigned IDX_W = $clog2(PATH_NUM);
   localparam int unsigned STAT_W = 18;

@@ -7,7 +7,7 @@ module fzo_dcpm_path
 #(
     parameter  int unsigned STS_NUM  = 192,
     localparam int unsigned PATH_NUM = STS_NUM * 4 / 3,
-    localparam int unsigned LEAF_NUM = PATH_NUM / 32,
+    localparam int unsigned LEAF_NUM = (PATH_NUM + 31) / 32,
     localparam int unsigned ENTRY_W  = $clog2(PATH_NUM / LANE_NUM),
     localparam int unsigned IDX_W    = $clog2(PATH_NUM),
     localparam int unsigned STAT_W   = 18,
@@ -409,9 +409,14 @@ module fzo_dcpm_path
     if (!rst_n) begin
       path_leaf_o <= '0;
     end else begin
+      // The last leaf of a line with fewer than 32 paths is partly empty
       for (int unsigned g = 0; g < LEAF_NUM; g++) begin
         for (int unsigned i = 0; i < 32; i++) begin
-          path_leaf_o[g][i] <= |(change_q[32*g+i] & host_mask_i);
+          if (32 * g + i < PATH_NUM) begin
+            path_leaf_o[g][i] <= |(change_q[32*g+i] & host_mask_i);
+          end else begin
+            path_leaf_o[g][i] <= 1'b0;
+          end
         end
       end
     end

@@ -16,7 +16,7 @@ module fzo_dcpm_trib_find
     output fzo_trib_t next_trib_o
 );
 
-  localparam int unsigned WORD_NUM = TRIB_NUM / 32;
+  localparam int unsigned WORD_NUM = (TRIB_NUM + 31) / 32;
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUP_NUM = (WORD_NUM + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUP_NUM);
@@ -25,14 +25,18 @@ module fzo_dcpm_trib_find
   // Words of 32 tributaries
   // ===========================================================================
 
-  logic [WORD_NUM-1:0]      word_any_q;
-  logic [WORD_NUM-1:0][4:0] word_bit_q;
+  logic [   WORD_NUM-1:0]      word_any_q;
+  logic [   WORD_NUM-1:0][4:0] word_bit_q;
+  logic [32*WORD_NUM-1:0]      leaf_words;
+
+  // The 12-slot line ends halfway through its last word
+  assign leaf_words = (32 * WORD_NUM)'(leaf_i);
 
   for (genvar w = 0; w < WORD_NUM; w++) begin : g_word
     logic [31:0] bits;
     logic [ 4:0] lowest;
 
-    assign bits = leaf_i[32*w+:32];
+    assign bits = leaf_words[32*w+:32];
 
     always_comb begin
       lowest = '0;

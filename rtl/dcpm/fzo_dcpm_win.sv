@@ -8,7 +8,7 @@ module fzo_dcpm_win
     parameter  int unsigned STS_NUM    = 192,
     localparam int unsigned PATH_NUM   = STS_NUM * 4 / 3,
     localparam int unsigned TRIB_NUM   = STS_NUM * TRIB_PER_STS,
-    localparam int unsigned LEAF_NUM   = PATH_NUM / 32,
+    localparam int unsigned LEAF_NUM   = (PATH_NUM + 31) / 32,
     localparam int unsigned LEAF_IDX_W = (LEAF_NUM > 1) ? $clog2(LEAF_NUM) : 1,
     localparam int unsigned IDX_W      = $clog2(PATH_NUM),
     localparam int unsigned STAT_W     = 18,

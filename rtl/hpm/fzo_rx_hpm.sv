@@ -212,7 +212,7 @@ module fzo_rx_hpm #(
         .sdh_i                (sdh_q),
         .top_lane_init_i      (init_busy_o),
         .top_lane_next_valid_i(lpi_hpm_word_i.valid),
-        .top_lane_next_bank_i (lpi_hpm_word_i.word_idx[0]),
+        .top_lane_next_word_i (lpi_hpm_word_i.word_idx),
         .top_lane_valid_q1_i  (word_q1.valid),
         .top_lane_pos0_q1_i   (word_q1.row == ROW_W'(3) && word_q1.col == COL_W'(3)),
         .top_lane_word_q1_i   (word_q1.word_idx),

@@ -19,15 +19,18 @@ module fzo_rx_hpm_b3
     output logic      [LANE_NUM-1:0] b3_lane_ok_q2_o
 );
 
-  localparam fzo_conc_e CONC_ALL = (STS_NUM == 192) ? CONC_192C : CONC_48C;
+  localparam fzo_conc_e CONC_ALL = (STS_NUM == 192) ? CONC_192C : (STS_NUM == 12) ? CONC_12C : CONC_48C;
   localparam int unsigned ALL_ENTRY = STS_NUM / 4;
   localparam int unsigned HEAD_NUM = STS_NUM / 12;
-  localparam int unsigned HEAD_IW = $clog2(HEAD_NUM);
+  localparam int unsigned HEAD_IW = (HEAD_NUM > 1) ? $clog2(HEAD_NUM) : 1;
 
   fzo_lane_mark_t [LANE_NUM-1:0] mark;
   fzo_byte_t      [LANE_NUM-1:0] data;
 
   assign mark = top_b3_word_q1_i.mark;
+
+  logic [HEAD_IW-1:0] head_word;
+  assign head_word = (HEAD_NUM > 1) ? top_b3_word_q1_i.word_idx[HEAD_IW-1:0] : '0;
 
   logic unused_pos;
   assign unused_pos = ^{top_b3_word_q1_i.fs, top_b3_word_q1_i.row, top_b3_word_q1_i.col,
@@ -63,8 +66,7 @@ module fzo_rx_hpm_b3
     // record follows from the slot.
     assign tu3[l] = mark[l].conc == CONC_3C && {1'b0, mark[l].path} < (PATH_W + 1)'(STS_NUM);
     assign entry[l] = ENTRY_W'(mark[l].path >> LANE_W);
-    assign ho_entry[l] = tu3[l]
-        ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(top_b3_word_q1_i.word_idx[HEAD_IW-1:0]) : entry[l];
+    assign ho_entry[l] = tu3[l] ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(head_word) : entry[l];
     assign add[l] = top_b3_word_q1_i.valid && mark[l].spe
                   && {1'b0, mark[l].path} < (PATH_W + 1)'(STS_NUM * 4 / 3);
     assign all_group[l] = mark[l].conc == CONC_ALL && mark[l].path == PATH_W'(STS_NUM);

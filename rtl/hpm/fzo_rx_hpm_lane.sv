@@ -21,7 +21,7 @@ module fzo_rx_hpm_lane
     // stream byte of this lane, stage 1
     input logic           top_lane_init_i,
     input logic           top_lane_next_valid_i,
-    input logic           top_lane_next_bank_i,
+    input fzo_word_idx_t  top_lane_next_word_i,
     input logic           top_lane_valid_q1_i,
     input logic           top_lane_pos0_q1_i,
     input fzo_word_idx_t  top_lane_word_q1_i,
@@ -64,6 +64,30 @@ module fzo_rx_hpm_lane
 );
 
   localparam int unsigned REC_W = $bits(hpm_rec_t);
+
+  // Record banks, two by entry parity or, with an odd word count, one per
+  // word. There an STS-1 entry keeps its word as its bank and a group head
+  // entry follows it at the word of its head slot.
+  localparam int unsigned BANKS = (WORD_NUM % 2 == 0) ? 2 : WORD_NUM;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned MEM_DEPTH = (BANKS == 2) ? ENTRY_NUM : 2 << WORD_IW;
+  localparam int unsigned MEM_AW = $clog2(MEM_DEPTH);
+
+  function automatic logic [MEM_AW-1:0] mem_addr(logic [ENTRY_W-1:0] entry);
+    if (BANKS == 2) begin
+      return MEM_AW'(entry);
+    end
+    if (32'(entry) >= WORD_NUM) begin
+      return MEM_AW'({1'b1, WORD_IW'(32'(entry) - WORD_NUM)});
+    end
+    return MEM_AW'(entry);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_after(logic [BANK_W-1:0] bank, int unsigned step);
+    int unsigned sum;
+    sum = 32'(bank) + step;
+    return BANK_W'((sum >= BANKS) ? sum - BANKS : sum);
+  endfunction
 
   // ===========================================================================
   // Stage 1: event decode
@@ -192,62 +216,84 @@ module fzo_rx_hpm_lane
   // never while a host record read waits, so the host still finds quiet bank
   // cycles. Its bank differs from the read accepted in the previous cycle and
   // from the bank of the next word, which may carry an event, so reads of
-  // consecutive cycles keep alternating banks.
-  localparam int unsigned HALF_NUM = ENTRY_NUM / 2;
+  // consecutive cycles keep changing banks.
+  localparam int unsigned HALF_NUM = (BANKS == 2) ? ENTRY_NUM / 2 : 2;
   localparam int unsigned HALF_W = $clog2(HALF_NUM);
   localparam int unsigned SCRUB_GAP = 4;
   localparam int unsigned GAP_W = $clog2(SCRUB_GAP);
 
   logic [  GAP_W-1:0]             scrub_gap_q;
-  logic [        1:0][HALF_W-1:0] scrub_ptr_q;
-  logic                           scrub_turn_q;
+  logic [  BANKS-1:0][HALF_W-1:0] scrub_ptr_q;
+  logic [ BANK_W-1:0]             scrub_turn_q;
   logic                           rd_fire_prev_q;
-  logic                           rd_bank_prev_q;
-  logic [        1:0]             scrub_allowed;
+  logic [ BANK_W-1:0]             rd_bank_prev_q;
+  logic [ BANK_W-1:0]             next_bank;
+  logic [  BANKS-1:0]             scrub_allowed;
+  logic [  BANKS-1:0][HALF_W-1:0] scrub_last;
   logic                           scrub_req;
-  logic                           scrub_bank;
+  logic [ BANK_W-1:0]             scrub_bank;
   logic [ENTRY_W-1:0]             scrub_entry;
   logic                           scrub_fire_q1;
   logic                           rd_valid;
   logic                           rd_fire;
   logic [ENTRY_W-1:0]             rd_entry;
+  logic [ MEM_AW-1:0]             rd_addr;
 
+  assign next_bank = BANK_W'(top_lane_next_word_i);
+
+  // Banks are tried from the turn upwards
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      scrub_allowed[b] = !(rd_fire_prev_q && rd_bank_prev_q == 1'(b))
-                       && !(top_lane_next_valid_i && top_lane_next_bank_i == 1'(b));
+    for (int b = 0; b < BANKS; b++) begin
+      scrub_allowed[b] = !(rd_fire_prev_q && rd_bank_prev_q == BANK_W'(b))
+                       && !(top_lane_next_valid_i && next_bank == BANK_W'(b));
+      scrub_last[b] = HALF_W'(HALF_NUM - 1);
+      if (BANKS != 2 && b >= int'(ENTRY_NUM - WORD_NUM)) begin
+        scrub_last[b] = '0;
+      end
     end
-    scrub_bank = scrub_allowed[scrub_turn_q] ? scrub_turn_q : !scrub_turn_q;
+    scrub_bank = bank_after(scrub_turn_q, 1);
+    for (int i = BANKS - 1; i >= 0; i--) begin
+      if (scrub_allowed[bank_after(scrub_turn_q, i)]) begin
+        scrub_bank = bank_after(scrub_turn_q, i);
+      end
+    end
     scrub_req  = !top_lane_init_i && !top_lane_valid_q1_i && |scrub_allowed
                && scrub_gap_q == '0 && !host_lane_rec_req_i;
   end
 
-  assign scrub_entry   = ENTRY_W'({scrub_ptr_q[scrub_bank], scrub_bank});
+  if (BANKS == 2) begin : g_scrub_parity
+    assign scrub_entry = ENTRY_W'({scrub_ptr_q[scrub_bank], scrub_bank});
+  end else begin : g_scrub_word
+    assign scrub_entry = (scrub_ptr_q[scrub_bank] != '0) ? ENTRY_W'(WORD_NUM) + ENTRY_W'(scrub_bank)
+        : ENTRY_W'(scrub_bank);
+  end
+
   assign ev_fire_q1    = (ev_q1 != EV_NONE) && rd_ready && !top_lane_init_i;
   assign scrub_fire_q1 = scrub_req && rd_ready;
   assign rd_valid      = ((ev_q1 != EV_NONE) || scrub_req) && !top_lane_init_i;
   assign rd_fire       = ev_fire_q1 || scrub_fire_q1;
   assign rd_entry      = top_lane_valid_q1_i ? entry_q1 : scrub_entry;
+  assign rd_addr       = mem_addr(rd_entry);
   assign cfg_q1        = cfg_q[rd_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_ptr_q    <= '0;
-      scrub_turn_q   <= 1'b0;
+      scrub_turn_q   <= '0;
       scrub_gap_q    <= '0;
       rd_fire_prev_q <= 1'b0;
-      rd_bank_prev_q <= 1'b0;
+      rd_bank_prev_q <= '0;
     end else begin
       rd_fire_prev_q <= rd_fire;
-      rd_bank_prev_q <= rd_entry[0];
+      rd_bank_prev_q <= rd_addr[BANK_W-1:0];
       if (scrub_fire_q1) begin
         scrub_gap_q <= GAP_W'(SCRUB_GAP - 1);
       end else if (scrub_gap_q != '0) begin
         scrub_gap_q <= scrub_gap_q - GAP_W'(1);
       end
       if (scrub_fire_q1) begin
-        scrub_turn_q <= !scrub_bank;
-        if (scrub_ptr_q[scrub_bank] == HALF_W'(HALF_NUM - 1)) begin
+        scrub_turn_q <= bank_after(scrub_bank, 1);
+        if (scrub_ptr_q[scrub_bank] == scrub_last[scrub_bank]) begin
           scrub_ptr_q[scrub_bank] <= '0;
         end else begin
           scrub_ptr_q[scrub_bank] <= scrub_ptr_q[scrub_bank] + HALF_W'(1);
@@ -310,37 +356,38 @@ module fzo_rx_hpm_lane
   // Record memory
   // ===========================================================================
 
-  hpm_rec_t               wb_rec_q5;
-  logic     [  REC_W-1:0] rec_rdata;
-  logic     [  REC_W-1:0] host_rdata;
-  logic                   mem_init_busy;
-  logic                   rd_valid_q2;
-  logic                   wb_drop;
-  logic     [ENTRY_W-1:0] wb_drop_entry;
+  hpm_rec_t              wb_rec_q5;
+  logic     [ REC_W-1:0] rec_rdata;
+  logic     [ REC_W-1:0] host_rdata;
+  logic                  mem_init_busy;
+  logic                  rd_valid_q2;
+  logic                  wb_drop;
+  logic     [MEM_AW-1:0] wb_drop_entry;
 
   fzo_lane_mem #(
-      .DEPTH     (ENTRY_NUM),
+      .DEPTH     (MEM_DEPTH),
       .WIDTH     (REC_W),
       .INFLIGHT  (8),
-      .INIT_VALUE('0)
+      .INIT_VALUE('0),
+      .BANKS     (BANKS)
   ) u_mem (
       .clk           (clk),
       .rst_n         (rst_n),
       .rd_valid_i    (rd_valid),
       .rd_rmw_i      (1'b1),
       .rd_scrub_i    (!top_lane_valid_q1_i),
-      .rd_addr_i     (rd_entry),
+      .rd_addr_i     (rd_addr),
       .rd_ready_o    (rd_ready),
       .rd_valid_o    (rd_valid_q2),
       .rd_data_o     (rec_rdata),
       .wb_valid_i    (wb_valid_q5),
-      .wb_addr_i     (wb_entry_q5),
+      .wb_addr_i     (mem_addr(wb_entry_q5)),
       .wb_data_i     (wb_rec_q5),
       .wb_drop_o     (wb_drop),
       .wb_drop_addr_o(wb_drop_entry),
       .host_req_i    (host_lane_rec_req_i),
       .host_write_i  (1'b0),
-      .host_addr_i   (host_lane_rec_entry_i),
+      .host_addr_i   (mem_addr(host_lane_rec_entry_i)),
       .host_wdata_i  ('0),
       .host_ack_o    (lane_host_rec_ack_o),
       .host_rdata_o  (host_rdata),
@@ -637,7 +684,8 @@ module fzo_rx_hpm_lane
   // A dropped scrub writeback needs no action, the next round visits the
   // record again. Most marks are not needed.
   logic unused_mem;
-  assign unused_mem = ^{rd_valid_q2, wb_drop, wb_drop_entry, mark_q1, ev_q4.conc, ev_q4.clear};
+  assign unused_mem = ^{rd_valid_q2, wb_drop, wb_drop_entry, mark_q1, ev_q4.conc, ev_q4.clear,
+                       top_lane_next_word_i};
 
   assign lane_irq_change_o = change_q5;
 

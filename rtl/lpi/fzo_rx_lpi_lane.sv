@@ -7,12 +7,14 @@ module fzo_rx_lpi_lane
   import fzo_ptr_pkg::*;
   import fzo_rx_lpi_pkg::*;
 #(
-    parameter  int unsigned STS_NUM  = 192,
-    parameter  int unsigned LANE     = 0,
+    parameter int unsigned STS_NUM = 192,
+    parameter int unsigned LANE = 0,
     localparam int unsigned WORD_NUM = STS_NUM / 4,
-    localparam int unsigned WORD_IW  = $clog2(WORD_NUM),
-    localparam int unsigned DEPTH    = WORD_NUM * TRIB_PER_STS,
-    localparam int unsigned AW       = $clog2(DEPTH)
+    localparam int unsigned WORD_IW = $clog2(WORD_NUM),
+    localparam int unsigned BANKS = (WORD_NUM % 2 == 0) ? 2 : WORD_NUM,
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned DEPTH    = (BANKS == 2) ? WORD_NUM * TRIB_PER_STS : TRIB_PER_STS << WORD_IW,
+    localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,10 +45,14 @@ module fzo_rx_lpi_lane
     output logic init_busy_o
 );
 
+  // With an odd number of words the whole word is the bank
   function automatic logic [AW-1:0] rec_addr(logic [WORD_IW-1:0] word, lpi_tslot_t tslot);
     logic [AW-1:0] pair;
     pair = AW'(word >> 1);
-    return AW'({(pair << 5) - (pair << 2) + AW'(tslot), word[0]});
+    if (BANKS == 2) begin
+      return AW'({(pair << 5) - (pair << 2) + AW'(tslot), word[0]});
+    end
+    return AW'({tslot, word});
   endfunction
 
   // ===========================================================================
@@ -212,9 +218,9 @@ module fzo_rx_lpi_lane
     end
   end
 
-  // Reads alternate banks on a well-formed stream. A word index that jumps
+  // Reads change banks on a well-formed stream. A word index that jumps
   // (framer realignment) could repeat a bank, so such a pointer is skipped.
-  // The bank of a record is bit 0 of its word, so the repeat is known a
+  // The bank of a record follows from its word, so the repeat is known a
   // stage early and the read request carries no address logic.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,7 +228,7 @@ module fzo_rx_lpi_lane
       bank_repeat_q3 <= 1'b0;
     end else begin
       rd_event_q3    <= rd_event_next;
-      bank_repeat_q3 <= rd_fire && (addr_q3[0] == addr_next[0]);
+      bank_repeat_q3 <= rd_fire && (addr_q3[BANK_W-1:0] == addr_next[BANK_W-1:0]);
     end
   end
 
@@ -287,7 +293,8 @@ module fzo_rx_lpi_lane
       .DEPTH     (DEPTH),
       .WIDTH     (REC_W),
       .INFLIGHT  (4),
-      .INIT_VALUE(REC_RESET)
+      .INIT_VALUE(REC_RESET),
+      .BANKS     (BANKS)
   ) u_mem (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -12,7 +12,7 @@ module fzo_rx_lpi_pos
     localparam int unsigned WORD_NUM = STS_NUM / 4,
     localparam int unsigned WORD_IW  = $clog2(WORD_NUM),
     localparam int unsigned HEAD_NUM = STS_NUM / 12,
-    localparam int unsigned HEAD_IW  = $clog2(HEAD_NUM)
+    localparam int unsigned HEAD_IW  = (HEAD_NUM > 1) ? $clog2(HEAD_NUM) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -121,7 +121,7 @@ module fzo_rx_lpi_pos
 
   assign mark = top_lane_mark_q1_i;
   assign word = WORD_IW'(top_lane_word_q1_i);
-  assign head = HEAD_IW'(word);
+  assign head = (HEAD_NUM > 1) ? HEAD_IW'(word) : '0;
   assign member = mark.conc_member;
 
   // A member of an AU-4 has its column 0 at the line position of the head's

@@ -30,7 +30,8 @@ module fzo_rx_lpm
   import fzo_rx_lpm_pkg::*;
 
   localparam int unsigned WORD_NUM = STS_NUM / 4;
-  localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM;
+  localparam int unsigned WORD_SPAN = (WORD_NUM % 2 == 0) ? WORD_NUM : 2 ** $clog2(WORD_NUM);
+  localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_SPAN;
   localparam int unsigned ENTRY_W = $clog2(ENTRY_NUM);
   localparam int unsigned STAGE_NUM = 4;
 

@@ -9,7 +9,8 @@ module fzo_rx_lpm_host
     parameter  int unsigned STS_NUM   = 192,
     localparam int unsigned WORD_NUM  = STS_NUM / 4,
     localparam int unsigned WORD_IW   = $clog2(WORD_NUM),
-    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM,
+    localparam int unsigned WORD_SPAN = (WORD_NUM % 2 == 0) ? WORD_NUM : 2 ** WORD_IW,
+    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_SPAN,
     localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM)
 ) (
     input logic clk,
@@ -139,7 +140,7 @@ module fzo_rx_lpm_host
 
   assign bad   = target == TGT_NONE || !trib_ok || (win_req_i.write && !write_ok);
   assign start = state_q == HOST_IDLE && win_req_i.req;
-  assign entry = ENTRY_W'(column) * ENTRY_W'(WORD_NUM) + ENTRY_W'(slot[WORD_IW+LANE_W-1:LANE_W]);
+  assign entry = ENTRY_W'(column) * ENTRY_W'(WORD_SPAN) + ENTRY_W'(slot[WORD_IW+LANE_W-1:LANE_W]);
 
   always_comb begin
     lane_sel                   = '0;

@@ -11,7 +11,8 @@ module fzo_rx_lpm_lane
     parameter  int unsigned LANE      = 0,
     localparam int unsigned WORD_NUM  = STS_NUM / 4,
     localparam int unsigned WORD_IW   = $clog2(WORD_NUM),
-    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM,
+    localparam int unsigned WORD_SPAN = (WORD_NUM % 2 == 0) ? WORD_NUM : 2 ** WORD_IW,
+    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_SPAN,
     localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM)
 ) (
     input logic clk,
@@ -64,8 +65,18 @@ module fzo_rx_lpm_lane
   localparam int unsigned GROUP_NUM = STS_NUM / 3;
   localparam int unsigned FLIGHT_NUM = 4;
 
+  // Record banks, two by word parity or, with an odd word count, one per word
+  localparam int unsigned BANKS = (WORD_NUM % 2 == 0) ? 2 : WORD_NUM;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+
   function automatic logic [ENTRY_W-1:0] entry_of(logic [TRIB_K_W-1:0] k, logic [WORD_IW-1:0] word);
-    return ENTRY_W'(k) * ENTRY_W'(WORD_NUM) + ENTRY_W'(word);
+    return ENTRY_W'(k) * ENTRY_W'(WORD_SPAN) + ENTRY_W'(word);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_after(logic [BANK_W-1:0] bank, int unsigned step);
+    int unsigned sum;
+    sum = 32'(bank) + step;
+    return BANK_W'((sum >= BANKS) ? sum - BANKS : sum);
   endfunction
 
   // Record read, stage 3
@@ -257,21 +268,22 @@ module fzo_rx_lpm_lane
   // The scrub reads in cycles without an event, at most once in SCRUB_GAP
   // cycles and never while a host record read waits. Its bank differs from
   // the read of the previous cycle and from the bank of the word in stage 1,
-  // which may carry an event, so reads of consecutive cycles alternate.
-  localparam int unsigned HALF_NUM = WORD_NUM / 2;
-  localparam int unsigned HALF_W = $clog2(HALF_NUM);
+  // which may carry an event, so reads of consecutive cycles change banks.
+  localparam int unsigned HALF_NUM = WORD_NUM / BANKS;
+  localparam int unsigned HALF_W = (HALF_NUM > 1) ? $clog2(HALF_NUM) : 1;
   localparam int unsigned SCRUB_GAP = 4;
   localparam int unsigned GAP_W = $clog2(SCRUB_GAP);
 
   logic [   GAP_W-1:0]               scrub_gap_q;
-  logic [         1:0][  HALF_W-1:0] scrub_half_q;
-  logic [         1:0][TRIB_K_W-1:0] scrub_k_q;
-  logic                              scrub_turn_q;
+  logic [   BANKS-1:0][  HALF_W-1:0] scrub_half_q;
+  logic [   BANKS-1:0][TRIB_K_W-1:0] scrub_k_q;
+  logic [  BANK_W-1:0]               scrub_turn_q;
+  logic [  BANK_W-1:0]               scrub_turn_next;
   logic                              rd_fire_prev_q;
-  logic                              rd_bank_prev_q;
-  logic [         1:0]               scrub_allowed;
+  logic [  BANK_W-1:0]               rd_bank_prev_q;
+  logic [   BANKS-1:0]               scrub_allowed;
   logic                              scrub_req;
-  logic                              scrub_bank;
+  logic [  BANK_W-1:0]               scrub_bank;
   logic [ WORD_IW-1:0]               scrub_word;
   logic [ ENTRY_W-1:0]               scrub_entry;
   logic                              scrub_fire;
@@ -283,44 +295,53 @@ module fzo_rx_lpm_lane
   logic [TRIB_K_W-1:0]               rd_k;
   logic [ WORD_IW-1:0]               rd_word;
 
+  // Banks are tried from the turn upwards
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      scrub_allowed[b] = !(rd_fire_prev_q && rd_bank_prev_q == 1'(b))
-                       && !(top_lane_valid_q1_i && top_lane_word_q1_i[0] == 1'(b));
+    for (int b = 0; b < BANKS; b++) begin
+      scrub_allowed[b] = !(rd_fire_prev_q && rd_bank_prev_q == BANK_W'(b))
+                       && !(top_lane_valid_q1_i && BANK_W'(word_q1) == BANK_W'(b));
     end
-    scrub_bank = scrub_allowed[scrub_turn_q] ? scrub_turn_q : !scrub_turn_q;
+    scrub_bank = bank_after(scrub_turn_q, 1);
+    for (int i = BANKS - 1; i >= 0; i--) begin
+      if (scrub_allowed[bank_after(scrub_turn_q, i)]) begin
+        scrub_bank = bank_after(scrub_turn_q, i);
+      end
+    end
+    scrub_turn_next = bank_after(scrub_bank, 1);
     scrub_req  = !top_lane_init_i && !ev_any_q2 && |scrub_allowed
                && scrub_gap_q == '0 && !host_lane_rec_req_i;
   end
 
-  assign scrub_word  = WORD_IW'({scrub_half_q[scrub_bank], scrub_bank});
+  assign scrub_word = (BANKS == 2) ? WORD_IW'({scrub_half_q[scrub_bank], scrub_bank[0]}) :
+      WORD_IW'(scrub_bank);
+
   assign scrub_entry = entry_of(scrub_k_q[scrub_bank], scrub_word);
-  assign ev_fire     = ev_any_q2 && rd_ready && !top_lane_init_i;
-  assign scrub_fire  = scrub_req && rd_ready;
-  assign rd_valid    = (ev_any_q2 || scrub_req) && !top_lane_init_i;
-  assign rd_fire     = ev_fire || scrub_fire;
-  assign rd_entry    = ev_any_q2 ? s2_q.entry : scrub_entry;
-  assign rd_word     = ev_any_q2 ? s2_q.word : scrub_word;
-  assign rd_k        = ev_any_q2 ? s2_q.k : scrub_k_q[scrub_bank];
+  assign ev_fire = ev_any_q2 && rd_ready && !top_lane_init_i;
+  assign scrub_fire = scrub_req && rd_ready;
+  assign rd_valid = (ev_any_q2 || scrub_req) && !top_lane_init_i;
+  assign rd_fire = ev_fire || scrub_fire;
+  assign rd_entry = ev_any_q2 ? s2_q.entry : scrub_entry;
+  assign rd_word = ev_any_q2 ? s2_q.word : scrub_word;
+  assign rd_k = ev_any_q2 ? s2_q.k : scrub_k_q[scrub_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_half_q   <= '0;
       scrub_k_q      <= '0;
-      scrub_turn_q   <= 1'b0;
+      scrub_turn_q   <= '0;
       scrub_gap_q    <= '0;
       rd_fire_prev_q <= 1'b0;
-      rd_bank_prev_q <= 1'b0;
+      rd_bank_prev_q <= '0;
     end else begin
       rd_fire_prev_q <= rd_fire;
-      rd_bank_prev_q <= rd_entry[0];
+      rd_bank_prev_q <= BANK_W'(rd_word);
       if (scrub_fire) begin
         scrub_gap_q <= GAP_W'(SCRUB_GAP - 1);
       end else if (scrub_gap_q != '0) begin
         scrub_gap_q <= scrub_gap_q - GAP_W'(1);
       end
       if (scrub_fire) begin
-        scrub_turn_q <= !scrub_bank;
+        scrub_turn_q <= scrub_turn_next;
         if (scrub_half_q[scrub_bank] == HALF_W'(HALF_NUM - 1)) begin
           scrub_half_q[scrub_bank] <= '0;
           if (scrub_k_q[scrub_bank] == TRIB_K_W'(TRIB_PER_STS - 1)) begin
@@ -378,8 +399,9 @@ module fzo_rx_lpm_lane
   end
 
   always_comb begin
+    clr_entry = '0;
     for (int k = 0; k < TRIB_PER_STS; k++) begin
-      clr_entry[k*WORD_NUM+:WORD_NUM] = (lpi_clr_col[k] ? lpi_clr_word : '0) | hpi_clr_word;
+      clr_entry[k*WORD_SPAN+:WORD_NUM] = (lpi_clr_col[k] ? lpi_clr_word : '0) | hpi_clr_word;
     end
   end
 
@@ -503,7 +525,8 @@ module fzo_rx_lpm_lane
       .DEPTH     (ENTRY_NUM),
       .WIDTH     (REC_W),
       .INFLIGHT  (8),
-      .INIT_VALUE('0)
+      .INIT_VALUE('0),
+      .BANKS     (BANKS)
   ) u_mem (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -11,7 +11,8 @@ module fzo_rx_lpm_record
     parameter  int unsigned LANE      = 0,
     localparam int unsigned WORD_NUM  = STS_NUM / 4,
     localparam int unsigned WORD_IW   = $clog2(WORD_NUM),
-    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM,
+    localparam int unsigned WORD_SPAN = (WORD_NUM % 2 == 0) ? WORD_NUM : 2 ** WORD_IW,
+    localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_SPAN,
     localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM)
 ) (
     input logic clk,

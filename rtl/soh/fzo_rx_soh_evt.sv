@@ -53,6 +53,11 @@ module fzo_rx_soh_evt #(
   localparam logic [MISS_W-1:0] MISS_LIMIT = 2'd3;
   localparam bit M0M1_BUILD = (STS_NUM == 192);
 
+  // An STS-12 line counts at most 96 B2 violations, and a larger M1 value
+  // means none. The 24-slot simulation build keeps the 8-bit range.
+  localparam bit M1_LIMITED = (STS_NUM == 12);
+  localparam fzo_byte_t M1_MAX = 8'd96;
+
   function automatic fzo_cnt_t count_add(fzo_cnt_t cur, fzo_cnt_t inc);
     logic [CNT_W:0] sum;
     sum = {1'b0, cur} + {1'b0, inc};
@@ -144,7 +149,7 @@ module fzo_rx_soh_evt #(
     if (M0M1_BUILD && cfg_m0m1_i) begin
       rei_decode = (rei_word <= 16'(REI_MAX)) ? rei_word[REI_W-1:0] : '0;
     end else begin
-      rei_decode = REI_W'(m1_byte_i);
+      rei_decode = (M1_LIMITED && m1_byte_i > M1_MAX) ? '0 : REI_W'(m1_byte_i);
     end
   end
 

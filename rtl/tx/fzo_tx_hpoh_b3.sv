@@ -23,9 +23,10 @@ module fzo_tx_hpoh_b3
     output fzo_byte_t [LANE_NUM-1:0]              rd_b3_o
 );
 
-  localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : CONC_192C;
+  localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : (STS_NUM == 12) ? CONC_12C : CONC_192C;
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
-  localparam int unsigned HEAD_IW = $clog2(STS_NUM / 12);
+  localparam int unsigned HEAD_NUM = STS_NUM / 12;
+  localparam int unsigned HEAD_IW = (HEAD_NUM > 1) ? $clog2(HEAD_NUM) : 1;
 
   fzo_byte_t [LANE_NUM-1:0][ENTRY_NUM-1:0] sum_q;
   fzo_byte_t [LANE_NUM-1:0][ENTRY_NUM-1:0] result_q;
@@ -35,6 +36,9 @@ module fzo_tx_hpoh_b3
   // ===========================================================================
 
   logic                                    all_start;
+  logic      [ HEAD_IW-1:0]                head_word;
+
+  assign head_word = (HEAD_NUM > 1) ? word_i.word_idx[HEAD_IW-1:0] : '0;
 
   // J1 of the all-lane group in lane 0 starts the VC in every lane
   assign all_start = word_i.mark[0].hoj1 && word_i.mark[0].conc == CONC_ALL;
@@ -53,7 +57,7 @@ module fzo_tx_hpoh_b3
     // that also sums it follows from the slot
     assign tu3      = word_i.mark[l].conc == CONC_3C && 32'(word_i.mark[l].path) < STS_NUM;
     assign entry    = ENTRY_W'(word_i.mark[l].path >> 2);
-    assign ho_entry = tu3 ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(word_i.word_idx[HEAD_IW-1:0]) : entry;
+    assign ho_entry = tu3 ? ENTRY_W'(STS_NUM / 4) + ENTRY_W'(head_word) : entry;
     assign data     = word_i.data[DATA_W-1-8*l-:BYTE_W];
     assign add      = word_i.valid && word_i.mark[l].spe && 32'(word_i.mark[l].path) < PATH_NUM;
     assign start    = word_i.mark[l].hoj1 || (all_start && word_i.mark[l].conc == CONC_ALL);

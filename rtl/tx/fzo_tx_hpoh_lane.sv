@@ -51,7 +51,7 @@ module fzo_tx_hpoh_lane
     output fzo_byte_t sub_byte_q4_o
 );
 
-  localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : CONC_192C;
+  localparam fzo_conc_e CONC_ALL = (STS_NUM == 48) ? CONC_48C : (STS_NUM == 12) ? CONC_12C : CONC_192C;
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
 
   // ===========================================================================

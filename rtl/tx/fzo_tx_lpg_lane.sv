@@ -76,10 +76,11 @@ module fzo_tx_lpg_lane
   localparam int unsigned K_NUM = TRIB_PER_STS;
   localparam int unsigned REC_W = $bits(lpg_rec_t);
 
-  // Consecutive words of a lane must alternate record banks
-  if (WORDS % 2 != 0) begin : g_words_odd
-    $error("fzo_tx_lpg_lane needs an even number of words per column");
-  end
+  // Record banks, two by word parity or, with an odd word count, one per word
+  localparam int unsigned BANKS = (WORDS % 2 == 0) ? 2 : WORDS;
+  localparam int unsigned BANK_DEPTH = (BANKS == 2) ? REC_DEPTH : K_NUM << WORD_AW;
+  localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
+  localparam int unsigned REC_INFLIGHT = 8;
 
   typedef struct packed {
     logic              valid;
@@ -184,35 +185,90 @@ module fzo_tx_lpg_lane
 
   assign host_rdata_o = cfg_q1;
 
-  lpg_rec_t              rec_rd_data;
-  logic                  rec_rd_valid;
-  logic                  rec_rd_ready;
-  logic                  rec_drop;
-  logic     [REC_AW-1:0] rec_drop_addr;
-  logic                  rec_host_ack;
-  lpg_rec_t              rec_host_rdata;
-  logic                  rec_wb;
-  logic     [REC_AW-1:0] rec_wb_addr;
-  lpg_rec_t              rec_wb_data;
+  lpg_rec_t               rec_rd_data;
+  logic                   rec_rd_valid;
+  logic                   rec_rd_ready;
+  logic                   rec_drop;
+  logic     [BANK_AW-1:0] rec_drop_addr;
+  logic                   rec_host_ack;
+  lpg_rec_t               rec_host_rdata;
+  logic                   rec_wb;
+  logic     [ REC_AW-1:0] rec_wb_addr;
+  lpg_rec_t               rec_wb_data;
+
+  logic     [BANK_AW-1:0] rec_mem_rd_addr;
+  logic     [BANK_AW-1:0] rec_mem_wb_addr;
+
+  if (BANKS == 2) begin : g_rec_parity
+    assign rec_mem_rd_addr = byte_in.rec;
+    assign rec_mem_wb_addr = rec_wb_addr;
+  end else begin : g_rec_word
+    // The word of a record number k * WORDS + word takes a divide to find,
+    // so each read's bank address waits here for its writeback, which comes
+    // back in read order.
+    localparam int unsigned ORDER_W = $clog2(REC_INFLIGHT + 1);
+
+    logic [REC_INFLIGHT-1:0][BANK_AW-1:0] order_q;
+    logic [     ORDER_W-1:0]              order_count_q;
+    logic [REC_INFLIGHT-1:0][BANK_AW-1:0] order_next;
+    logic [     ORDER_W-1:0]              order_count_next;
+
+    logic                                 unused_wb_addr;
+
+    assign rec_mem_rd_addr = BANK_AW'({k, word});
+    assign rec_mem_wb_addr = order_q[0];
+    assign unused_wb_addr  = ^rec_wb_addr;
+
+    always_comb begin
+      order_next       = order_q;
+      order_count_next = order_count_q;
+      if (rec_wb) begin
+        for (int i = 0; i < REC_INFLIGHT - 1; i++) begin
+          order_next[i] = order_next[i+1];
+        end
+        order_next[REC_INFLIGHT-1] = '0;
+        order_count_next           = order_count_next - ORDER_W'(1);
+      end
+      if (byte_in.rec_rd) begin
+        for (int i = 0; i < REC_INFLIGHT; i++) begin
+          if (ORDER_W'(i) == order_count_next) begin
+            order_next[i] = rec_mem_rd_addr;
+          end
+        end
+        order_count_next = order_count_next + ORDER_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_q       <= '0;
+        order_count_q <= '0;
+      end else begin
+        order_q       <= order_next;
+        order_count_q <= order_count_next;
+      end
+    end
+  end
 
   // Every tributary byte reads its record and writes it back 4 cycles later.
   // The next byte of the same tributary is at least WORDS cycles away.
   fzo_lane_mem #(
-      .DEPTH   (REC_DEPTH),
+      .DEPTH   (BANK_DEPTH),
       .WIDTH   (REC_W),
-      .INFLIGHT(8)
+      .INFLIGHT(REC_INFLIGHT),
+      .BANKS   (BANKS)
   ) u_rec_mem (
       .clk           (clk),
       .rst_n         (rst_n),
       .rd_valid_i    (byte_in.rec_rd),
       .rd_rmw_i      (1'b1),
       .rd_scrub_i    (1'b0),
-      .rd_addr_i     (byte_in.rec),
+      .rd_addr_i     (rec_mem_rd_addr),
       .rd_ready_o    (rec_rd_ready),
       .rd_valid_o    (rec_rd_valid),
       .rd_data_o     (rec_rd_data),
       .wb_valid_i    (rec_wb),
-      .wb_addr_i     (rec_wb_addr),
+      .wb_addr_i     (rec_mem_wb_addr),
       .wb_data_i     (rec_wb_data),
       .wb_drop_o     (rec_drop),
       .wb_drop_addr_o(rec_drop_addr),

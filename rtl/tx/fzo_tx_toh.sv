@@ -49,7 +49,7 @@ module fzo_tx_toh
   localparam int unsigned M1_LANE = M1_SLOT % LANE_NUM;
   localparam int unsigned M0_LANE = M0_SLOT % LANE_NUM;
   localparam bit M0M1_BUILD = (STS_NUM == STS_MAX);
-  localparam logic [REIL_W-1:0] REI_MAX_M1 = REIL_W'(255);
+  localparam logic [REIL_W-1:0] REI_MAX_M1 = (STS_NUM == 12) ? REIL_W'(96) : REIL_W'(255);
   localparam logic [REIL_W-1:0] REI_MAX_M0M1 = REIL_W'(1536);
   localparam int unsigned RDI_CNT_W = 5;
   localparam logic [RDI_CNT_W-1:0] RDI_MIN_SDH = 5'd1;

@@ -7,6 +7,7 @@ module fzo_lane_mem_formal #(
     parameter  int unsigned             WIDTH      = 4,
     parameter  int unsigned             INFLIGHT   = 4,
     parameter  logic        [WIDTH-1:0] INIT_VALUE = 4'hA,
+    parameter  int unsigned             BANKS      = 2,
     localparam int unsigned             AW         = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -51,7 +52,8 @@ module fzo_lane_mem_formal #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
       .INFLIGHT  (INFLIGHT),
-      .INIT_VALUE(INIT_VALUE)
+      .INIT_VALUE(INIT_VALUE),
+      .BANKS     (BANKS)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -8,10 +8,13 @@ module tb_lane_mem #(
     parameter int unsigned DEPTH    = 64,
     parameter int unsigned WIDTH    = 32,
     parameter int unsigned INFLIGHT = 16,
-    parameter int unsigned LATENCY  = 10
+    parameter int unsigned LATENCY  = 10,
+    parameter int unsigned BANKS    = 2
 );
 
   localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_DEPTH = DEPTH >> BANK_W;
   localparam logic [WIDTH-1:0] INIT_VALUE = WIDTH'(64'h5A5A_C3C3_0F0F_9696);
 
   // Saturated traffic runs bursts of reads, then a gap long enough for the
@@ -20,7 +23,7 @@ module tb_lane_mem #(
   localparam int unsigned GAP = LATENCY + 3;
   localparam int unsigned WINDOW = BURST + GAP;
   localparam int unsigned HOST_WAIT_MAX = 2 * WINDOW - 2;
-  localparam int unsigned HOT_RECORDS = (DEPTH / 2 < 4) ? DEPTH / 2 : 4;
+  localparam int unsigned HOT_RECORDS = (BANK_DEPTH < 4) ? BANK_DEPTH : 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -57,7 +60,8 @@ module tb_lane_mem #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
       .INFLIGHT  (INFLIGHT),
-      .INIT_VALUE(INIT_VALUE)
+      .INIT_VALUE(INIT_VALUE),
+      .BANKS     (BANKS)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -99,50 +103,50 @@ module tb_lane_mem #(
     logic [WIDTH-1:0] data;
   } stage_t;
 
-  logic        [WIDTH-1:0] model         [  DEPTH];
-  flight_t                 flight        [      $];
-  stage_t                  pipe          [LATENCY];
+  logic        [ WIDTH-1:0] model         [  DEPTH];
+  flight_t                  flight        [      $];
+  stage_t                   pipe          [LATENCY];
 
   // Read accepted in the previous cycle, checked against its expected data
-  bit                      read_pending;
-  logic        [   AW-1:0] read_addr;
-  logic        [WIDTH-1:0] read_expect;
-  bit                      read_rmw;
+  bit                       read_pending;
+  logic        [    AW-1:0] read_addr;
+  logic        [ WIDTH-1:0] read_expect;
+  bit                       read_rmw;
 
-  string                   test_name;
-  int unsigned             seed;
-  int unsigned             cycle;
-  int unsigned             cycles_total;
-  int unsigned             load_pct;
-  int unsigned             event_pct;
-  int unsigned             host_pct;
-  int unsigned             scrub_pct;
-  bit                      saturate;
-  bit                      adversarial;
-  bit                      dense;
-  int unsigned             scrub_step;
-  int unsigned             scrub_hits    [  DEPTH];
-  bit                      traffic_on;
-  bit                      host_on;
+  string                    test_name;
+  int unsigned              seed;
+  int unsigned              cycle;
+  int unsigned              cycles_total;
+  int unsigned              load_pct;
+  int unsigned              event_pct;
+  int unsigned              host_pct;
+  int unsigned              scrub_pct;
+  bit                       saturate;
+  bit                       adversarial;
+  bit                       dense;
+  int unsigned              scrub_step;
+  int unsigned              scrub_hits    [  DEPTH];
+  bit                       traffic_on;
+  bit                       host_on;
 
   // Figures
-  int unsigned             reads;
-  int unsigned             scrubs;
-  int unsigned             scrub_refused;
-  int unsigned             drops;
-  int unsigned             host_done;
-  int unsigned             host_wait;
-  int unsigned             host_wait_max;
-  int unsigned             init_cycles;
+  int unsigned              reads;
+  int unsigned              scrubs;
+  int unsigned              scrub_refused;
+  int unsigned              drops;
+  int unsigned              host_done;
+  int unsigned              host_wait;
+  int unsigned              host_wait_max;
+  int unsigned              init_cycles;
 
   // Stream state
-  bit                      parity;
-  bit                      next_word;
-  bit                      next_event;
-  bit                      last_read;
-  logic        [   AW-1:0] scrub_ptr;
-  int unsigned             burst_pos;
-  bit                      host_ack_seen;
+  logic        [BANK_W-1:0] parity;
+  bit                       next_word;
+  bit                       next_event;
+  bit                       last_read;
+  logic        [    AW-1:0] scrub_ptr;
+  int unsigned              burst_pos;
+  bit                       host_ack_seen;
 
   function automatic void fail(string why);
     $display("TEST FAILED: %s at cycle %0d", why, cycle);
@@ -158,6 +162,24 @@ module tb_lane_mem #(
       pipe[i].valid = 1'b0;
     end
     read_pending = 1'b0;
+  endfunction
+
+  // With three banks the bank field value 3 names no record
+  function automatic bit in_bank(logic [AW-1:0] addr);
+    return 32'(addr[BANK_W-1:0]) < BANKS;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_after(logic [BANK_W-1:0] bank);
+    return (32'(bank) + 1 == BANKS) ? '0 : bank + BANK_W'(1);
+  endfunction
+
+  function automatic logic [AW-1:0] record_of(logic [AW-1:0] addr);
+    logic [AW-1:0] result;
+    result = addr;
+    if (!in_bank(addr)) begin
+      result[BANK_W-1:0] = '0;
+    end
+    return result;
   endfunction
 
   function automatic bit real_in_flight(logic [AW-1:0] addr);
@@ -261,7 +283,7 @@ module tb_lane_mem #(
       bit            found;
       found = 1'b0;
       for (int tries = 0; tries < 8 && !found; tries++) begin
-        addr  = AW'($urandom_range(HOT_RECORDS - 1)) << 1;
+        addr  = AW'($urandom_range(HOT_RECORDS - 1)) << BANK_W;
         found = !real_in_flight(addr);
       end
       if (traffic_on && cycle % 2 == 0 && found) begin
@@ -274,7 +296,7 @@ module tb_lane_mem #(
       bit            found;
       found = 1'b0;
       for (int tries = 0; tries < 4 && !found; tries++) begin
-        addr  = {AW'($urandom) >> 1, parity};
+        addr  = {AW'($urandom) >> BANK_W, parity};
         found = !real_in_flight(addr);
       end
       if (found) begin
@@ -286,9 +308,9 @@ module tb_lane_mem #(
       // A dense run offers the scrub on whatever bank it walks, so it must
       // wait for the memory to admit it.
       logic [AW-1:0] addr;
-      addr = scrub_ptr;
+      addr = record_of(scrub_ptr);
       if (next_event && !dense) begin
-        addr[0] = this_word ? parity : !parity;
+        addr[BANK_W-1:0] = this_word ? parity : bank_after(parity);
       end
       rd_valid = 1'b1;
       rd_rmw   = 1'b1;
@@ -296,7 +318,7 @@ module tb_lane_mem #(
       rd_addr  = addr;
     end
     if (this_word) begin
-      parity = !parity;
+      parity = bank_after(parity);
     end
   endtask
 
@@ -310,11 +332,12 @@ module tb_lane_mem #(
     end else if (host_req) begin
       host_wait++;
     end else if (host_on && !init_busy && $urandom_range(99) < host_pct) begin
-      host_req   = 1'b1;
+      host_req = 1'b1;
       host_write = $urandom_range(1);
-      host_addr  = adversarial ? AW'($urandom_range(HOT_RECORDS - 1)) << 1 : AW'($urandom);
+      host_addr = adversarial ? AW'($urandom_range(HOT_RECORDS - 1)) << BANK_W :
+          record_of(AW'($urandom));
       host_wdata = WIDTH'({$urandom, $urandom});
-      host_wait  = 1;
+      host_wait = 1;
     end
   endtask
 
@@ -442,8 +465,8 @@ module tb_lane_mem #(
       end
     end
     init_cycles++;
-    if (init_cycles != DEPTH / 2) begin
-      fail($sformatf("sweep took %0d cycles, expected %0d", init_cycles, DEPTH / 2));
+    if (init_cycles != BANK_DEPTH) begin
+      fail($sformatf("sweep took %0d cycles, expected %0d", init_cycles, BANK_DEPTH));
     end
   endtask
 
@@ -459,6 +482,9 @@ module tb_lane_mem #(
       fail("reads still in flight after the drain");
     end
     for (int a = 0; a < DEPTH; a++) begin
+      if (!in_bank(AW'(a))) begin
+        continue;
+      end
       @(negedge clk);
       check_registered();
       host_req   = 1'b1;
@@ -492,7 +518,7 @@ module tb_lane_mem #(
     rd_rmw   = 1'b1;
     rd_scrub = scrub;
     rd_addr  = addr;
-    parity   = !addr[0];
+    parity   = bank_after(addr[BANK_W-1:0]);
     #1;
     settle_cycle();
     accepted = last_read;
@@ -523,7 +549,7 @@ module tb_lane_mem #(
     if (accepted || !wb_valid) begin
       fail("scrub in the writeback cycle not refused");
     end
-    one_read(target ^ AW'(1), 1'b0, accepted);
+    one_read({target[AW-1:BANK_W], bank_after(target[BANK_W-1:0])}, 1'b0, accepted);
     one_read(target, 1'b1, accepted);
     if (!accepted) begin
       fail("scrub refused after the writeback");
@@ -540,7 +566,7 @@ module tb_lane_mem #(
     bit                      accepted;
     int unsigned             drops_before;
     traffic_on   = 1'b0;
-    target       = AW'(3);
+    target       = (BANKS == 2) ? AW'(3) : AW'(5);
     start_value  = model[target];
     drops_before = drops;
     one_read(target, 1'b1, accepted);
@@ -683,7 +709,7 @@ module tb_lane_mem #(
     for (int a = 0; a < DEPTH; a++) scrub_hits[a] = 0;
     traffic_on    = 1'b0;
     host_on       = 1'b0;
-    parity        = 1'b0;
+    parity        = '0;
     scrub_ptr     = '0;
     burst_pos     = 0;
     host_wait     = 0;
@@ -722,13 +748,13 @@ module tb_lane_mem #(
       end
       "dense": begin
         // Every word an event, scrubs offered in every idle cycle, first on
-        // one bank only, then on both
+        // one bank only, then on all
         dense      = 1'b1;
         traffic_on = 1'b1;
         host_on    = 1'b1;
         event_pct  = 100;
         scrub_pct  = 100;
-        scrub_step = 2;
+        scrub_step = 1 << BANK_W;
         run_cycles(cycles_total / 2);
         if (scrubs == 0) begin
           fail("no scrub admitted on one bank during the dense run");
@@ -736,7 +762,7 @@ module tb_lane_mem #(
         scrub_step = 1;
         run_cycles(cycles_total / 2);
         for (int a = 0; a < DEPTH; a++) begin
-          if (scrub_hits[a] == 0) begin
+          if (in_bank(AW'(a)) && scrub_hits[a] == 0) begin
             fail($sformatf("record %0d never scrubbed during the dense run", a));
           end
         end
@@ -764,7 +790,7 @@ module tb_lane_mem #(
             host_write = 1'b0;
             host_addr  = AW'(1);
             host_wait  = 0;
-            parity     = 1'b0;
+            parity     = '0;
             one_read(AW'(0), 1'b0, accepted, 1'b0);
             if (!accepted) begin
               fail("read refused in the first cycle after the sweep");

@@ -1,0 +1,2 @@
+-f rtl/fzo.f
+-GSTS_NUM=12

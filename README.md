@@ -129,8 +129,9 @@ design, or of one unit with `make synth UNIT=fzo_rx_lpi`, from the one
 configuration in `syn/`).
 
 `make test FILTER=regex` runs a subset. The shipped builds are `rtl/fzo.f`
-(default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_lo0.f` and
-`rtl/fzo_dcc0.f`. The 24-slot build is a simulation size, in which the
+(default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_sts12.f`,
+`rtl/fzo_lo0.f` and `rtl/fzo_dcc0.f`. The 12-slot build is a standard
+STS-12/STM-4 line. The 24-slot build is a simulation size, in which the
 top-level tests that need no full line run.
 
 ## Documents
