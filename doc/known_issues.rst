@@ -205,13 +205,39 @@ the design against its specification, or by reasoning, and are not fixed yet.
        seeds, and the count, error-rate and transmit model tests on three
        seeds across the two standards.
    * - Top level
-     - Most top-level tests run in the 24-slot simulation build, which
+     - Most top-level tests run in the 12-slot simulation build, which
        carries fewer paths and tributaries beside the ones under test than
-       the 48-slot build did. In the 24-slot build ``top_pm_bip_sonet`` reads
-       a far-end (M1) count that differs from the model's, and the
-       self-checks, the transmit model tests and ``top_tx_add_silent`` fail
-       on layouts and figures drawn for 48 slots, so these stay in the
-       48-slot build. The cause of the M1 difference was not examined.
+       the 24-slot build did. The self-checks, the transmit model tests and
+       ``top_tx_add_silent`` fail on layouts and figures drawn for 48 slots,
+       so these stay in the 48-slot build. In the 24-slot build
+       ``top_pm_bip_sonet`` reads a far-end (M1) count that differs from the
+       model's. In the 12-slot build the section and line counts of the
+       first second agree, but path 0 reads a near-end B3 count of 5 where
+       the model has 0 (1 and 0 in SDH). The test stays in the 48-slot
+       build, and neither cause was examined.
+   * - Top level
+     - Tests that pass in the 24-slot build fail in the 12-slot build and
+       stay at 24 slots. ``top_soh_bip_sonet`` and ``top_soh_bip_sdh`` read
+       B2_SLOT of slot 11 one below the model (frame 14 in SONET, frame 7 in
+       SDH) while the line counters agree. ``top_reprov_*`` finds no
+       accepted C2 on path 5 in frame 6, where the model has accepted 02h.
+       Every receive TU-3 test (``top_lo_tu3_*``) stops in the first frame
+       on the lane memory checker of the high-order path monitor (lane 0,
+       rule ``rule_real_read_not_in_flight``), and every transmit TU-3 test
+       (``top_tx_tu3_*``) on the same rule in lane 2 of the transmit
+       low-order generator's record memory. ``top_tx_just_*`` finds a
+       far-end REI-P of 15 on path 1 in far-end frame 9, and
+       ``top_tx_release_sonet`` a C2 of 02h on path 2 in far-end frame 16
+       where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
+       start of tributary 307 (STS-1 10) that matches none sent. The
+       low-order loop tests
+       (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``) find tributaries
+       out of NORM in the clean loop and a far-end REI-P of 15 on path 2.
+       The low-order back-reporting tests (``top_tx_rei_v_*``,
+       ``top_tx_rdi_v_*``) find no REI-V or RDI-V on the tributaries of slot
+       4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
+       where 00h is expected. The causes were not examined, so the design
+       is not yet shown correct at 12 slots for these structures.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not

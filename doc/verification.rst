@@ -387,21 +387,34 @@ arrived. A J1 byte of a path with TIM disabled clears TIM at once.
 
 The tests are listed in the following table with their build, frame budget
 and purpose. The frame budget is the number of line frames polled. A frame is
-6,000 cycles in the 24-slot build, 12,000 in the 48-slot build and 48,000 in
-the default build.
+3,000 cycles in the 12-slot build, 6,000 in the 24-slot build, 12,000 in the
+48-slot build and 48,000 in the default build.
 
-A test runs in the smallest build that holds its stimulus. The 24-slot build
-carries every structure up to an STS-12c, and most tests run there at about a
-quarter of their cost in the 48-slot build. The 48-slot build keeps the tests
-of an STS-48c, the low-order full line and error-rate tests of 48 STS-1s, the
-latency and add-side miss tests, whose figures are drawn for its frame
-length, the self-checks and transmit model tests, whose add-side layouts are
-drawn for 48 slots, and the one-second BIP test, whose far-end (M1) count
-differs from the model's in the 24-slot build for a cause not yet found. The
-default build runs the full-line targets and the register and framer checks
-of its own size. The cycle budgets of the tests moved to the 24-slot build
-were set from a run there, at half the 48-slot budget or a tenth over the
-cycles used, whichever is larger.
+A test runs in the smallest build that holds its stimulus. The 12-slot build
+(an STS-12 or STM-4 line) carries STS-1s, STS-3cs and the VT and TU-3
+structures beside them, and most tests run there at about half their cost in
+the 24-slot build. An STS-12c fills the whole 12-slot line, so the elastic-
+store tests, which place an STS-12c beside an STS-3c and STS-1s, run in the
+24-slot build. The transmit loop tests with a phase after the clean loop stay
+there too, because their checks name paths 9, 11 and 12, and so does
+``top_soh_rei_sonet``, because M1 values above 96 count zero at 12 slots and
+the test would no longer check the 0 to 255 coding of the larger builds. The
+section BIP tests, the reprovisioning tests, the TU-3 tests of both
+directions, the transmit justification and release tests, the low-order loop
+tests, the low-order back-reporting tests and the drop-bus sink self-check
+fail in the 12-slot build (known issues) and keep the 24-slot build until the
+cause is found. The 48-slot build keeps the tests of an STS-48c, the low-order
+full line and error-rate tests of 48 STS-1s, the latency and add-side miss
+tests, whose figures are drawn for its frame length, the self-checks, the
+transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
+drawn for 48 slots, and the one-second BIP test, which fails in the 24-slot
+and 12-slot builds (known issues). The default build runs the full-line
+targets and the register and framer checks of its own size.
+
+The cycle budget of a test in a reduced build is half its budget in the build
+of twice the size or a tenth over the cycles used, whichever is larger. The
+budgets of the 12-slot tests were set that way from the 24-slot budgets and
+a run in the 12-slot build.
 
 ===========================  =====  ======  ==================================================================
 Test                         Build  Frames  Purpose
@@ -413,54 +426,54 @@ top_reg_access               48     4       ID, VERSION, BUILD, SEC_LEN reset, S
                                             read-only write ignored, unmapped offset and unit 12 with PSLVERR,
                                             ERR_STATUS and ERR_ADDR, framer and SOH register reset values
 top_reg_access_192           192    2       The same in the default build (BUILD = 0x3C0)
-top_frm_acquire_sonet        24     16      In-frame in the predicted frame at a random bit offset, OFFSET and
+top_frm_acquire_sonet        12     16      In-frame in the predicted frame at a random bit offset, OFFSET and
                                             STATE fields, no OOF under bit errors
-top_frm_acquire_sdh          24     16      The same in SDH mode
+top_frm_acquire_sdh          12     16      The same in SDH mode
 top_frm_acquire_192          192    5       Acquisition in the default build at offset 13
-top_frm_oof_sonet            24     36      Errored pattern runs of 3, 4, 1 and 6 frames: OOF at the 4th
-top_frm_oof_sdh              24     36      Runs of 4, 5, 1 and 7 frames: OOF at the 5th
-top_frm_lof_sonet            24     130     LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
+top_frm_oof_sonet            12     36      Errored pattern runs of 3, 4, 1 and 6 frames: OOF at the 4th
+top_frm_oof_sdh              12     36      Runs of 4, 5, 1 and 7 frames: OOF at the 5th
+top_frm_lof_sonet            12     130     LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
                                             in-frame gaps restart the count
-top_frm_lof_sdh              24     130     The same with SDH integration across short in-frame gaps
-top_frm_los_sonet            24     75      LOS pin with an all-zero line: LOS, OOF, LOF and recovery
-top_frm_los_sdh              24     75      The same in SDH mode
-top_frm_slip_sonet           24     24      A bit slip: OOF after 4 frames, re-acquisition at the new offset
-top_frm_slip_sdh             24     24      The same with 5 frames
+top_frm_lof_sdh              12     130     The same with SDH integration across short in-frame gaps
+top_frm_los_sonet            12     75      LOS pin with an all-zero line: LOS, OOF, LOF and recovery
+top_frm_los_sdh              12     75      The same in SDH mode
+top_frm_slip_sonet           12     24      A bit slip: OOF after 4 frames, re-acquisition at the new offset
+top_frm_slip_sdh             12     24      The same with 5 frames
 top_soh_bip_sonet            24     24      B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
                                             frame, DCC and order-wire bytes
 top_soh_bip_sdh              24     24      The same at 3e-5 in SDH mode
 top_soh_bip_192              192    6       B1 and B2 in the default build
 top_soh_rei_sonet            24     20      M1 REI-L counts
 top_soh_rei_m0m1_192         192    6       M0/M1 coding including values above 1536
-top_soh_kbytes_sonet         24     100     AIS-L 4 and 5 frames, RDI-L 4 and 8 frames, K1/K2 acceptance,
+top_soh_kbytes_sonet         12     100     AIS-L 4 and 5 frames, RDI-L 4 and 8 frames, K1/K2 acceptance,
                                             inconsistent K1, invalid K1 code, mode mismatch, S1 7 and 8 frames,
                                             APS port levels
-top_soh_kbytes_sdh           24     100     The same with the SDH AIS-L persistence of 3
-top_soh_kbytes_ring          24     100     Ring rules: invalid K2 status
-top_soh_j0_1byte_sdh         24     24      1-byte J0 acceptance and TIM
-top_soh_j0_16byte_sdh        24     128     16-byte J0 with CRC-7, a CRC error, TIM set and cleared by an
+top_soh_kbytes_sdh           12     100     The same with the SDH AIS-L persistence of 3
+top_soh_kbytes_ring          12     100     Ring rules: invalid K2 status
+top_soh_j0_1byte_sdh         12     24      1-byte J0 acceptance and TIM
+top_soh_j0_16byte_sdh        12     128     16-byte J0 with CRC-7, a CRC error, TIM set and cleared by an
                                             expected-trace rewrite
-top_soh_j0_64byte_sonet      24     196     64-byte J0 acceptance in SONET mode (no TIM)
-top_hpi_moves_sonet          24     40      Increments, decrements and NDF on every STS-1, slot records
-top_hpi_moves_sdh            24     40      The same in SDH mode
-top_hpi_states_sonet         24     36      AIS for 2 and 5 frames, NDF recovery, 7 and 8 invalid pointers, three
+top_soh_j0_64byte_sonet      12     196     64-byte J0 acceptance in SONET mode (no TIM)
+top_hpi_moves_sonet          12     40      Increments, decrements and NDF on every STS-1, slot records
+top_hpi_moves_sdh            12     40      The same in SDH mode
+top_hpi_states_sonet         12     36      AIS for 2 and 5 frames, NDF recovery, 7 and 8 invalid pointers, three
                                             new pointers, NDF with offset 800 once and 8 times
-top_hpi_states_sdh           24     36      The same in SDH mode
-top_hpi_alt_ais_sonet        24     30      Alternating AIS and normal pointers: LOP at the 8th frame
-top_hpi_alt_ais_sdh          24     30      The same in SDH mode: NORM kept
-top_hpi_vote_majority        24     36      Two bit errors in increment and decrement words, three errors that
+top_hpi_states_sdh           12     36      The same in SDH mode
+top_hpi_alt_ais_sonet        12     30      Alternating AIS and normal pointers: LOP at the 8th frame
+top_hpi_alt_ais_sdh          12     30      The same in SDH mode: NORM kept
+top_hpi_vote_majority        12     36      Two bit errors in increment and decrement words, three errors that
                                             only majority voting accepts
-top_hpi_vote_8of10           24     36      The same with 8-of-10 voting
+top_hpi_vote_8of10           12     36      The same with 8-of-10 voting
 top_hpi_ci_loss_48c          48     40      STS-48c with one member's concatenation indicator replaced for 12
                                             frames (LOPC after 8) and with AIS for 4 frames
 top_hpi_ci_loss_48c_sdh      48     40      The same as AU-4-16c in SDH mode
-top_hpm_c2_sonet             24     78      C2 UNEQ for 4 and 8 frames, mismatch, PDI code, all ones, 01h on a
+top_hpm_c2_sonet             12     78      C2 UNEQ for 4 and 8 frames, mismatch, PDI code, all ones, 01h on a
                                             path termination, a monitor and an unequipped path
-top_hpm_c2_sdh               24     78      The same with the SDH label rules and the J1 zero check
-top_hpm_j1_16byte_sdh        24     60      16-byte J1 acceptance, TIM, rewrite of the expected trace
-top_hpm_j1_64byte_sonet      24     204     64-byte J1 acceptance and TIM
-top_hpm_g1_sonet             24     90      RDI one frame short of and at the 10-frame persistence, ERDI codes
-top_hpm_g1_sdh               24     90      The same with the 5-frame persistence
+top_hpm_c2_sdh               12     78      The same with the SDH label rules and the J1 zero check
+top_hpm_j1_16byte_sdh        12     60      16-byte J1 acceptance, TIM, rewrite of the expected trace
+top_hpm_j1_64byte_sonet      12     204     64-byte J1 acceptance and TIM
+top_hpm_g1_sonet             12     90      RDI one frame short of and at the 10-frame persistence, ERDI codes
+top_hpm_g1_sdh               12     90      The same with the 5-frame persistence
 top_es_drop_sonet            24     40      STS-1, STS-3c and STS-12c paths justifying every 8 frames: drop-bus
                                             invariants on every byte
 top_es_drop_sdh              24     40      The same in SDH mode
@@ -473,29 +486,29 @@ top_pm_bip_sonet             48     22      B1, B2, M1 and B3 errors against the
 top_pm_bip_sdh               48     22      The same as errored blocks in SDH mode
 top_latency_48               48     8       Receive latency excluding the elastic-store fill (section 5.1)
 top_latency_192              192    8       The same in the default build
-top_reset_core               24     10      Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
+top_reset_core               12     10      Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
                                             request and irq, access in the first pclk cycle after the release,
                                             reset values, re-acquisition
-top_reset_host               24     20      Host reset alone during a transfer: abort, traffic and drop bus
+top_reset_host               12     20      Host reset alone during a transfer: abort, traffic and drop bus
                                             undisturbed, the first access after the release is served
 top_reprov_sonet             24     130     STS-3c of group 0 in TIM and UNEQ split into three STS-1s at frame
                                             56 and joined again at frame 112 while every other slot carries
                                             traffic: every new path starts from its initial state, a record
                                             that left reads initial, AIS-P on the drop bus follows section 1.4
 top_reprov_sdh               24     130     The same in SDH mode, where TIM and UNEQ give AIS-P
-top_los_lof_sonet            24     145     LOS with an all-zero line for 35 frames (LOF), then a corrupted
+top_los_lof_sonet            12     145     LOS with an all-zero line for 35 frames (LOF), then a corrupted
                                             framing pattern for 32 frames (LOF alone): server fail on every
                                             slot, AIS-P on every slot, pointers back after LOF clears
-top_los_lof_sdh              24     145     The same in SDH mode
-top_hpm_trace_xyx_sdh        24     148     16-byte J1 and J0 traces X, Y, X, three messages each: acceptance,
+top_los_lof_sdh              12     145     The same in SDH mode
+top_hpm_trace_xyx_sdh        12     148     16-byte J1 and J0 traces X, Y, X, three messages each: acceptance,
                                             TIM and the accepted trace in the model's frame
-top_hpm_trace_xyx_sonet      24     582     The same with a 64-byte J1 in SONET mode (no J0)
-top_hpm_trace_crc_sdh        24     212     16-byte J1: X accepted, four X with a CRC-7 error (not accepted),
+top_hpm_trace_xyx_sonet      12     582     The same with a 64-byte J1 in SONET mode (no J0)
+top_hpm_trace_crc_sdh        12     212     16-byte J1: X accepted, four X with a CRC-7 error (not accepted),
                                             Y with one errored message inside its run, per-path CRC error count
-top_prov_sdh                 24     82      A path in TIM with no AIS-P on TIM goes from PT to NIM and back
+top_prov_sdh                 12     82      A path in TIM with no AIS-P on TIM goes from PT to NIM and back
                                             with no AIS-P and no NDF, and three paths in UNEQ, PLM and TIM step
                                             through the AIS choices of the path configuration
-top_prov_sonet               24     82      The same in SONET mode
+top_prov_sonet               12     82      The same in SONET mode
 top_lo_fullline_48           48     44      Every STS-1 with 28 VT1.5 justifying once every four frames, every
                                             VT pointer moving once in four multiframes from frame 24: V1 marks
                                             and every tributary byte on the drop bus after the AIS-V of
@@ -507,40 +520,40 @@ top_lo_sink_selfcheck        24     36      Every STS-1 with 28 VT1.5, no VT mov
                                             byte for two frames, a byte put into the next member's place, V1
                                             marks moved, removed and added. The sink reports each fault on
                                             its own tributary or STS-1 and nothing else
-top_lo_ptr_sonet             24     100     Three STS-1s of VT1.5, mixed groups and VT2: increments,
+top_lo_ptr_sonet             12     100     Three STS-1s of VT1.5, mixed groups and VT2: increments,
                                             decrements, NDF, a new pointer without NDF, AIS-V for 5
                                             multiframes, invalid pointers for 9 multiframes (LOP-V), H4 held
                                             at 0 for 12 frames (LOM) while VT pointers move, PATH and TRIB
                                             against the model in every frame from frame 28
-top_lo_ptr_sdh               24     100     The same in SDH mode
-top_lo_defects_sonet         24     140     Two STS-1s (28 VT1.5, mixed groups) with random BIP-2 errors: UNEQ,
+top_lo_ptr_sdh               12     100     The same in SDH mode
+top_lo_defects_sonet         12     140     Two STS-1s (28 VT1.5, mixed groups) with random BIP-2 errors: UNEQ,
                                             PLM, VC-AIS and 111 on a PT and a NIM, RDI-V, RFI-V and ERDI codes
                                             set at frame 44 and cleared at frame 90, the monitor's status of 11
                                             tributaries against its model in every frame from frame 40
-top_lo_defects_sdh           24     140     The same in SDH mode
-top_lo_ais_sonet             24     64      Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
+top_lo_defects_sdh           12     140     The same in SDH mode
+top_lo_ais_sonet             12     64      Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
                                             strict: AIS-V at the source for 3 multiframes, invalid pointers
                                             up to frame 40 (LOP-V from acquisition), H4 held for 12 frames
                                             (LOM) while VT pointers move and one takes NDF. Every VT pointer
                                             word on the drop bus is all ones while the model's action holds,
                                             at most 3 frames after the record that sets or ends it, and every
                                             other byte matches the source
-top_lo_ais_sdh               24     64      The same in SDH mode
-top_lo_pm_sonet              24     56      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
+top_lo_ais_sdh               12     64      The same in SDH mode
+top_lo_pm_sonet              12     56      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
                                             BIP-2 error and 15% with REI-V, VT justifications, RDI-V and
                                             LOP-V on one tributary each throughout, then AIS-P of
                                             STS-1 1 from frame 46: TRIB_PM0 to TRIB_PM2 of every tributary,
                                             RS, MS and path counts in every second of 4 frames, monitor status
                                             from frame 40 (seed 11)
-top_lo_pm_sdh                24     56      The same in SDH mode (seed 12)
-top_lo_pm_sonet_2            24     56      The same as top_lo_pm_sonet with seed 13
-top_lo_deg_sdh               24     56      The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
+top_lo_pm_sdh                12     56      The same in SDH mode (seed 12)
+top_lo_pm_sonet_2            12     56      The same as top_lo_pm_sonet with seed 13
+top_lo_deg_sdh               12     56      The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
                                             dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
                                             every second, against the model's bad seconds, once two equal
                                             seconds have fixed the model's state (seed 12)
-top_lo_deg_sdh_2             24     56      The same with seed 112
-top_lo_deg_sdh_3             24     56      The same with seed 212
-top_lo_exc_sonet             24     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+top_lo_deg_sdh_2             12     56      The same with seed 112
+top_lo_deg_sdh_3             12     56      The same with seed 212
+top_lo_exc_sonet             12     248     STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
                                             both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
                                             until the open block takes the model's window sum past SET, one
                                             or two bits in 60% of the VCs of three more up to frame 112, the
@@ -549,16 +562,16 @@ top_lo_exc_sonet             24     248     STS-1 0 with VT1.5, VT2 and VT6 grou
                                             under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
                                             on the protection port, in every frame from frame 40 against
                                             the window model (seed 31)
-top_lo_exc_sonet_2           24     248     The same with BER_LP 39h (dDEG x = 3), seed 32
-top_lo_exc_sonet_3           24     248     The same with BER_LP 33h (both x = 3), seed 33
-top_lo_exc_sdh               24     128     The same tributaries in error from frame 48 to 96 in SDH mode with
+top_lo_exc_sonet_2           12     248     The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           12     248     The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sdh               12     128     The same tributaries in error from frame 48 to 96 in SDH mode with
                                             DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
                                             clear (seed 34)
-top_lo_reprov_sonet          24     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
+top_lo_reprov_sonet          12     64      VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                             member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                             interpreter and the monitor and counts nothing, the VT2s come up
                                             with the model, other tributaries undisturbed
-top_lo_reprov_sdh            24     64      The same in SDH mode
+top_lo_reprov_sdh            12     64      The same in SDH mode
 top_lo_ber_sonet             48     44      Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
                                             at 1e-3 from frame 24 (framing and STS pointers spared) and REI-V
                                             in 15% of VCs: the counts of every tributary of two STS-1s, RS, MS
@@ -566,7 +579,7 @@ top_lo_ber_sonet             48     44      Every STS-1 with 28 VT1.5, all STS a
                                             the models fed with the bytes received (seed 21)
 top_lo_ber_sdh               48     44      The same in SDH mode (seed 22)
 top_lo_ber_sonet_2           48     44      The same as top_lo_ber_sonet with seed 23
-top_lo_irq_sdh               24     64      Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
+top_lo_irq_sdh               12     64      Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
                                             walked off at frame 28, then tributary 13 to AIS-V and back by
                                             NDF. irq rises in the frame of the model's change or the next,
                                             each change is found in four reads (global IRQ_SUMMARY, correlator
@@ -601,11 +614,11 @@ top_lo_tu3_vc3_sonet         24     76      The TU-3s of top_lo_tu3_sonet under 
                                             acceptance, and its PATH_PM0 in every second of 4 frames against
                                             a path model fed with the VC-3 bytes as sent (seed 41)
 top_lo_tu3_vc3_sdh           24     76      The same in SDH mode (seed 42)
-top_lo_tim_sonet             24     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
+top_lo_tim_sonet             12     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                             VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                             status from frame 40 and accepted J2 words from frame 28 against
                                             the monitor model in every frame, TIM set on Y and cleared on X
-top_lo_tim_sdh               24     612     The same in SDH mode
+top_lo_tim_sdh               12     612     The same in SDH mode
 ===========================  =====  ======  ==================================================================
 
 4 Cover points
@@ -1413,13 +1426,13 @@ top_tx_release_sonet       24     30      Forced AIS-P and forced unequipped rel
                                           justifies in the release frame: three equal pointers accepted,
                                           no misaligned byte after acceptance, unequipped SPEs all zero
 top_tx_release_sdh         24     30      The same in SDH mode
-top_tx_rei_fast_sonet      24     38      Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
+top_tx_rei_fast_sonet      12     38      Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
                                           path's REI-P sum equal the received violations
-top_tx_rei_slow_sdh        24     38      The same with the line 20 ppm slow in SDH mode
-top_tx_rdi_sonet           24     110     AIS-L of six frames and AIS-P of four frames on the receive
+top_tx_rei_slow_sdh        12     38      The same with the line 20 ppm slow in SDH mode
+top_tx_rdi_sonet           12     110     AIS-L of six frames and AIS-P of four frames on the receive
                                           side: RDI-L and RDI-P sent for 20 frames
-top_tx_rdi_sdh             24     110     The same in SDH mode, RDI sent for the length of the defect
-top_tx_reset               24     27      Core reset in mid-frame with the transmitter running: no add
+top_tx_rdi_sdh             12     110     The same in SDH mode, RDI sent for the length of the defect
+top_tx_reset               12     27      Core reset in mid-frame with the transmitter running: no add
                                           request or ``line_tx_valid`` in reset or sweep, an access in the
                                           first cycle after reset, a clean line again after the sweep
 =========================  =====  ======  ==================================================================
