@@ -227,12 +227,12 @@ the design against its specification, or by reasoning, and are not fixed yet.
        (``top_tx_tu3_*``) on the same rule in lane 2 of the transmit
        low-order generator's record memory. ``top_tx_just_*`` finds a
        far-end REI-P of 15 on path 1 in far-end frame 9, and
-       ``top_tx_release_sonet`` a C2 of 02h on path 2 in far-end frame 16
+       ``top_tx_release_*`` a C2 of 02h on path 2 in far-end frame 16
        where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
        start of tributary 307 (STS-1 10) that matches none sent. The
-       low-order loop tests
-       (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``) find tributaries
-       out of NORM in the clean loop and a far-end REI-P of 15 on path 2.
+       low-order loop tests (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``)
+       find tributaries out of NORM in the clean loop and a far-end REI-P of
+       15 on path 2.
        The low-order back-reporting tests (``top_tx_rei_v_*``,
        ``top_tx_rdi_v_*``) find no REI-V or RDI-V on the tributaries of slot
        4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
