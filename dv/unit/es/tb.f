@@ -13,4 +13,5 @@ rtl/es/fzo_es_drop.sv
 rtl/es/fzo_es_pm.sv
 rtl/es/fzo_es.sv
 dv/chk/fzo_es_chk.sv
+dv/chk/fzo_es_cov.sv
 dv/unit/es/tb_es.sv

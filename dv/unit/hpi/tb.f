@@ -13,4 +13,6 @@ rtl/hpi/fzo_rx_hpi_regs.sv
 rtl/hpi/fzo_rx_hpi.sv
 +incdir+dv/unit/hpi
 dv/chk/fzo_rx_hpi_chk.sv
+dv/chk/fzo_rx_hpi_cov.sv
+dv/chk/fzo_rx_hpi_struct_cov.sv
 dv/unit/hpi/tb_hpi.sv

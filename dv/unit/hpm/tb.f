@@ -27,5 +27,7 @@ rtl/hpm/fzo_rx_hpm_lane.sv
 rtl/hpm/fzo_rx_hpm_host.sv
 rtl/hpm/fzo_rx_hpm.sv
 dv/chk/fzo_rx_hpm_chk.sv
+dv/chk/fzo_trace_return_cov.sv
+dv/chk/fzo_rx_hpm_cov.sv
 dv/unit/hpm/tb_hpm.sv
 +incdir+dv/unit/hpm

@@ -8,5 +8,6 @@ rtl/soh/fzo_rx_soh_evt.sv
 rtl/soh/fzo_rx_soh_regs.sv
 rtl/soh/fzo_rx_soh.sv
 dv/chk/fzo_rx_soh_chk.sv
+dv/chk/fzo_rx_soh_cov.sv
 +incdir+dv/unit/soh
 dv/unit/soh/tb_soh.sv

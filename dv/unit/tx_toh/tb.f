@@ -20,5 +20,7 @@ rtl/tx/fzo_tx_toh_b2.sv
 rtl/tx/fzo_tx_toh.sv
 dv/chk/fzo_rx_frm_chk.sv
 dv/chk/fzo_rx_soh_chk.sv
+dv/chk/fzo_rx_frm_cov.sv
+dv/chk/fzo_rx_soh_cov.sv
 dv/chk/fzo_tx_toh_chk.sv
 dv/unit/tx_toh/tb_tx_toh.sv
