@@ -18,4 +18,6 @@ rtl/dcpm/fzo_dcpm_win.sv
 rtl/dcpm/fzo_dcpm.sv
 dv/chk/fzo_cnt_table_chk.sv
 dv/chk/fzo_dcpm_chk.sv
+dv/chk/fzo_dcpm_cov.sv
+dv/chk/fzo_dcpm_trib_cov.sv
 dv/unit/dcpm/tb_dcpm.sv

@@ -39,4 +39,8 @@ rtl/hpm/fzo_rx_hpm.sv
 dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_rx_lpi_chk.sv
 dv/chk/fzo_rx_hpm_chk.sv
+dv/chk/fzo_trace_return_cov.sv
+dv/chk/fzo_rx_hpm_cov.sv
+dv/chk/fzo_rx_lpi_cov.sv
+dv/chk/fzo_rx_lpi_pos_cov.sv
 dv/unit/hpm/tb_hpm_tu3.sv

@@ -16,5 +16,7 @@ rtl/lpi/fzo_rx_lpi_clr.sv
 rtl/lpi/fzo_rx_lpi.sv
 dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_rx_lpi_chk.sv
+dv/chk/fzo_rx_lpi_cov.sv
+dv/chk/fzo_rx_lpi_pos_cov.sv
 +incdir+dv/unit/lpi
 dv/unit/lpi/tb_lpi.sv
