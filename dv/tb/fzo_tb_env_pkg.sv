@@ -765,8 +765,13 @@ package fzo_tb_env_pkg;
               nearest = s.spe_start[i];
           end
           if (!at_start && tally && nearest >= 0) begin
-            if (nearest > t.pos) t.lost += int'(nearest - t.pos);
-            else t.duplicated += int'(t.pos - nearest);
+            if (nearest > t.pos) begin
+              t.lost += int'(nearest - t.pos);
+              fzo_tb_cov_pkg::trib_lost++;
+            end else begin
+              t.duplicated += int'(t.pos - nearest);
+              fzo_tb_cov_pkg::trib_repeated++;
+            end
             t.pos = nearest;
           end else if (!at_start) begin
             flag($sformatf("tributary %0d V5 on byte %0d, which starts no VT SPE sent", s.index,
@@ -812,6 +817,7 @@ package fzo_tb_env_pkg;
         if (s.sent[at] != value) begin
           if (tally) begin
             t.mismatched++;
+            fzo_tb_cov_pkg::trib_misplaced++;
             if (t.mismatched == 1)
               $display("DROP tributary %0d: first wrong byte %0d is %02h, sent %02h", s.index,
                        t.pos, value, s.sent[at]);
@@ -856,6 +862,7 @@ package fzo_tb_env_pkg;
       if (phase < 0 && v1_mark && v_byte) phase = 0;
       if (phase >= 0 && v1_mark != (v_byte && phase == 0)) begin
         v1_faults++;
+        fzo_tb_cov_pkg::trib_v1_faults++;
         if (!tally)
           flag($sformatf("V1 mark %0d on SPE row %0d column %0d of phase %0d", v1_mark, r, c,
                          phase));

@@ -3943,6 +3943,12 @@ package fzo_tb_test_pkg;
                  best_cost
                  ));
       if (best_d + 4 > 96) env.fail($sformatf("receive latency %0d cycles exceeds 96", best_d + 4));
+
+      // The fit is counted on the clock, so it is given one more cycle
+      if (best_list[$] - best_list[0] <= 16 && best_cost <= sample_t.size() / 10) begin
+        fzo_tb_cov_pkg::latency_fits++;
+        env.wait_cycles(1);
+      end
     endtask
   endclass
 

@@ -15,7 +15,21 @@ dv/chk/fzo_tx_chk.sv
 dv/chk/fzo_tx_hpoh_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
 dv/chk/fzo_tx_toh_chk.sv
+dv/chk/fzo_trace_return_cov.sv
+dv/chk/fzo_rx_frm_cov.sv
+dv/chk/fzo_rx_soh_cov.sv
+dv/chk/fzo_rx_hpi_cov.sv
+dv/chk/fzo_rx_hpi_struct_cov.sv
+dv/chk/fzo_rx_hpm_cov.sv
+dv/chk/fzo_rx_lpi_cov.sv
+dv/chk/fzo_rx_lpi_pos_cov.sv
+dv/chk/fzo_rx_lpm_cov.sv
+dv/chk/fzo_rx_lpm_drop_cov.sv
+dv/chk/fzo_es_cov.sv
+dv/chk/fzo_dcpm_cov.sv
+dv/chk/fzo_dcpm_trib_cov.sv
 dv/tb/fzo_tb_if.sv
+dv/tb/fzo_tb_cov_pkg.sv
 dv/tb/fzo_tb_pkg.sv
 dv/tb/fzo_tb_model_pkg.sv
 dv/tb/fzo_tb_env_pkg.sv
@@ -24,5 +38,6 @@ dv/tb/fzo_tb_lpm_pkg.sv
 dv/tb/fzo_tb_test_pkg.sv
 dv/tb/fzo_tb_far_pkg.sv
 dv/tb/fzo_tb_tx_pkg.sv
+dv/tb/fzo_tb_cov.sv
 dv/tb/tb_top.sv
 dv/tb/tb_top_regs.c
