@@ -23,6 +23,10 @@ File                           Contents
 ``dv/tb/fzo_tb_test_pkg.sv``   Tests, one class each, selected by ``+test=``
 ``dv/tb/tb_top.sv``            Clocks, design instance, watchdog and test start
 ``dv/chk/fzo_*_chk.sv``        Assertion checkers of the units, bound into every unit instance
+``dv/chk/fzo_*_cov.sv``        Cover modules of the cover points, bound into the units like the
+                               checkers
+``dv/tb/fzo_tb_cov.sv``        Cover points on the stimulus, the ports and testbench results, with
+                               their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
 ``dv/tb/tests.list``           Test list for ``scripts/run_tests.py``
 =============================  ===================================================================
 
@@ -615,71 +619,85 @@ The cover points of the suite are listed in the following table with the
 tests that reach them. A cover point is reached when the model passes through
 it and the design agrees in the same frame.
 
-====  ===========================================================  =======================================
-No.   Cover point                                                  Tests
-====  ===========================================================  =======================================
-C1    Acquisition at a non-zero bit offset                         top_frm_acquire_*
-C2    Errored pattern run one short of the OOF threshold           top_frm_oof_*
-C3    OOF at exactly the threshold, per standard                   top_frm_oof_*, top_frm_slip_*
-C4    LOF declared and cleared on system ticks                     top_frm_lof_*, top_frm_los_*
-C5    SDH OOF integration across an in-frame gap                   top_frm_lof_sdh
-C6    LOS with LOF and recovery                                    top_frm_los_*
-C7    B1 and B2 violations counted bit by bit and per block        top_soh_bip_*, top_pm_bip_*
-C8    M1 and M0/M1 coding, value above 1536                        top_soh_rei_*
-C9    AIS-L one short of and at persistence, per standard          top_soh_kbytes_*
-C10   RDI-L declared and cleared                                   top_soh_kbytes_*
-C11   FOP from inconsistent K1, invalid code, mode, ring status    top_soh_kbytes_*
-C12   S1 one short of and at 8 frames                              top_soh_kbytes_*
-C13   J0 accepted in each format, CRC error, TIM set and cleared   top_soh_j0_*
-C14   Pointer increment, decrement, NDF on a head                  top_hpi_moves_*, top_es_*
-C15   AIS entered and left by NDF                                  top_hpi_states_*
-C16   LOP after 8 invalid pointers, left by 3 new pointers         top_hpi_states_*
-C17   NDF with an out-of-range offset                              top_hpi_states_*
-C18   Alternating AIS and normal pointers per standard             top_hpi_alt_ais_*
-C19   Two bit errors in an adjustment word, both voting modes      top_hpi_vote_*
-C20   Member LOPC and AISC in an STS-48c                           top_hpi_ci_loss_*
-C21   C2 UNEQ, PLM, PDI, VC-AIS per standard and PT/NIM            top_hpm_c2_*
-C22   J1 accepted in 16 and 64 bytes, TIM set and cleared          top_hpm_j1_*
-C23   RDI one short of and at persistence, ERDI codes              top_hpm_g1_*
-C24   Drop pointer increment and decrement, NDF after a J1 move    top_es_*, top_fullline_noloss
-C25   Line faster and slower than the system                       top_es_ppm_*
-C26   Core reset alone, access in the first pclk cycle after       top_reset_core
-C27   Host reset alone during a transfer                           top_reset_host
-C28   B3 violations and errored blocks per second                  top_pm_bip_*
-C29   Latency fit with a unique delay in both builds               top_latency_*
-C30   STS-3c split into STS-1s and joined again in service         top_reprov_*
-C31   Path record re-entering the structure starts clean           top_reprov_*
-C32   Server fail and AIS-P from LOS and from LOF alone            top_los_lof_*
-C33   Trace returning to an earlier accepted message               top_hpm_trace_xyx_*
-C34   16-byte J1 message with a CRC-7 error                        top_hpm_trace_crc_sdh
-C35   PT to NIM and back on a path in TIM                          top_prov_*
-C36   Each AIS choice of TIM, UNEQ and PLM in the path monitor     top_prov_*
-C37   VT pointer increment and decrement carried to the drop bus   top_lo_fullline_*
-C38   VT1.5, VT2 and VT6 groups in one STS-1                       top_lo_ptr_*
-C39   AIS-V entered and left by NDF                                top_lo_ptr_*
-C40   LOP-V after invalid pointers, left by three new pointers     top_lo_ptr_*
-C41   LOM while VT pointers move, and the pointers after IM        top_lo_ptr_*
-C42   New VT pointer accepted without NDF                          top_lo_ptr_*
-C43   UNEQ-V, PLM-V and VC-AIS on a PT and a NIM, per standard     top_lo_defects_*
-C44   RDI-V, RFI-V and ERDI-V codes set and cleared                top_lo_defects_*
-C45   Drop-bus AIS-V from AIS-V, LOP-V and LOM, and its end        top_lo_ais_*
-C46   LOM while VT pointers move, on the drop bus                  top_lo_ais_*
-C47   BIP-2, REI-V and justification counts per second             top_lo_pm_*, top_lo_ber_*
-C48   Tributary NDS and FDS, NDS of every tributary under AIS-P    top_lo_pm_*
-C49   VT group type changed in service, member in LOP-V cleared    top_lo_reprov_*
-C50   Every lane's records together at a BER of 1e-3               top_lo_ber_*
-C51   Tributary interrupt found from irq in four reads             top_lo_irq_sdh
-C52   Tributary byte repeated, lost and misplaced, V1 mark faults  top_lo_sink_selfcheck
-C53   TU-3 increment, decrement, NDF and new pointer               top_lo_tu3_*
-C54   TU-3 AIS left by NDF, TU-3 LOP left by three new pointers    top_lo_tu3_*
-C55   TU-3 and TUG-2s in one AU-4, and a TUG-3 changed in service  top_lo_tu3_*, top_lo_tu3_reprov_*
-C56   TU-3 AIS and LOP as tributary defects, TU-3 AIS on drop      top_lo_tu3_defects_*
-C57   SONET dEXC and dDEG of a VT1.5, a VT2 and a VT6 window       top_lo_exc_sonet*
-C58   Tributary SF and SD in the status, the change bits with      top_lo_exc_*
+Every cover point is one or more cover properties whose labels start with its
+number, for example ``C14_pointer_increment``. A point that the design's state
+shows is placed in a cover module bound into that unit (``dv/chk/fzo_*_cov.sv``),
+next to its checker. A point about the stimulus, the ports or a testbench
+result is placed in the testbench module ``fzo_tb_cov``. Where one cycle of the
+unit's state does not show the whole point, the cover module keeps a short
+history of its own, such as the slots whose LOP came from eight invalid
+pointers or a signature of the last two accepted traces of each path.
+
+The properties are counted by Verilator's user coverage. ``make coverage``
+lists the hit count of each point summed over the suite. A point with no
+property or with no hit fails that target unless ``dv/known_coverage.txt``
+lists it with its reason.
+
+====  ===========================================================  =======================================  =======================================
+No.   Cover point                                                  Tests                                    Cover module
+====  ===========================================================  =======================================  =======================================
+C1    Acquisition at a non-zero bit offset                         top_frm_acquire_*                        fzo_rx_frm_cov
+C2    Errored pattern run one short of the OOF threshold           top_frm_oof_*                            fzo_rx_frm_cov
+C3    OOF at exactly the threshold, per standard                   top_frm_oof_*, top_frm_slip_*            fzo_rx_frm_cov
+C4    LOF declared and cleared on system ticks                     top_frm_lof_*, top_frm_los_*             fzo_rx_frm_cov
+C5    SDH OOF integration across an in-frame gap                   top_frm_lof_sdh                          fzo_rx_frm_cov
+C6    LOS with LOF and recovery                                    top_frm_los_*                            fzo_rx_frm_cov
+C7    B1 and B2 violations counted bit by bit and per block        top_soh_bip_*, top_pm_bip_*              fzo_rx_soh_cov
+C8    M1 and M0/M1 coding, value above 1536                        top_soh_rei_*                            fzo_rx_soh_cov
+C9    AIS-L one short of and at persistence, per standard          top_soh_kbytes_*                         fzo_rx_soh_cov
+C10   RDI-L declared and cleared                                   top_soh_kbytes_*                         fzo_rx_soh_cov
+C11   FOP from inconsistent K1, invalid code, mode, ring status    top_soh_kbytes_*                         fzo_rx_soh_cov
+C12   S1 one short of and at 8 frames                              top_soh_kbytes_*                         fzo_rx_soh_cov
+C13   J0 accepted in each format, CRC error, TIM set and cleared   top_soh_j0_*                             fzo_rx_soh_cov
+C14   Pointer increment, decrement, NDF on a head                  top_hpi_moves_*, top_es_*                fzo_rx_hpi_cov
+C15   AIS entered and left by NDF                                  top_hpi_states_*                         fzo_rx_hpi_cov
+C16   LOP after 8 invalid pointers, left by 3 new pointers         top_hpi_states_*                         fzo_rx_hpi_cov
+C17   NDF with an out-of-range offset                              top_hpi_states_*                         fzo_rx_hpi_cov
+C18   Alternating AIS and normal pointers per standard             top_hpi_alt_ais_*                        fzo_rx_hpi_cov
+C19   Two bit errors in an adjustment word, both voting modes      top_hpi_vote_*                           fzo_rx_hpi_cov
+C20   Member LOPC and AISC in an STS-48c                           top_hpi_ci_loss_*                        fzo_rx_hpi_cov
+C21   C2 UNEQ, PLM, PDI, VC-AIS per standard and PT/NIM            top_hpm_c2_*                             fzo_rx_hpm_cov
+C22   J1 accepted in 16 and 64 bytes, TIM set and cleared          top_hpm_j1_*                             fzo_rx_hpm_cov
+C23   RDI one short of and at persistence, ERDI codes              top_hpm_g1_*                             fzo_rx_hpm_cov
+C24   Drop pointer increment and decrement, NDF after a J1 move    top_es_*, top_fullline_noloss            fzo_es_cov
+C25   Line faster and slower than the system                       top_es_ppm_*                             fzo_tb_cov
+C26   Core reset alone, access in the first pclk cycle after       top_reset_core                           fzo_tb_cov
+C27   Host reset alone during a transfer                           top_reset_host                           fzo_tb_cov
+C28   B3 violations and errored blocks per second                  top_pm_bip_*                             fzo_dcpm_cov
+C29   Latency fit with a unique delay in both builds               top_latency_*                            fzo_tb_cov
+C30   STS-3c split into STS-1s and joined again in service         top_reprov_*                             fzo_rx_hpi_struct_cov
+C31   Path record re-entering the structure starts clean           top_reprov_*                             fzo_rx_hpi_cov, fzo_rx_hpm_cov
+C32   Server fail and AIS-P from LOS and from LOF alone            top_los_lof_*                            fzo_dcpm_cov
+C33   Trace returning to an earlier accepted message               top_hpm_trace_xyx_*                      fzo_rx_hpm_cov
+C34   16-byte J1 message with a CRC-7 error                        top_hpm_trace_crc_sdh                    fzo_rx_hpm_cov
+C35   PT to NIM and back on a path in TIM                          top_prov_*                               fzo_rx_hpm_cov
+C36   Each AIS choice of TIM, UNEQ and PLM in the path monitor     top_prov_*                               fzo_rx_hpm_cov
+C37   VT pointer increment and decrement carried to the drop bus   top_lo_fullline_*                        fzo_rx_lpi_cov
+C38   VT1.5, VT2 and VT6 groups in one STS-1                       top_lo_ptr_*                             fzo_rx_lpi_cov
+C39   AIS-V entered and left by NDF                                top_lo_ptr_*                             fzo_rx_lpi_cov
+C40   LOP-V after invalid pointers, left by three new pointers     top_lo_ptr_*                             fzo_rx_lpi_cov
+C41   LOM while VT pointers move, and the pointers after IM        top_lo_ptr_*                             fzo_rx_lpi_cov
+C42   New VT pointer accepted without NDF                          top_lo_ptr_*                             fzo_rx_lpi_cov
+C43   UNEQ-V, PLM-V and VC-AIS on a PT and a NIM, per standard     top_lo_defects_*                         fzo_rx_lpm_cov
+C44   RDI-V, RFI-V and ERDI-V codes set and cleared                top_lo_defects_*                         fzo_rx_lpm_cov
+C45   Drop-bus AIS-V from AIS-V, LOP-V and LOM, and its end        top_lo_ais_*                             fzo_rx_lpm_drop_cov, fzo_dcpm_trib_cov
+C46   LOM while VT pointers move, on the drop bus                  top_lo_ais_*                             fzo_rx_lpi_cov
+C47   BIP-2, REI-V and justification counts per second             top_lo_pm_*, top_lo_ber_*                fzo_dcpm_cov
+C48   Tributary NDS and FDS, NDS of every tributary under AIS-P    top_lo_pm_*                              fzo_dcpm_cov
+C49   VT group type changed in service, member in LOP-V cleared    top_lo_reprov_*                          fzo_rx_lpi_pos_cov, fzo_rx_lpi_cov
+C50   Every lane's records together at a BER of 1e-3               top_lo_ber_*                             fzo_rx_lpm_drop_cov
+C51   Tributary interrupt found from irq in four reads             top_lo_irq_sdh                           fzo_dcpm_cov, fzo_dcpm_trib_cov
+C52   Tributary byte repeated, lost and misplaced, V1 mark faults  top_lo_sink_selfcheck                    fzo_tb_cov
+C53   TU-3 increment, decrement, NDF and new pointer               top_lo_tu3_*                             fzo_rx_lpi_cov
+C54   TU-3 AIS left by NDF, TU-3 LOP left by three new pointers    top_lo_tu3_*                             fzo_rx_lpi_cov
+C55   TU-3 and TUG-2s in one AU-4, and a TUG-3 changed in service  top_lo_tu3_*, top_lo_tu3_reprov_*        fzo_rx_lpi_pos_cov
+C56   TU-3 AIS and LOP as tributary defects, TU-3 AIS on drop      top_lo_tu3_defects_*                     fzo_dcpm_trib_cov, fzo_rx_lpm_drop_cov
+C57   SONET dEXC and dDEG of a VT1.5, a VT2 and a VT6 window       top_lo_exc_sonet*                        fzo_dcpm_trib_cov
+C58   Tributary SF and SD in the status, the change bits with      top_lo_exc_*                             fzo_dcpm_trib_cov
       irq, and on the protection port, declared and cleared
-C59   J2 returned to an earlier trace, TIM-V set and cleared       top_lo_tim_*
-C60   B3, C2, J1 and G1 of the VC-3 of a TU-3 in its member slot   top_lo_tu3_vc3_*
-====  ===========================================================  =======================================
+C59   J2 returned to an earlier trace, TIM-V set and cleared       top_lo_tim_*                             fzo_rx_lpm_cov
+C60   B3, C2, J1 and G1 of the VC-3 of a TU-3 in its member slot   top_lo_tu3_vc3_*                         fzo_rx_hpm_cov
+====  ===========================================================  =======================================  =======================================
 
 5 Measured figures
 ==================
