@@ -25,7 +25,6 @@ module fzo_dcpm_cov
     input logic [LANE_NUM-1:0][     3:0][PM_W-1:0] trib_count,
     input logic [LANE_NUM-1:0]                     ds_valid,
     input logic [LANE_NUM-1:0][     1:0]           ds_amount,
-    input logic [LANE_NUM-1:0]                     trib_server,
     input logic                                    trib_next_valid
 );
 
@@ -41,7 +40,6 @@ module fzo_dcpm_cov
   logic [         3:0] count_seen;
   logic [LANE_NUM-1:0] nds;
   logic [LANE_NUM-1:0] fds;
-  logic [LANE_NUM-1:0] nds_server;
 
   assign lof_alone      = rs_lof && !rs_los;
   assign ais_every_slot = &es_ais;
@@ -51,7 +49,6 @@ module fzo_dcpm_cov
     assign b3_block[l]   = path_valid[l] && path_bip[l] != '0;
     assign nds[l]        = ds_valid[l] && ds_amount[l][0];
     assign fds[l]        = ds_valid[l] && ds_amount[l][1];
-    assign nds_server[l] = nds[l] && trib_server[l];
   end
 
   always_comb begin
@@ -107,9 +104,6 @@ module fzo_dcpm_cov
   C48_trib_fds :
   cover property (@(posedge clk) disable iff (!rst_n) |fds);
 
-  C48_trib_nds_under_ais_p :
-  cover property (@(posedge clk) disable iff (!rst_n) |nds_server);
-
   // ===========================================================================
   // Interrupt walk
   // ===========================================================================
@@ -144,11 +138,5 @@ bind fzo_dcpm fzo_dcpm_cov #(
     .trib_count(u_trib.inc_count),
     .ds_valid(u_trib.ds_valid),
     .ds_amount(u_trib.ds_amount),
-    .trib_server({
-      u_trib.g_lane[3].rec_defect_q1[DEF_LP_SRV],
-      u_trib.g_lane[2].rec_defect_q1[DEF_LP_SRV],
-      u_trib.g_lane[1].rec_defect_q1[DEF_LP_SRV],
-      u_trib.g_lane[0].rec_defect_q1[DEF_LP_SRV]
-    }),
     .trib_next_valid(trib_next_valid)
 );

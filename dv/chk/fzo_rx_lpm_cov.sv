@@ -9,19 +9,24 @@ module fzo_rx_lpm_cov
     parameter  int unsigned ENTRY_NUM = 28,
     localparam int unsigned ENTRY_W   = $clog2(ENTRY_NUM)
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        sdh,
-    input logic                        valid,
-    input logic      [    ENTRY_W-1:0] entry,
-    input logic                        nim,
-    input logic                        erdi_en,
-    input lpm_def_t                    def_old,
-    input lpm_def_t                    def_new,
-    input logic                        j2_store,
-    input logic      [TRACE_POS_W-1:0] j2_at,
-    input fzo_byte_t                   j2_byte,
-    input logic                        j2_accept
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             sdh,
+    input logic                             valid,
+    input logic                             report,
+    input fzo_ptr_state_e                   ho_state,
+    input logic                             scrub,
+    input logic                             live,
+    input logic                             slot_fail,
+    input logic           [    ENTRY_W-1:0] entry,
+    input logic                             nim,
+    input logic                             erdi_en,
+    input lpm_def_t                         def_old,
+    input lpm_def_t                         def_new,
+    input logic                             j2_store,
+    input logic           [TRACE_POS_W-1:0] j2_at,
+    input fzo_byte_t                        j2_byte,
+    input logic                             j2_accept
 );
 
   logic erdi_old;
@@ -84,6 +89,18 @@ module fzo_rx_lpm_cov
   cover property (@(posedge clk) disable iff (!rst_n) valid && erdi_en && !erdi_new && erdi_old);
 
   // ===========================================================================
+  // Near-end defect second under AIS-P
+  // ===========================================================================
+
+  // Both reports carry the server fail that the correlator counts as NDS. A
+  // slot without SPE marks reports its tributaries only from the scrub.
+  C48_trib_report_under_ais_p :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && report && ho_state == PTR_AIS);
+
+  C48_trib_scrub_report_in_slot_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && scrub && live && slot_fail);
+
+  // ===========================================================================
   // J2 trace
   // ===========================================================================
 
@@ -121,6 +138,11 @@ bind fzo_rx_lpm_record fzo_rx_lpm_cov #(
     .rst_n    (rst_n),
     .sdh      (sdh_i),
     .valid    (ev_q5.valid),
+    .report   (ev_q5.ev.rep),
+    .ho_state (ev_q5.info.ho_state),
+    .scrub    (ev_q5.ev.scrub),
+    .live     (rec_fin_q5.live),
+    .slot_fail(ev_q5.slot_fail),
     .entry    (ev_q5.entry),
     .nim      (cfg_q5.nim),
     .erdi_en  (cfg_q5.erdi_en),

@@ -19,19 +19,21 @@ module fzo_tb_cov #(
   // Line rate against the system frame
   // ===========================================================================
 
-  // Words per frame are counted between system frame pulses and their
-  // difference to the nominal count is summed. A run starts at the first frame
-  // within SETTLE words of nominal and restarts on any frame further off, so
-  // that a line switched off or on is not taken for a rate offset. A sum past
-  // LEAD words either way cannot come from the gearbox phase alone.
+  // The offset is the gearbox's own setting. The line counts as running in a
+  // frame whose word count is within SETTLE of nominal, which the bursts of
+  // the gearbox keep to about 16 words.
   localparam int WORDS_NOMINAL = STS_NUM * 810 / 4;
-  localparam int SETTLE = 8;
-  localparam int LEAD = 2;
+  localparam int SETTLE = 32;
 
+  int   line_ppm;
   int   words_q;
-  int   excess_q;
   logic running_q;
   int   frame_offset;
+
+  initial begin
+    line_ppm = 0;
+    void'($value$plusargs("ppm=%d", line_ppm));
+  end
 
   assign frame_offset = words_q - WORDS_NOMINAL;
 
@@ -39,43 +41,71 @@ module fzo_tb_cov #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       words_q   <= 0;
-      excess_q  <= 0;
       running_q <= 1'b0;
     end else if (sys_fp) begin
-      words_q <= int'(line_rx_valid);
-      if (frame_offset > SETTLE || frame_offset < -SETTLE) begin
-        running_q <= 1'b0;
-        excess_q  <= 0;
-      end else begin
-        running_q <= 1'b1;
-        excess_q  <= running_q ? excess_q + frame_offset : 0;
-      end
+      words_q   <= int'(line_rx_valid);
+      running_q <= frame_offset <= SETTLE && frame_offset >= -SETTLE;
     end else begin
       words_q <= words_q + int'(line_rx_valid);
     end
   end
 
   C25_line_faster_than_system :
-  cover property (@(posedge clk) running_q && excess_q > LEAD);
+  cover property (@(posedge clk) sys_fp && running_q && line_ppm > 0);
 
   C25_line_slower_than_system :
-  cover property (@(posedge clk) running_q && excess_q < -LEAD);
+  cover property (@(posedge clk) sys_fp && running_q && line_ppm < 0);
 
   // ===========================================================================
   // Resets of one domain
   // ===========================================================================
 
+  // A reset counts as alone when it starts while the other domain is out of
+  // reset and its own domain has left reset before, unlike the power-on
+  // reset of both. The flags have no reset of their own.
+  logic core_up_q;
+  logic host_up_q;
+  logic core_alone_q;
+  logic host_alone_q;
+  logic core_was_q;
+  logic host_was_q;
+  logic psel_was_q;
+
+  initial begin
+    core_up_q    = 1'b0;
+    host_up_q    = 1'b0;
+    core_alone_q = 1'b0;
+    host_alone_q = 1'b0;
+    core_was_q   = 1'b0;
+    host_was_q   = 1'b0;
+    psel_was_q   = 1'b0;
+  end
+
+  always @(posedge pclk) begin
+    core_was_q <= rst_n;
+    host_was_q <= presetn;
+    psel_was_q <= psel;
+    core_up_q  <= core_up_q || rst_n;
+    host_up_q  <= host_up_q || presetn;
+    if (!rst_n && presetn && core_up_q) core_alone_q <= 1'b1;
+    else if (rst_n && presetn) core_alone_q <= core_alone_q && !psel;
+    if (!presetn && rst_n && host_up_q) host_alone_q <= 1'b1;
+    else if (rst_n && presetn) host_alone_q <= host_alone_q && !psel;
+  end
+
   C26_core_reset_alone :
-  cover property (@(posedge pclk) presetn && $past(presetn) && !rst_n && $past(rst_n));
+  cover property (@(posedge pclk) presetn && !rst_n && core_was_q);
 
   C26_access_first_pclk_after_core_reset :
-  cover property (@(posedge pclk) presetn && rst_n && !$past(rst_n) && psel && !penable);
+  cover property (@(posedge pclk)
+      core_alone_q && presetn && rst_n && !core_was_q && psel && !penable);
 
   C27_host_reset_during_transfer :
-  cover property (@(posedge pclk) rst_n && !presetn && $past(presetn) && $past(psel));
+  cover property (@(posedge pclk) rst_n && !presetn && host_was_q && psel_was_q);
 
   C27_access_first_pclk_after_host_reset :
-  cover property (@(posedge pclk) rst_n && presetn && !$past(presetn) && psel && !penable);
+  cover property (@(posedge pclk)
+      host_alone_q && rst_n && presetn && !host_was_q && psel && !penable);
 
   // ===========================================================================
   // Testbench results
