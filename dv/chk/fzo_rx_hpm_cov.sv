@@ -30,6 +30,7 @@ module fzo_rx_hpm_cov
     input logic      [            2:0] g1_acc,
     input logic      [   G1_CNT_W-1:0] g1_persist,
     input logic                        g1_accept,
+    input logic                        clear_q3,
     input logic                        conc_change,
     input hpm_def_t                    def_before,
     // Record result, stage 4
@@ -154,10 +155,11 @@ module fzo_rx_hpm_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       is_g1 && cfg_q4.erdi_en && def_new.rdip && !def_old.rdip);
 
-  // A record that enters a new structure is cleared, defects included
+  // A record that enters a new structure starts clean, whether the channel
+  // clear or the structure change itself removes its defects
   C31_path_record_clean_on_structure :
   cover property (@(posedge clk) disable iff (!rst_n)
-      valid_q3 && ev_q3 != EV_SCRUB && conc_change && def_before != '0);
+      valid_q3 && ev_q3 != EV_SCRUB && (clear_q3 || conc_change) && def_before != '0);
 
   // ===========================================================================
   // VC-3 of a TU-3
@@ -276,8 +278,9 @@ bind fzo_rx_hpm_lane fzo_rx_hpm_cov #(
     .g1_acc     (u_upd.rec.g1_acc),
     .g1_persist (u_upd.g1_persist),
     .g1_accept  (u_upd.g1_accept),
-    .conc_change(ev_q3.conc != u_upd.rec_clr.conc),
-    .def_before (u_upd.rec_clr.def),
+    .clear_q3   (ev_q3.clear),
+    .conc_change(ev_q3.conc != rec_q3.conc),
+    .def_before (rec_q3.def),
     .valid_q4   (ev_q4.valid),
     .ev_q4      (ev_q4.ev),
     .entry_q4   (ev_q4.entry),

@@ -33,6 +33,7 @@ module fzo_rx_lpi_cov
     input lpi_off_t                off_old,
     input fzo_ptr_state_e          state_new,
     input lpi_off_t                off_new,
+    input logic           [   3:0] inv_old,
     input logic           [   3:0] inv_count,
     input logic                    inc,
     input logic                    dec,
@@ -140,10 +141,12 @@ module fzo_rx_lpi_cov
       vt_step && state_old == PTR_NORM && state_new == PTR_NORM && ind_q5 == IND_NEW
           && off_new != off_old);
 
-  // The flag tells a member in LOP-V from a record still in its reset state
+  // A member in LOP-V has met eight invalid pointers, after acquisition or
+  // since reset, unlike a record still in its reset state
   C49_lop_v_member_cleared :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fired_q5 && pend_q5 && vt_q5 && state_old == PTR_LOP && lop_invalid_q[addr_q5]);
+      fired_q5 && pend_q5 && vt_q5 && state_old == PTR_LOP
+          && (lop_invalid_q[addr_q5] || inv_old == 4'(LOP_LIMIT)));
 
   // ===========================================================================
   // TU-3 pointers
@@ -197,6 +200,7 @@ bind fzo_rx_lpi_lane fzo_rx_lpi_cov #(
     .off_old      (s5_q.rec.off),
     .state_new    (fsm_rec.state),
     .off_new      (fsm_rec.off),
+    .inv_old      (s5_q.rec.inv_cnt),
     .inv_count    (fsm_rec.inv_cnt),
     .inc          (fsm_inc),
     .dec          (fsm_dec),
