@@ -11,7 +11,9 @@ dv/chk/fzo_rx_hpm_chk.sv
 dv/chk/fzo_rx_lpi_chk.sv
 dv/chk/fzo_rx_lpm_chk.sv
 dv/chk/fzo_rx_soh_chk.sv
+dv/chk/fzo_ptr_seq_pkg.sv
 dv/chk/fzo_tx_chk.sv
+dv/chk/fzo_tx_hptr_chk.sv
 dv/chk/fzo_tx_hpoh_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
 dv/chk/fzo_tx_toh_chk.sv

@@ -10,6 +10,7 @@ rtl/tx/fzo_tx_lpg_flags.sv
 rtl/tx/fzo_tx_lpg_poh.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv
+dv/chk/fzo_ptr_seq_pkg.sv
 dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
 dv/unit/tx_lpg/tb_tx_lpg.sv
