@@ -177,6 +177,28 @@ the design against its specification, or by reasoning, and are not fixed yet.
        AIS-P frames, because a far end in NORM on offset 522 can read the new
        offset as a justification. Without NDF no shorter safe change exists.
    * - Transmit front
+     - With ``FORCE_UNEQ`` set, a frame decided with the source failed or
+       with a pending structure change is sent with the own pointer right
+       after the source pointer of the frame before, with no AIS-P and no NDF
+       between them (transmit specification, section 6.1, order 3). A far
+       end in NORM on the source offset can read offset 522 as a
+       justification, the hazard that the bridge frames avoid in the other
+       direction. A channel clear under ``FORCE_UNEQ`` is enough to reach
+       it, so the ``tx_hptr`` proof starts a new pointer sequence at the
+       first frame of an own-pointer span instead of judging it.
+   * - Transmit low-order stage
+     - The same holds for a VT or TU-3 with ``FORCE_UNEQ`` set whose source
+       fails while its last pointer was valid (section 8.1, order 4), and the
+       ``tx_lpg`` proof does not judge the first superframe of an own-pointer
+       span either.
+   * - Transmit low-order stage
+     - The ``tx_lpg`` proof covers one VT1.5 in SDH mode with only its V
+       bytes and the byte after V3. VT2, VT6 and TU-3 pointers are checked
+       in simulation only, by ``fzo_tx_lpg_chk``. The specification states
+       no spacing for VT adjustments, so the checks use the AU rule of three
+       superframes. The ``tx_lpg_pass`` bench source justifies in every
+       superframe, so those tributaries are never locked and never judged.
+   * - Transmit front
      - Mark mismatches are kept per slot, not per path, and counted in one
        16-bit register for the whole line, not in the one-second tables.
    * - Transmit front
@@ -336,6 +358,12 @@ the design against its specification, or by reasoning, and are not fixed yet.
 =================================
 
 No test is listed in ``dv/known_failing.txt``.
+
+The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close, so ``make
+formal`` reports it as failed. Its k-induction at depth 75 finds
+counterexamples that start in unreachable record and lane-memory states,
+and abc pdr was undecided after 10 minutes. The same properties pass as
+assertions in ``fzo_tx_lpg_chk`` in the low-order unit and top-level tests.
 
 The tests of the receive-path rework (reprovisioning,
 LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against

@@ -1178,7 +1178,70 @@ Proof                       Property                                      Engine
 ``cnt``                     Count table of two lanes and four entries:    abc pdr, unbounded, and a
                             a read returns its completed second exactly,  cover run of depth 24
                             an idle entry reads zero
+``tx_hptr``                 Sent AU/STS pointer of one slot changes only  k-induction, depth 20, and
+                            by a legal increment, decrement, NDF or a     a cover run of depth 60
+                            move into or out of AIS
+``tx_lpg``                  Sent VT1.5 pointer of one tributary, the      k-induction, depth 75, not
+                            same rules per superframe                     closed (known issues)
 ==========================  ============================================  ===========================
+
+The two transmit pointer proofs read the sent pointer words with the
+tracker of ``dv/chk/fzo_ptr_seq_pkg.sv``, as a far end would. The tracker
+locks on an NDF with an offset in range or on three equal normal pointers,
+and all ones unlocks it. While it is locked, every word must be the held
+offset, the held offset with its I bits inverted (the offset then goes up by
+one) or with its D bits inverted (down by one), an NDF with an offset in
+range, or all ones. An increment or decrement must follow at least three
+frames without an increment, decrement or NDF. A VT pointer is held to the
+same rule per superframe, because the transmit specification gives no VT
+spacing of its own. In a justification frame the H3 (V3) byte must be the
+source's, so a decrement sends the source's data byte there, and in an
+increment frame the byte after H3 (V3) must be the source's stuff byte.
+Where the specification turns a failed source's payload to all ones, the
+expected byte is all ones, and in an unequipped VT span the data byte in V3
+is 0. An all-ones pointer must come with an all-ones H3 (V3), and a frame
+with the own pointer must carry the own pointer bytes.
+
+The generators pass the source pointer unchanged, so each proof assumes that
+the add-side pointer words obey the same rules, with an all-ones H3 (V3)
+after an all-ones pointer. The forces, the clears and the server fail are
+free inputs. The high-order proof leaves the server fail free on every byte,
+and the low-order proof lets it change only on the first byte after V2, as
+the low-order pointer specification states. The first frame of an own
+pointer starts a new sequence instead of being judged (see the known
+issues). Helper assertions tie the two trackers together for the induction:
+a locked sent pointer equals the source's or the own pointer, and a locked
+tracker holds no candidate offset. The low-order proof also reads the
+assertions of the lane memory checker, and asserts that nothing is locked
+during the record sweep and that no record read starts a VC, because the
+harness sends no V5. The harnesses are listed in the following table.
+
+===========  =================================  ==============================================  ========
+Proof        Design and size                    Stimulus                                        Run time
+===========  =================================  ==============================================  ========
+``tx_hptr``  ``fzo_tx_hptr``, ``STS_NUM = 12``  Head of a ``CONC_1`` slot, five words a frame   5 s, 7 s
+                                                (frame start, H1, H2, H3, byte after H3)
+``tx_lpg``   ``fzo_tx_lpg_lane`` lane 0,        Tributary 0 as a VT1.5, five bytes a            not closed
+             ``STS_NUM = 24``, the smallest     superframe (V1, V2, V3, byte after V3, V4),
+             build with an even word count      one every six cycles, after the record sweep
+===========  =================================  ==============================================  ========
+
+The run times are those of ``bash scripts/formal.sh tx_hptr`` (the
+``make formal`` script) for the proof and its cover task, with the machine
+shared by other runs. Under a load average near 27 the same tasks took 16 s
+and 28 s. The ``tx_lpg`` proof has not closed: its induction fails on
+unreachable states of the lane's records and lane memory, abc pdr was still
+undecided after 10 minutes, and the last k-induction run at depth 75 took
+more than 13 minutes. Its reachability is not shown by a cover run either,
+because the record sweep alone takes 168 cycles. The proofs leave out concatenation
+members, VT2, VT6 and TU-3 tributaries, SONET mode of the low-order stage,
+the payload bytes between the pointer bytes, the justification counts and the
+mark checks. The bound checkers ``dv/chk/fzo_tx_hptr_chk.sv`` and
+``dv/chk/fzo_tx_lpg_chk.sv`` apply the same tracker to every slot, VT and
+TU-3 in simulation. There a slot or tributary whose source breaks the rules in
+a frame is not judged in that frame, because the generator passes the word as
+it came. A TU-3 is judged with the mode decided at its H3 for H3 and the byte
+after it, and with the mode of the previous H3 for its H1 and H2.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (three per
 unit, drawn when the unit's own tests first passed) to a copy of the tree and
