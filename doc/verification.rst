@@ -1233,15 +1233,18 @@ and 28 s. The ``tx_lpg`` proof has not closed: its induction fails on
 unreachable states of the lane's records and lane memory, abc pdr was still
 undecided after 10 minutes, and the last k-induction run at depth 75 took
 more than 13 minutes. Its reachability is not shown by a cover run either,
-because the record sweep alone takes 168 cycles. The proofs leave out concatenation
-members, VT2, VT6 and TU-3 tributaries, SONET mode of the low-order stage,
-the payload bytes between the pointer bytes, the justification counts and the
-mark checks. The bound checkers ``dv/chk/fzo_tx_hptr_chk.sv`` and
+because the record sweep alone takes 168 cycles. The proofs leave out
+concatenation members, VT2, VT6 and TU-3 tributaries, SONET mode of the
+low-order stage, the payload bytes between the pointer bytes, the
+justification counts and the mark checks. The bound checkers
+``dv/chk/fzo_tx_hptr_chk.sv`` and
 ``dv/chk/fzo_tx_lpg_chk.sv`` apply the same tracker to every slot, VT and
 TU-3 in simulation. There a slot or tributary whose source breaks the rules in
 a frame is not judged in that frame, because the generator passes the word as
-it came. A TU-3 is judged with the mode decided at its H3 for H3 and the byte
-after it, and with the mode of the previous H3 for its H1 and H2.
+it came. A V3 that carries a V5, J2 or K4 generated for a terminated
+tributary is accepted in a decrement frame. A TU-3 is judged with the mode
+decided at its H3 for H3 and the byte after it, and with the mode of the
+previous H3 for its H1 and H2.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (three per
 unit, drawn when the unit's own tests first passed) to a copy of the tree and
