@@ -1231,8 +1231,9 @@ The run times are those of ``bash scripts/formal.sh tx_hptr`` (the
 shared by other runs. Under a load average near 27 the same tasks took 16 s
 and 28 s. The ``tx_lpg`` proof has not closed: its induction fails on
 unreachable states of the lane's records and lane memory, abc pdr was still
-undecided after 10 minutes, and the last k-induction run at depth 75 took
-more than 13 minutes. Its reachability is not shown by a cover run either,
+undecided after 10 minutes, and the last k-induction run at depth 75 ran 22
+minutes before it failed on a sweep counter of the lane memory checker,
+which needs a depth beyond the 168-cycle sweep. Its reachability is not shown by a cover run either,
 because the record sweep alone takes 168 cycles. The proofs leave out
 concatenation members, VT2, VT6 and TU-3 tributaries, SONET mode of the
 low-order stage, the payload bytes between the pointer bytes, the
