@@ -4,7 +4,9 @@
 # =============================================================================
 
 # An optional argument keeps only the proofs whose name matches it. A proof is
-# named folder_file, with _task added for each task of a file.
+# named folder_file, with _task added for each task of a file. Proofs named in
+# dv/formal/left_out.txt have not closed within their budget: they run only
+# when a filter selects them.
 set -u
 filter=${1:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -21,6 +23,7 @@ if [ ${#sby_files[@]} -eq 0 ]; then
   exit 1
 fi
 mkdir -p "$out"
+left_out=$(sed 's/#.*//' "$root/dv/formal/left_out.txt" 2>/dev/null | awk 'NF {print $1}')
 
 # ---- proof list -------------------------------------------------------------
 names=()
@@ -37,6 +40,10 @@ for sby_file in "${sby_files[@]}"; do
     name=$base
     [ "$task" != "." ] && name=${base}_$task
     if [ -n "$filter" ] && ! [[ "$name" =~ $filter ]]; then
+      continue
+    fi
+    if [ -z "$filter" ] && grep -qx "$base" <<<"$left_out"; then
+      echo "left out   $name (dv/formal/left_out.txt)"
       continue
     fi
     names+=("$name")

@@ -11,6 +11,7 @@ rtl/tx/fzo_tx_lpg_j2.sv
 rtl/tx/fzo_tx_lpg_poh.sv
 rtl/tx/fzo_tx_lpg_lane.sv
 rtl/tx/fzo_tx_lpg.sv
+dv/chk/fzo_ptr_seq_pkg.sv
 dv/chk/fzo_lane_mem_chk.sv
 dv/chk/fzo_tx_lpg_chk.sv
 dv/chk/fzo_tx_lpg_j2_chk.sv
