@@ -331,6 +331,23 @@ the design against its specification, or by reasoning, and are not fixed yet.
        ignored until its RFI window has passed, which only
        ``top_tx_lo_loop_sonet`` reaches, so the clearing of a start-up RFI-V
        is checked in SONET mode only.
+   * - Top level, 12-slot build
+     - The top-level tests of the 24-slot build were run once in the 12-slot
+       build, with their cycle budgets halved. The receive-side tests that
+       were run pass. The transmit direction does not work there yet. The
+       transmit unit bench at 12 slots (``tx_pass`` with ``STS_NUM = 12``)
+       marks J1 on the first AIS-P frame of paths at pointer 0, and at the
+       top level the far end counts B3 errors and reads a G1 REI field of
+       15 (``top_tx_just_sonet``, the low-order loop and back-reporting
+       tests). At 12 slots the H3 and the first payload byte follow H2 by 3
+       and 6 words of a lane, against 24 and 48 in the 48-slot build, which
+       is the suspected cause, but it was not traced. ``top_reprov_*`` read
+       an HPM status of 0 for path 5 in frame 6 where the model has C2
+       accepted, and ``top_soh_bip_*`` read a B2 count of slot 11 one
+       frame's errors behind the model while slots 0 and 1 agree. Neither
+       cause was traced. The ``tx_loop`` tests stop on a far-end path 12,
+       which the 12-slot line does not have, and the path monitor's ``mix``
+       unit structure names channels above 15.
 
 3. Failing tests and open mutants
 =================================
@@ -419,12 +436,9 @@ the 120-minute limit of a CI run. Both figures stay above the half hour
 sought on 8 cores and the 100 minutes sought on two. The five longest tests
 (section 7 of the verification plan) are the two default-build full-line
 targets and the J2 and 64-byte J1 trace tests, which need 583 to 612 frames
-for their X, Y and X messages. A 12-slot build would halve the cost of the
-moved tests again. It needs a bank scheme for an odd number of words per
-column in the transmit low-order lane (``fzo_tx_lpg_lane``), a correlator
-window with no leaf word (``fzo_dcpm_win``), and word indices of at least one
-bit in ``fzo_rx_lpi_pos``, ``fzo_rx_lpm_lane``, ``fzo_rx_hpm_b3`` and
-``fzo_tx_hpoh_b3``.
+for their X, Y and X messages. The 12-slot build (``rtl/fzo_sts12.f``) is
+now linted and elaborated, and a 12-slot frame has half the cycles of a
+24-slot one, but no test has moved to it yet (section 2, last row).
 
 The requirement figures and their state are given in the following table.
 

@@ -397,13 +397,17 @@ time after the first cycle. Scrubs may be offered in any cycle on any bank,
 so every dense run of events, with scrubs and host accesses in its idle
 cycles, is one of the traces covered. ``make formal`` runs every proof
 through ``scripts/formal.sh`` and fails on any failed, errored or undecided
-one. The proofs are listed in the following table.
+one. The three-bank proof keeps ``DEPTH = 8``, so each of its banks holds
+two records and the bank field value 3 is excluded by the caller rules. The
+proofs are listed in the following table.
 
 ========================  ======  ==================================  ==========================
 Proof file                ``K``   Properties                          Engine and depth
 ========================  ======  ==================================  ==========================
 ``lane_mem.sby``          4       Every ``check_*`` of the table      abc pdr, unbounded
 ``lane_mem_k6.sby``       6       Every ``check_*`` of the table      abc pdr, unbounded
+``lane_mem_three.sby``    4       Every ``check_*`` of the table,     abc pdr, unbounded
+                                  ``BANKS = 3``
 ``lane_mem_dense.sby``    -       Scrub and host progress in a dense  smtbmc bitwuzla, bounded,
                                   run (below), and two covers         70 cycles from reset
 ========================  ======  ==================================  ==========================
@@ -430,6 +434,7 @@ Proof                     Result                              Process time    Wa
 ========================  ==================================  ==============  ==============
 ``lane_mem``              Pass, every property unbounded      4 min           14 min
 ``lane_mem_k6``           Pass, every property unbounded      13 min          32 min
+``lane_mem_three``        Pass, every property unbounded      2.3 min         6.6 min
 ``lane_mem_dense`` bmc    Pass to 70 cycles                   1.5 min         3.6 min
 ``lane_mem_dense`` cover  Both covers reached in 10 cycles    1 s             3 s
 ========================  ==================================  ==============  ==============
