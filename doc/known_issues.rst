@@ -333,8 +333,15 @@ the design against its specification, or by reasoning, and are not fixed yet.
        is checked in SONET mode only.
    * - Top level, 12-slot build
      - The top-level tests of the 24-slot build were run once in the 12-slot
-       build, with their cycle budgets halved. The receive-side tests that
-       were run pass. The transmit direction does not work there yet. The
+       build, with their cycle budgets halved, and no test has moved. With a
+       TU-3 the high-order path monitor breaks the lane memory rule that a
+       record is not read again while its update is in flight
+       (``top_lo_tu3_*``, ``rule_real_read_not_in_flight`` in lane 0). A
+       report deferred to the next byte of its slot comes 3 words later at
+       12 slots, inside the 4-cycle record update. The transmit low-order
+       stage reads a TU-3 record on every byte of its slot with the same
+       update latency, so it is expected to break the rule as well. The
+       transmit direction does not work at 12 slots yet. The
        transmit unit bench at 12 slots (``tx_pass`` with ``STS_NUM = 12``)
        marks J1 on the first AIS-P frame of paths at pointer 0, and at the
        top level the far end counts B3 errors and reads a G1 REI field of
@@ -347,7 +354,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        frame's errors behind the model while slots 0 and 1 agree. Neither
        cause was traced. The ``tx_loop`` tests stop on a far-end path 12,
        which the 12-slot line does not have, and the path monitor's ``mix``
-       unit structure names channels above 15.
+       unit structure names channels above 15. ``top_lo_sink_selfcheck``
+       fails on tributary 307 of STS-1 10 for a cause not traced.
 
 3. Failing tests and open mutants
 =================================
