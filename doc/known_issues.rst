@@ -340,7 +340,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        report deferred to the next byte of its slot comes 3 words later at
        12 slots, inside the 4-cycle record update. The transmit low-order
        stage reads a TU-3 record on every byte of its slot with the same
-       update latency, so it is expected to break the rule as well. The
+       update latency and breaks the rule as well (``top_tx_tu3_*``). The
        transmit direction does not work at 12 slots yet. The
        transmit unit bench at 12 slots (``tx_pass`` with ``STS_NUM = 12``)
        marks J1 on the first AIS-P frame of paths at pointer 0, and at the
@@ -355,7 +355,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        cause was traced. The ``tx_loop`` tests stop on a far-end path 12,
        which the 12-slot line does not have, and the path monitor's ``mix``
        unit structure names channels above 15. ``top_lo_sink_selfcheck``
-       fails on tributary 307 of STS-1 10 for a cause not traced.
+       fails on tributary 307 of STS-1 10, ``top_es_drop_*`` and
+       ``top_es_ppm_*`` find wrong payload bytes on the drop bus in frame 6,
+       and ``top_tx_release_*`` read a far-end C2 of 02 where 01 is
+       expected. None of these causes was traced.
 
 3. Failing tests and open mutants
 =================================
