@@ -389,6 +389,22 @@ the design against its specification, or by reasoning, and are not fixed yet.
        drop adjustment, and some of the 192 heads may not adjust in the run
        (432 adjustments were seen). ``top_lo_fullline_*`` require some VT pointer
        adjustment on the drop bus, not one on every tributary.
+   * - 12-slot build
+     - Of the 12-slot failures listed above, the TU-3 one is understood. With
+       a TU-3 the next byte of its slot comes 3 words later at 12 slots,
+       inside the 4-cycle record update, so the high-order path monitor's
+       deferred report and the transmit low-order stage's per-byte TU-3
+       record read meet their own writeback in flight. In the transmit
+       direction H3 and the first payload byte follow H2 by 3 and 6 words of
+       a lane, against 24 and 48 in the 48-slot build, which is the
+       suspected cause of the transmit failures (the transmit unit bench at
+       12 slots, ``tx_pass`` with ``STS_NUM = 12``, marks J1 on the first
+       AIS-P frame of paths at pointer 0), but it was not traced. The
+       ``tx_loop`` tests name a far-end path 12, which the 12-slot line does
+       not have, and the path monitor's ``mix`` unit structure names
+       channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
+       ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
+       the 12-slot line.
 
 3. Failing tests and open mutants
 =================================
@@ -488,12 +504,9 @@ the 120-minute limit of a CI run. Both figures stay above the half hour
 sought on 8 cores and the 100 minutes sought on two. The five longest tests
 (section 7 of the verification plan) are the two default-build full-line
 targets and the J2 and 64-byte J1 trace tests, which need 583 to 612 frames
-for their X, Y and X messages. A 12-slot build would halve the cost of the
-moved tests again. It needs a bank scheme for an odd number of words per
-column in the transmit low-order lane (``fzo_tx_lpg_lane``), a correlator
-window with no leaf word (``fzo_dcpm_win``), and word indices of at least one
-bit in ``fzo_rx_lpi_pos``, ``fzo_rx_lpm_lane``, ``fzo_rx_hpm_b3`` and
-``fzo_tx_hpoh_b3``.
+for their X, Y and X messages. The 12-slot build (``rtl/fzo_sts12.f``) is
+now linted and elaborated, and a 12-slot frame has half the cycles of a
+24-slot one, but no test has moved to it yet (section 2, last row).
 
 The requirement figures and their state are given in the following table.
 
