@@ -8,6 +8,10 @@ A test list line holds: name, file list, top module, build options (comma
 separated, '-' for none), plusargs (comma separated, '-' for none). A test
 passes when the simulation exits 0 and prints 'TEST PASSED'. Tests named in
 dv/known_failing.txt are run and reported, but do not fail the run.
+
+Every bench is built with line and user coverage, and each test writes its
+own build/test/cov/<test>.dat at exit. build/test/results.tsv lists the
+tests of the last run with their results, for make coverage.
 """
 
 import argparse
@@ -27,7 +31,10 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1", "--output-split", "20000",
+    "--coverage-line", "--coverage-user", "dv/coverage.vlt",
 ]
+COV_DIR = os.path.join("build", "test", "cov")
+RESULTS = os.path.join("build", "test", "results.tsv")
 
 
 def read_lists(pattern):
@@ -113,8 +120,15 @@ def run(test, sim, timeout, seed):
     log_dir = os.path.join(ROOT, "build", "test", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, test["name"] + ".log")
+
+    # A stale file must never stand in for this run's data
+    cov_path = os.path.join(COV_DIR, test["name"] + ".dat")
+    os.makedirs(os.path.join(ROOT, COV_DIR), exist_ok=True)
+    if os.path.exists(os.path.join(ROOT, cov_path)):
+        os.remove(os.path.join(ROOT, cov_path))
+
     cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-           f"+seed={seed}"] + test["plus"]
+           f"+seed={seed}", f"+verilator+coverage+file+{cov_path}"] + test["plus"]
     start = time.time()
     try:
         res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
@@ -160,6 +174,11 @@ def main():
             line = line.split("#", 1)[0].strip()
             if line:
                 known.add(line.split()[0])
+
+    # An interrupted run leaves no results behind
+    results_path = os.path.join(ROOT, RESULTS)
+    if os.path.exists(results_path):
+        os.remove(results_path)
 
     # One queue, longest path first: a build counts its own compile time and
     # its longest test, and each build's tests join the queue as soon as it is
@@ -242,6 +261,12 @@ def main():
     passed = sum(1 for r in results.values() if r[0])
     known_failed = sum(1 for n, r in results.items() if not r[0] and n in known)
     failed = len(results) - passed - known_failed
+
+    with open(results_path, "w") as out:
+        for t in tests:
+            ok = results[t["name"]][0]
+            state = "pass" if ok else "known-failing" if t["name"] in known else "fail"
+            out.write(f"{t['name']}\t{state}\n")
 
     longest = sorted(results.items(), key=lambda kv: kv[1][1], reverse=True)[:5]
     print("longest: " + ", ".join(f"{n} {r[1]:.0f} s" for n, r in longest))
