@@ -1,12 +1,12 @@
 # =============================================================================
-# Makefile : lint, test, elab, formal, mutants, synth
+# Makefile : lint, test, elab, coverage, formal, mutants, synth
 # =============================================================================
 
 SHELL   := /bin/bash
 BUILDS  := rtl/fzo.f rtl/fzo_sts48.f rtl/fzo_sts24.f rtl/fzo_lo0.f rtl/fzo_dcc0.f
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth clean
+.PHONY: all ci lint test elab coverage formal mutants mutants-draw synth clean
 
 all: lint test elab
 
@@ -21,6 +21,10 @@ test:
 # ---- elab ------------------------------------------------------------------
 elab:
 	@bash scripts/elab.sh $(BUILDS)
+
+# ---- coverage: reads the files of the last test run ------------------------
+coverage:
+	@python3 scripts/coverage.py
 
 # ---- formal ----------------------------------------------------------------
 formal:
@@ -41,23 +45,45 @@ clean:
 	rm -rf build
 
 # ---- CI: the README's test command ------------------------------------------
-# Proofs and synthesis run under their own targets. The tests start at once;
-# lint and elab, then the mutants, run beside them at lower priorities and
-# fill the cores that the last long tests leave idle.
+# The tests start at once. Lint and elab, and the proofs, run beside them at a
+# lower priority and fill the cores that the builds and the last long tests
+# leave idle. The mutants rebuild every bench from the tests' compiler cache,
+# so on fewer than four cores they wait for the tests, whose cores they would
+# otherwise share. Coverage reads the test run's files when it ends.
+CI_TARGETS := lint elab test coverage formal mutants
+
 ci:
-	@mkdir -p build; \
+	@mkdir -p build; rm -f $(CI_TARGETS:%=build/%.rc); start=$$(date +%s); \
+	  cores=$$(nproc); \
 	  ( nice -n 5 $(MAKE) --no-print-directory lint > build/lint.log 2>&1; \
 	    echo $$? > build/lint.rc; \
 	    nice -n 5 $(MAKE) --no-print-directory elab > build/elab.log 2>&1; \
 	    echo $$? > build/elab.rc ) & \
-	  ( nice -n 15 $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
-	    echo $$? > build/mutants.rc ) & \
-	  start=$$(date +%s); \
+	  ( nice -n 5 $(MAKE) --no-print-directory formal > build/formal.log 2>&1; \
+	    echo $$? > build/formal.rc ) & \
+	  if [ $$cores -ge 4 ]; then \
+	    ( nice -n 15 $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
+	      echo $$? > build/mutants.rc ) & \
+	  fi; \
 	  $(MAKE) --no-print-directory test 2>&1 | tee build/test.log; \
-	  test_rc=$${PIPESTATUS[0]}; \
+	  echo $${PIPESTATUS[0]} > build/test.rc; \
 	  echo "test target: $$(( $$(date +%s) - start )) s"; \
+	  $(MAKE) --no-print-directory coverage > build/coverage.log 2>&1; \
+	  echo $$? > build/coverage.rc; \
+	  if [ $$cores -lt 4 ]; then \
+	    $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
+	    echo $$? > build/mutants.rc; \
+	  fi; \
 	  wait; \
-	  cat build/lint.log build/elab.log build/mutants.log; \
-	  echo "lint rc $$(cat build/lint.rc), elab rc $$(cat build/elab.rc), test rc $$test_rc, mutants rc $$(cat build/mutants.rc), $$(( $$(date +%s) - start )) s in all"; \
+	  for target in lint elab coverage formal mutants; do \
+	    echo "---- $$target"; cat build/$$target.log; \
+	  done; \
+	  status=0; summary=""; \
+	  for target in $(CI_TARGETS); do \
+	    rc=$$(cat build/$$target.rc 2>/dev/null || echo none); \
+	    summary="$$summary$$target rc $$rc, "; \
+	    [ "$$rc" = 0 ] || status=1; \
+	  done; \
+	  echo "$$summary$$(( $$(date +%s) - start )) s in all on $$cores cores"; \
 	  echo "tests: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/test.log | tail -n 1)"; \
-	  exit $$(( test_rc || $$(cat build/lint.rc) || $$(cat build/elab.rc) || $$(cat build/mutants.rc) ))
+	  exit $$status

@@ -95,9 +95,11 @@ left and every failing test.
 
 ## Build and test
 
-Tools: Verilator 5, Yosys with `read_slang`, slang, SymbiYosys, ccache,
-Python 3 and GNU make. `.ci/run` installs what is missing from Debian and runs
-the test command:
+Tools: Verilator 5 with `verilator_coverage`, Yosys with `read_slang`, slang,
+SymbiYosys with Yices, Bitwuzla and ABC, ccache, Python 3 and GNU make.
+`.ci/run` installs what is missing from Debian, stops with the name of any
+tool that is still missing (SymbiYosys, slang and the solvers are not Debian
+packages), and runs the test command:
 
 ```
 make ci
@@ -105,28 +107,38 @@ make ci
 
 It runs these targets:
 
-| Target         | What it does                                                                 |
-|----------------|------------------------------------------------------------------------------|
-| `make lint`    | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint/`    |
-| `make elab`    | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
-| `make mutants` | Deliberate one-line RTL faults from `dv/mutants/mutants.tsv` against their tests |
-| `make test`    | Unit and top-level tests in Verilator, random initial state, assertions on   |
+| Target          | What it does                                                                  |
+|-----------------|-------------------------------------------------------------------------------|
+| `make lint`     | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint/`     |
+| `make elab`     | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
+| `make test`     | Unit and top-level tests in Verilator, random initial state, assertions on, line and user coverage collected |
+| `make coverage` | Merges the coverage files of the last `make test`, line and branch figures per RTL unit against 90%, and the hits of every cover point of the verification plan |
+| `make formal`   | SymbiYosys proofs in `dv/formal/`                                             |
+| `make mutants`  | Deliberate one-line RTL faults from `dv/mutants/mutants.tsv` against their tests |
 
-`make ci` starts the tests at once and runs lint and elab, then the mutants,
-beside them at lower priorities. Every script takes its parallelism from the
-cores the process may use (`nproc`, or the affinity mask in Python), so
-`taskset` or a smaller machine gets fewer jobs. Benches are compiled through
-ccache with the cache in `build/ccache`, so a mutant's copy of a bench
-recompiles only the C++ files its fault changes. An equivalence proof of a
-surviving mutant (`dv/mutants/eqy/prove.sh`) is reused only when the SHA-256
-hashes of every file it reads (the script, the proof script and each source
-on its read lines) equal those recorded in `dv/mutants/eqy/proved.sha256`
-when it last closed. Any other proof is run again, and
-`prove.sh --record` writes the hashes of a run in which every proof closed.
-Two targets run outside `make ci`: `make formal` (SymbiYosys proofs in
-`dv/formal/`) and `make synth` (ASAP7 synthesis and timing of the whole
-design, or of one unit with `make synth UNIT=fzo_rx_lpi`, from the one
-configuration in `syn/`).
+`make ci` starts the tests at once and runs lint and elab, and the proofs,
+beside them at a lower priority. Coverage runs when the tests end. On four
+cores or more the mutants run beside the tests at the lowest priority, and
+on fewer they wait for the tests. The last lines give the return code of
+each target and the test count, and `make ci` fails when any target fails.
+Every script takes its parallelism from the cores the process may use
+(`nproc`, or the affinity mask in Python), so `taskset` or a smaller machine
+gets fewer jobs. Benches are compiled through ccache with the cache in
+`build/ccache`, so a mutant's copy of a bench recompiles only the C++ files
+its fault changes. An equivalence proof of a surviving mutant
+(`dv/mutants/eqy/prove.sh`) is reused only when the SHA-256 hashes of every
+file it reads (the script, the proof script and each source on its read
+lines) equal those recorded in `dv/mutants/eqy/proved.sha256` when it last
+closed. Any other proof is run again, and `prove.sh --record` writes the
+hashes of a run in which every proof closed. `make synth` (ASAP7 synthesis
+and timing of the whole design, or of one unit with
+`make synth UNIT=fzo_rx_lpi`, from the one configuration in `syn/`) runs
+outside `make ci`.
+
+Coverage exclusions stand in `dv/coverage_exclusions.txt` and known
+shortfalls in `dv/known_coverage.txt`, each with its reason. The coverage
+files are in `build/test/cov/`, and `make coverage` writes the merged data,
+an lcov file and annotated sources to `build/coverage/`.
 
 `make test FILTER=regex` runs a subset. The shipped builds are `rtl/fzo.f`
 (default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_lo0.f` and
