@@ -13,6 +13,7 @@ over benches and instances at its file, line and column.
 
 import fnmatch
 import glob
+import math
 import os
 import re
 import subprocess
@@ -21,7 +22,6 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 OUT = os.path.join(ROOT, "build", "coverage")
 RESULTS = os.path.join(ROOT, "build", "test", "results.tsv")
-COV_DIR = os.path.join(ROOT, "build", "test", "cov")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 KNOWN = os.path.join(ROOT, "dv", "known_coverage.txt")
 KNOWN_DOC = os.path.join(ROOT, "doc", "known_issues.rst")
@@ -75,7 +75,8 @@ def unit_of(path):
 
 
 def pct(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    """Rounded down, so that a figure just short of the target never prints as it."""
+    return math.floor(1000.0 * hit / total) / 10 if total else 0.0
 
 
 # ---- inputs -----------------------------------------------------------------
@@ -85,7 +86,7 @@ def read_results():
     tests = []
     for num, line in enumerate(open(RESULTS), 1):
         parts = line.split()
-        if len(parts) != 2:
+        if len(parts) != 3:
             raise Fail(f"build/test/results.tsv:{num}: unparsed line")
         tests.append(tuple(parts))
     if not tests:
@@ -183,8 +184,8 @@ def main():
 
     # ---- test files ---------------------------------------------------------
     files = []
-    for name, state in tests:
-        path = os.path.join(COV_DIR, name + ".dat")
+    for name, state, path in tests:
+        path = os.path.join(ROOT, path)
         if state == "known-failing":
             print(f"test {name}: known failing, its data is not counted")
             continue

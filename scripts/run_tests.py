@@ -10,8 +10,8 @@ passes when the simulation exits 0 and prints 'TEST PASSED'. Tests named in
 dv/known_failing.txt are run and reported, but do not fail the run.
 
 Every bench is built with line and user coverage, and each test writes its
-own build/test/cov/<test>.dat at exit. build/test/results.tsv lists the
-tests of the last run with their results, for make coverage.
+own coverage file at exit, in cov/ beside its bench. build/test/results.tsv
+lists the tests of the last run with their results and coverage files.
 """
 
 import argparse
@@ -33,7 +33,6 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-O1", "--output-split", "20000",
     "--coverage-line", "--coverage-user", "dv/coverage.vlt",
 ]
-COV_DIR = os.path.join("build", "test", "cov")
 RESULTS = os.path.join("build", "test", "results.tsv")
 
 
@@ -116,16 +115,22 @@ def build_cost(group):
     return own + max(cost(t) for t in group)
 
 
+def cov_file(test, sim):
+    """Beside the bench, so that a run of a copied tree never writes into
+    this tree's data."""
+    return os.path.join(os.path.dirname(os.path.abspath(sim)), "cov", test["name"] + ".dat")
+
+
 def run(test, sim, timeout, seed):
     log_dir = os.path.join(ROOT, "build", "test", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, test["name"] + ".log")
 
     # A stale file must never stand in for this run's data
-    cov_path = os.path.join(COV_DIR, test["name"] + ".dat")
-    os.makedirs(os.path.join(ROOT, COV_DIR), exist_ok=True)
-    if os.path.exists(os.path.join(ROOT, cov_path)):
-        os.remove(os.path.join(ROOT, cov_path))
+    cov_path = cov_file(test, sim)
+    os.makedirs(os.path.dirname(cov_path), exist_ok=True)
+    if os.path.exists(cov_path):
+        os.remove(cov_path)
 
     cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
            f"+seed={seed}", f"+verilator+coverage+file+{cov_path}"] + test["plus"]
@@ -189,6 +194,7 @@ def main():
         builds.setdefault(build_key(t), []).append(t)
     order = sorted(builds, key=lambda k: build_cost(builds[k]), reverse=True)
     results = {}
+    covs = {}
     lock = threading.Lock()
     ready = []
     seq = [0]
@@ -244,6 +250,7 @@ def main():
             else:
                 t, sim = item[1], item[2]
                 try:
+                    covs[t["name"]] = os.path.relpath(cov_file(t, sim), ROOT)
                     ok, secs, log, figures = run(t, sim, args.timeout, args.seed)
                     timed_out = not ok and "wall-clock time-out" in open(log).read()
                 except Exception as exc:  # noqa: BLE001
@@ -266,7 +273,7 @@ def main():
         for t in tests:
             ok = results[t["name"]][0]
             state = "pass" if ok else "known-failing" if t["name"] in known else "fail"
-            out.write(f"{t['name']}\t{state}\n")
+            out.write(f"{t['name']}\t{state}\t{covs.get(t['name'], '-')}\n")
 
     longest = sorted(results.items(), key=lambda kv: kv[1][1], reverse=True)[:5]
     print("longest: " + ", ".join(f"{n} {r[1]:.0f} s" for n, r in longest))

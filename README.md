@@ -136,9 +136,10 @@ and timing of the whole design, or of one unit with
 outside `make ci`.
 
 Coverage exclusions stand in `dv/coverage_exclusions.txt` and known
-shortfalls in `dv/known_coverage.txt`, each with its reason. The coverage
-files are in `build/test/cov/`, and `make coverage` writes the merged data,
-an lcov file and annotated sources to `build/coverage/`.
+shortfalls in `dv/known_coverage.txt`, each with its reason. Each test
+writes its coverage file beside its bench build in `build/test/`, and
+`make coverage` writes the merged data, an lcov file and annotated sources
+to `build/coverage/`.
 
 `make test FILTER=regex` runs a subset. The shipped builds are `rtl/fzo.f`
 (default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_lo0.f` and
