@@ -200,8 +200,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with every tributary's V5 in one column and is not proven.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
-       only, and coverage is not collected yet. The directed tests run on one
-       seed. Of the tests with a fixed stimulus seed in the test list, the
+       only. The directed tests run on one seed. Of the tests with a fixed stimulus seed in the test list, the
        dEXC and dDEG tests and the VC-3 of a TU-3 run on three seeds in each
        standard, the SDH dDEG and SD test (``top_lo_deg_sdh*``) on three
        seeds, and the count, error-rate and transmit model tests on three
@@ -331,6 +330,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        ignored until its RFI window has passed, which only
        ``top_tx_lo_loop_sonet`` reaches, so the clearing of a start-up RFI-V
        is checked in SONET mode only.
+   * - Coverage
+     - Verilator 5.052 writes no coverage point for a function of a package,
+       so the functions of the ``*_pkg.sv`` files are not measured by
+       ``make coverage``, and ``rtl/pkg`` is excluded.
 
 3. Failing tests and open mutants
 =================================
@@ -449,6 +452,11 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    transmit unit (-4,611 ps).
                                                    The whole design and layout
                                                    not measured
+Coverage, 90% of lines and branches per unit      Not measured on the whole     ``make coverage``
+and every cover point of the plan                  suite. Figures of part of
+                                                   the unit benches are in
+                                                   section 7.7 of the
+                                                   verification plan
 CI suite near ten minutes                          Not met. 37 minutes on 8      ``.ci/run``
                                                    cores (tests 31), 4.5
                                                    CPU-hours in all, and

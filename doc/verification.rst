@@ -681,6 +681,83 @@ C59   J2 returned to an earlier trace, TIM-V set and cleared       top_lo_tim_*
 C60   B3, C2, J1 and G1 of the VC-3 of a TU-3 in its member slot   top_lo_tu3_vc3_*
 ====  ===========================================================  =======================================
 
+A cover point of the table is written as a cover property, or a covergroup
+bin, in a bound checker under ``dv/chk`` or in a testbench module, with a
+label that starts with ``C`` and its number and an underscore (for example
+``C14_pointer_increment``). ``make coverage`` sums the hits of every user
+coverage point whose label or hierarchical name holds ``C<number>_`` over
+all tests, and lists each number of the table with its hits. A number of the
+table with no such point, or with no hit, fails the target.
+
+4.1 Line and branch coverage
+----------------------------
+
+``make test`` builds every bench with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and with assertions on. The
+configuration file ``dv/coverage.vlt`` turns line coverage off in every file
+under ``dv/``, so that only the RTL carries line points while the cover
+properties of the checkers and testbenches keep theirs. Each test writes its
+own coverage file when the simulation ends, ``cov/<test>.dat`` beside its
+bench build under ``build/test/``, and ``build/test/results.tsv`` lists the
+result and coverage file of every test of the run. A test that stops on a
+failed check writes no file.
+
+Verilator 5.052 places a block point on the body of every procedural block
+and an arm point on every arm of a decision. An ``if`` has an ``if`` and an
+``else`` point, the latter also where no ``else`` is written, the first arm
+of an ``if``-``else if`` chain has an ``elsif`` point, every case item has a
+``case`` point, and both arms of a ``?:`` operator have a ``cond_then`` and
+a ``cond_else`` point. Points are kept per module variant (one per parameter
+set) and per bench hierarchy.
+
+``verilator_coverage --write-info`` writes one lcov ``DA`` record per source
+line that a point covers, which is its own line and the lines of its
+statement, with the highest count of the points on that line. It writes a
+``BRDA`` record for every point on a line that carries more than one point,
+and counts a ``BRDA`` as hit only from ``--annotate-min`` hits (10 by
+default). A case item or a multi-line ``if``-``else`` thus gives no
+``BRDA``, a one-line ``if``-``else`` gives two, and a line of a module that
+two benches or two parameter sets build gives one ``BRDA`` for each of them.
+These records are therefore not used as branches.
+
+``make coverage`` merges the coverage files of the tests listed in
+``build/test/results.tsv`` with ``verilator_coverage --write`` and writes
+the lcov file and annotated sources of the line and arm points to
+``build/coverage/``. It counts the figures in the following table for every
+folder under ``rtl/`` (a unit) and for the whole RTL, with testbench files
+not counted.
+
+===========  =======================================================================
+Figure       Counted as
+===========  =======================================================================
+Lines        ``DA`` records of the lcov file, hit when the count is not zero
+Branches     Arm points of the merged data (every line or branch point except a
+             block point), with the counts of all benches, parameter sets and
+             instances summed at one file, line and column, hit when the sum is
+             not zero
+===========  =======================================================================
+
+Both figures of every unit and of the whole RTL must reach 90%. The
+exclusions stand in ``dv/coverage_exclusions.txt``, one a line with its
+reason, as a path pattern, optionally with a line, a line range or a regular
+expression on the source text of the line. An exclusion whose file is gone,
+or whose lines lie past the end of its file, fails the target. The
+simulation models of the ASAP7 macros in ``rtl/asap7`` are excluded, because
+the layout uses the PDK's macros in their place. Verilator 5.052 writes no
+coverage point for a function of a package, even one called at run time, so
+the functions of every ``*_pkg.sv`` file are not measured, and ``rtl/pkg``,
+which holds only a package, is excluded.
+
+A shortfall that is known stands in ``dv/known_coverage.txt`` with its
+reason, either as ``unit rtl/<folder> lines|branches <figure>`` or as the
+number of a cover point, and is also listed in ``doc/known_issues.rst``. A
+unit figure listed there fails the target only when it falls below the
+listed figure. The target also fails for a test of the run that failed or
+left no readable coverage file, except a test of ``dv/known_failing.txt``,
+whose data are not counted. It prints the table of units, the hits of every
+cover point and a closing count of the units and cover points that passed
+and failed.
+
 5 Measured figures
 ==================
 
@@ -1108,6 +1185,51 @@ top_lo_tim_sdh              pass    1298 s  2,292 status and 9,360 accepted-trac
                                             before
 top_lo_tim_sonet            pass    1047 s  The same figures in SONET mode, as before
 ==========================  ======  ======  ====================================================
+
+7.7 Coverage of the unit benches
+--------------------------------
+
+The unit benches of five units and of the transmit path overhead and
+low-order stages were run with coverage (``scripts/run_tests.py --filter
+'^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)' --jobs 3``, seed 1, 114 tests, all
+passing), and ``make coverage`` was run on their coverage files. The
+figures are given in the following table. The benches of the other units
+and the top-level tests were not part of this run, so these figures are the
+share of the unit benches alone, and the common unit's figure counts only
+the instances in the benches that ran. The figures of the whole suite have
+not been measured.
+
+===========  ====================  ====================  =======================================
+Unit         Lines                 Branches              Benches
+===========  ====================  ====================  =======================================
+rtl/es       534 of 537 (99.4%)    193 of 196 (98.4%)    es
+rtl/hpi      374 of 374 (100.0%)   135 of 136 (99.2%)    hpi
+rtl/soh      583 of 587 (99.3%)    210 of 217 (96.7%)    soh
+rtl/tx       718 of 737 (97.4%)    297 of 315 (94.2%)    tx_hpoh, tx_lpg (not tx, tx_toh)
+rtl/common   427 of 530 (80.5%)    217 of 265 (81.8%)    Instances in the benches above
+===========  ====================  ====================  =======================================
+
+The cost of the instrumentation was measured on single tests by running the
+simulation binaries of ``make test`` with coverage and the binaries of the
+same commit built without it (seed 1, random initial state, the machine
+shared with other runs). The simulator's user CPU time, the mean of two runs
+each, is given in the following table.
+
+========================  ======  ==========  ==========  =====
+Test                      Slots   Without     With        Ratio
+========================  ======  ==========  ==========  =====
+hpi_just_majority         192     1.89 s      4.15 s      2.20
+hpi_ndf                   48      0.38 s      0.51 s      1.36
+lpm_basic_sonet           48      2.09 s      2.50 s      1.19
+es_full_mixed             192     12.11 s     15.88 s     1.31
+========================  ======  ==========  ==========  =====
+
+The user coverage alone (cover properties, no line coverage) cost 6% on
+``hpi_just_majority``. Line coverage turns the branch-free selects of the
+compiled design into branches, each with its counter, which costs most in a
+bench that is nearly all RTL. Each ``tb_top`` build also compiles one
+function of about 40,000 statements that registers its coverage points,
+which adds a long serial compile to each top-level build.
 
 8 Unit benches, proofs and mutants
 ==================================
