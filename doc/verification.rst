@@ -752,7 +752,9 @@ A shortfall that is known stands in ``dv/known_coverage.txt`` with its
 reason, either as ``unit rtl/<folder> lines|branches <figure>`` or as the
 number of a cover point, and is also listed in ``doc/known_issues.rst``. A
 unit figure listed there fails the target only when it falls below the
-listed figure. The target also fails for a test of the run that failed or
+listed figure. A file under ``rtl/`` that holds a procedural block but has
+no point in the merged data was compiled by no test of the run, and fails
+the target. The target also fails for a test of the run that failed or
 left no readable coverage file, except a test of ``dv/known_failing.txt``,
 whose data are not counted. It prints the table of units, the hits of every
 cover point and a closing count of the units and cover points that passed
@@ -1189,24 +1191,30 @@ top_lo_tim_sonet            pass    1047 s  The same figures in SONET mode, as b
 7.7 Coverage of the unit benches
 --------------------------------
 
-The unit benches of five units and of the transmit path overhead and
-low-order stages were run with coverage (``scripts/run_tests.py --filter
-'^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)' --jobs 3``, seed 1, 114 tests, all
-passing), and ``make coverage`` was run on their coverage files. The
-figures are given in the following table. The benches of the other units
-and the top-level tests were not part of this run, so these figures are the
-share of the unit benches alone, and the common unit's figure counts only
-the instances in the benches that ran. The figures of the whole suite have
-not been measured.
+The unit benches of six receive units and of the transmit path overhead and
+low-order stages were run with coverage in two runs
+(``scripts/run_tests.py --filter '^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)'`` and
+``--filter '^(hpm_|lpi_|lpm_)'``, ``--jobs 3``, seed 1, 228 tests, all
+passing), and ``make coverage`` was run on the coverage files of both. The
+figures are given in the following table. The benches of the framer, the
+correlator, the host block, the common blocks and the transmit top and
+transport overhead stages, and the top-level tests, were not part of these
+runs. The figures are therefore the share of the unit benches alone. The
+transmit and common units count only the files and instances that the
+benches that ran compile.
+The figures of the whole suite have not been measured.
 
 ===========  ====================  ====================  =======================================
 Unit         Lines                 Branches              Benches
 ===========  ====================  ====================  =======================================
 rtl/es       534 of 537 (99.4%)    193 of 196 (98.4%)    es
 rtl/hpi      374 of 374 (100.0%)   135 of 136 (99.2%)    hpi
+rtl/hpm      465 of 465 (100.0%)   182 of 182 (100.0%)   hpm
+rtl/lpi      471 of 471 (100.0%)   211 of 212 (99.5%)    lpi, lpi smoke
+rtl/lpm      519 of 526 (98.6%)    195 of 201 (97.0%)    lpm, lpm smoke
 rtl/soh      583 of 587 (99.3%)    210 of 217 (96.7%)    soh
 rtl/tx       718 of 737 (97.4%)    297 of 315 (94.2%)    tx_hpoh, tx_lpg (not tx, tx_toh)
-rtl/common   427 of 530 (80.5%)    217 of 265 (81.8%)    Instances in the benches above
+rtl/common   662 of 750 (88.2%)    329 of 368 (89.4%)    Instances in the benches above
 ===========  ====================  ====================  =======================================
 
 The cost of the instrumentation was measured on single tests by running the

@@ -289,13 +289,22 @@ def main():
                 rule["text"].search(t) for n in names for t in source(n)):
             failures.append(f"{rule['where']}: no line of {rule['path']} matches")
 
+    # A file with a process but no point was compiled by no test
+    seen = {p for p, _ in lines} | {k[0] for k in branches}
+    whole = [r for r in rules if r["first"] is None and r["text"] is None]
+    for full in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", "*.sv"))):
+        path = os.path.relpath(full, ROOT)
+        if path in seen or any(fnmatch.fnmatch(path, r["path"]) for r in whole):
+            continue
+        if re.search(r"\balways(_ff|_comb|_latch)?\b", open(full).read()):
+            failures.append(f"{path}: no coverage point, compiled by no test")
+
     # Units: rtl folders with sources, less those excluded whole
     units = []
     for folder in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", ""))):
         unit = os.path.relpath(folder, ROOT)
         names = [os.path.join(unit, os.path.basename(f))
                  for f in glob.glob(os.path.join(folder, "*.sv"))]
-        whole = [r for r in rules if r["first"] is None and r["text"] is None]
         if names and not all(any(fnmatch.fnmatch(n, r["path"]) for r in whole) for n in names):
             units.append(unit)
 
