@@ -1235,9 +1235,12 @@ es_full_mixed             192     12.11 s     15.88 s     1.31
 The user coverage alone (cover properties, no line coverage) cost 6% on
 ``hpi_just_majority``. Line coverage turns the branch-free selects of the
 compiled design into branches, each with its counter, which costs most in a
-bench that is nearly all RTL. Each ``tb_top`` build also compiles one
-function of about 40,000 statements that registers its coverage points,
-which adds a long serial compile to each top-level build.
+bench that is nearly all RTL. Each ``tb_top`` build also holds one
+function of about 40,000 statements that registers its coverage points.
+Compiled at ``-O1`` with the rest of the run-once code, that file alone took
+more than four minutes of CPU time, against 20 s unoptimized, so the
+run-once code is now compiled unoptimized and only the evaluation code at
+``-O1``. The run time of ``hpi_just_majority`` did not change with this.
 
 8 Unit benches, proofs and mutants
 ==================================

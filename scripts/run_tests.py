@@ -30,8 +30,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--output-split", "20000",
+    "--output-split", "20000",
     "--coverage-line", "--coverage-user", "dv/coverage.vlt",
+    # The run-once code, among it the function that registers every coverage
+    # point of a top-level bench, stays unoptimized: at -O1 that function
+    # alone compiles for many minutes
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 RESULTS = os.path.join("build", "test", "results.tsv")
 
