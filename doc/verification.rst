@@ -1240,7 +1240,11 @@ function of about 40,000 statements that registers its coverage points.
 Compiled at ``-O1`` with the rest of the run-once code, that file alone took
 more than four minutes of CPU time, against 20 s unoptimized, so the
 run-once code is now compiled unoptimized and only the evaluation code at
-``-O1``. The run time of ``hpi_just_majority`` did not change with this.
+``-O1``. The run time of ``hpi_just_majority`` did not change with this. The cost
+on a top-level test was not measured, because the 24-slot ``tb_top`` build
+with coverage, still compiled at ``-O1`` throughout, had not finished its
+run-once code after 34 minutes of CPU time and was stopped. No ``tb_top``
+build has been made with the unoptimized run-once code.
 
 8 Unit benches, proofs and mutants
 ==================================
