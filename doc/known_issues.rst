@@ -427,7 +427,9 @@ moved tests again. It needs a bank scheme for an odd number of words per
 column in the transmit low-order lane (``fzo_tx_lpg_lane``), a correlator
 window with no leaf word (``fzo_dcpm_win``), and word indices of at least one
 bit in ``fzo_rx_lpi_pos``, ``fzo_rx_lpm_lane``, ``fzo_rx_hpm_b3`` and
-``fzo_tx_hpoh_b3``.
+``fzo_tx_hpoh_b3``. Every bench has since been built with line coverage,
+which took 1.2 to 2.2 times the simulation time of the unit tests measured
+(section 7.7 of the verification plan). No CI run has been made with it.
 
 The requirement figures and their state are given in the following table.
 
