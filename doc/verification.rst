@@ -1191,30 +1191,32 @@ top_lo_tim_sonet            pass    1047 s  The same figures in SONET mode, as b
 7.7 Coverage of the unit benches
 --------------------------------
 
-The unit benches of six receive units and of the transmit path overhead and
-low-order stages were run with coverage in two runs
-(``scripts/run_tests.py --filter '^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)'`` and
-``--filter '^(hpm_|lpi_|lpm_)'``, ``--jobs 3``, seed 1, 228 tests, all
-passing), and ``make coverage`` was run on the coverage files of both. The
-figures are given in the following table. The benches of the framer, the
-correlator, the host block, the common blocks and the transmit top and
+The unit benches of eight receive units and of the transmit path overhead
+and low-order stages were run with coverage in three runs
+(``scripts/run_tests.py --filter '^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)'``,
+``--filter '^(hpm_|lpi_|lpm_)'`` and ``--filter '^(frm_|dcpm_)'``, seed 1,
+282 tests, all passing), and ``make coverage`` was run on the coverage
+files of all three. The figures are given in the following table. The
+benches of the host block, the common blocks and the transmit top and
 transport overhead stages, and the top-level tests, were not part of these
 runs. The figures are therefore the share of the unit benches alone. The
 transmit and common units count only the files and instances that the
-benches that ran compile.
-The figures of the whole suite have not been measured.
+benches that ran compile. The figures of the whole suite have not been
+measured.
 
 ===========  ====================  ====================  =======================================
 Unit         Lines                 Branches              Benches
 ===========  ====================  ====================  =======================================
+rtl/dcpm     1245 of 1261 (98.7%)  492 of 509 (96.6%)    dcpm
 rtl/es       534 of 537 (99.4%)    193 of 196 (98.4%)    es
+rtl/frm      303 of 306 (99.0%)    131 of 132 (99.2%)    frm
 rtl/hpi      374 of 374 (100.0%)   135 of 136 (99.2%)    hpi
 rtl/hpm      465 of 465 (100.0%)   182 of 182 (100.0%)   hpm
 rtl/lpi      471 of 471 (100.0%)   211 of 212 (99.5%)    lpi, lpi smoke
 rtl/lpm      519 of 526 (98.6%)    195 of 201 (97.0%)    lpm, lpm smoke
 rtl/soh      583 of 587 (99.3%)    210 of 217 (96.7%)    soh
 rtl/tx       718 of 737 (97.4%)    297 of 315 (94.2%)    tx_hpoh, tx_lpg (not tx, tx_toh)
-rtl/common   662 of 750 (88.2%)    329 of 368 (89.4%)    Instances in the benches above
+rtl/common   665 of 753 (88.3%)    331 of 370 (89.4%)    Instances in the benches above
 ===========  ====================  ====================  =======================================
 
 The cost of the instrumentation was measured on single tests by running the
