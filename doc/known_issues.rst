@@ -223,8 +223,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with every tributary's V5 in one column and is not proven.
    * - Top level
      - Automatic concatenation detection is tested in the pointer unit bench
-       only, and coverage is not collected yet. The directed tests run on one
-       seed. Of the tests with a fixed stimulus seed in the test list, the
+       only. The directed tests run on one seed. Of the tests with a fixed stimulus seed in the test list, the
        dEXC and dDEG tests and the VC-3 of a TU-3 run on three seeds in each
        standard, the SDH dDEG and SD test (``top_lo_deg_sdh*``) on three
        seeds, and the count, error-rate and transmit model tests on three
@@ -405,6 +404,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
        ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
        the 12-slot line.
+   * - Coverage
+     - Verilator 5.052 writes no coverage point for a function of a package,
+       so the functions of the ``*_pkg.sv`` files are not measured by
+       ``make coverage``, and ``rtl/pkg`` is excluded.
 
 3. Failing tests and open mutants
 =================================
@@ -506,7 +509,9 @@ sought on 8 cores and the 100 minutes sought on two. The five longest tests
 targets and the J2 and 64-byte J1 trace tests, which need 583 to 612 frames
 for their X, Y and X messages. The 12-slot build (``rtl/fzo_sts12.f``) is
 now linted and elaborated, and a 12-slot frame has half the cycles of a
-24-slot one, but no test has moved to it yet (section 2, last row).
+24-slot one, but no test has moved to it yet (section 2, last row). Every bench has since been built with line coverage,
+which took 1.2 to 2.2 times the simulation time of the unit tests measured
+(section 7.8 of the verification plan).
 
 The requirement figures and their state are given in the following table.
 
@@ -531,6 +536,11 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    unit with 564 ps. The
                                                    whole design and layout
                                                    not measured
+Coverage, 90% of lines and branches per unit      Not measured on the whole     ``make coverage``
+and every cover point of the plan                  suite. Figures of part of
+                                                   the unit benches are in
+                                                   section 7.8 of the
+                                                   verification plan
 CI suite near ten minutes                          Not met. 37 minutes on 8      ``.ci/run``
                                                    cores (tests 31), 4.5
                                                    CPU-hours in all, and

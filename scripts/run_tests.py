@@ -8,6 +8,10 @@ A test list line holds: name, file list, top module, build options (comma
 separated, '-' for none), plusargs (comma separated, '-' for none). A test
 passes when the simulation exits 0 and prints 'TEST PASSED'. Tests named in
 dv/known_failing.txt are run and reported, but do not fail the run.
+
+Every bench is built with line and user coverage, and each test writes its
+own coverage file at exit, in cov/ beside its bench. build/test/results.tsv
+lists the tests of the last run with their results and coverage files.
 """
 
 import argparse
@@ -26,8 +30,14 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--output-split", "20000",
+    "--output-split", "20000",
+    "--coverage-line", "--coverage-user", "dv/coverage.vlt",
+    # The run-once code, among it the function that registers every coverage
+    # point of a top-level bench, stays unoptimized: at -O1 that function
+    # alone compiles for many minutes
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
+RESULTS = os.path.join("build", "test", "results.tsv")
 
 
 def read_lists(pattern):
@@ -109,12 +119,25 @@ def build_cost(group):
     return own + max(cost(t) for t in group)
 
 
+def cov_file(test, sim):
+    """Beside the bench, so that a run of a copied tree never writes into
+    this tree's data."""
+    return os.path.join(os.path.dirname(os.path.abspath(sim)), "cov", test["name"] + ".dat")
+
+
 def run(test, sim, timeout, seed):
     log_dir = os.path.join(ROOT, "build", "test", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, test["name"] + ".log")
+
+    # A stale file must never stand in for this run's data
+    cov_path = cov_file(test, sim)
+    os.makedirs(os.path.dirname(cov_path), exist_ok=True)
+    if os.path.exists(cov_path):
+        os.remove(cov_path)
+
     cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-           f"+seed={seed}"] + test["plus"]
+           f"+seed={seed}", f"+verilator+coverage+file+{cov_path}"] + test["plus"]
     start = time.time()
     try:
         res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
@@ -161,6 +184,11 @@ def main():
             if line:
                 known.add(line.split()[0])
 
+    # An interrupted run leaves no results behind
+    results_path = os.path.join(ROOT, RESULTS)
+    if os.path.exists(results_path):
+        os.remove(results_path)
+
     # One queue, longest path first: a build counts its own compile time and
     # its longest test, and each build's tests join the queue as soon as it is
     # done. The long top-level tests so start before the small benches are
@@ -170,6 +198,7 @@ def main():
         builds.setdefault(build_key(t), []).append(t)
     order = sorted(builds, key=lambda k: build_cost(builds[k]), reverse=True)
     results = {}
+    covs = {}
     lock = threading.Lock()
     ready = []
     seq = [0]
@@ -225,6 +254,7 @@ def main():
             else:
                 t, sim = item[1], item[2]
                 try:
+                    covs[t["name"]] = os.path.relpath(cov_file(t, sim), ROOT)
                     ok, secs, log, figures = run(t, sim, args.timeout, args.seed)
                     timed_out = not ok and "wall-clock time-out" in open(log).read()
                 except Exception as exc:  # noqa: BLE001
@@ -242,6 +272,12 @@ def main():
     passed = sum(1 for r in results.values() if r[0])
     known_failed = sum(1 for n, r in results.items() if not r[0] and n in known)
     failed = len(results) - passed - known_failed
+
+    with open(results_path, "w") as out:
+        for t in tests:
+            ok = results[t["name"]][0]
+            state = "pass" if ok else "known-failing" if t["name"] in known else "fail"
+            out.write(f"{t['name']}\t{state}\t{covs.get(t['name'], '-')}\n")
 
     longest = sorted(results.items(), key=lambda kv: kv[1][1], reverse=True)[:5]
     print("longest: " + ", ".join(f"{n} {r[1]:.0f} s" for n, r in longest))
