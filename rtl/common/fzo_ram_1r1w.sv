@@ -127,13 +127,10 @@ module fzo_ram_1r1w #(
     logic [WIDTH-1:0] mem_q     [DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
+    // One whole-entry write keeps the array out of per-bit scheduling
     always_ff @(posedge clk) begin
       if (wr_en_i) begin
-        for (int b = 0; b < WIDTH; b++) begin
-          if (wr_mask_i[b]) begin
-            mem_q[wr_addr_i][b] <= wr_data_i[b];
-          end
-        end
+        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
       end
     end
 
