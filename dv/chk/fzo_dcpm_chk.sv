@@ -323,10 +323,14 @@ module fzo_dcpm_chk
     assign take = take_rec || take_host || take_sweep;
     assign take_entry = take_rec ? rec_entry : (take_host ? trib_host_entry_i[l] : sweep_entry_q);
 
+    // Expanded only in a cycle with a clear, to keep the per-cycle cost low
     always_comb begin
-      for (int unsigned e = 0; e < TRIB_ENTRY_NUM; e++) begin
-        clear_vec[e] = trib_slot_clear_i[l][e/TRIB_PER_STS]
-                    || trib_group_clear_i[l][e/TRIB_PER_STS][(e%TRIB_PER_STS)/4];
+      clear_vec = '0;
+      if (|trib_slot_clear_i[l] || |trib_group_clear_i[l]) begin
+        for (int unsigned e = 0; e < TRIB_ENTRY_NUM; e++) begin
+          clear_vec[e] = trib_slot_clear_i[l][e/TRIB_PER_STS]
+                      || trib_group_clear_i[l][e/TRIB_PER_STS][(e%TRIB_PER_STS)/4];
+        end
       end
     end
 

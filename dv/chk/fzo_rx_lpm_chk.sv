@@ -439,8 +439,10 @@ module fzo_rx_lpm_chk #(
   // after it is on the lane's clear input. A scrub that takes it hands it to
   // every real read of the record until the scrub's writeback, and that
   // writeback is dropped when such a read came before it.
+  // An odd word count leaves a two-bit word field in the entry number
   localparam int unsigned WORD_NUM = STS_NUM / LANE_NUM;
-  localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_NUM;
+  localparam int unsigned WORD_SPAN = (WORD_NUM % 2 == 0) ? WORD_NUM : 2 ** $clog2(WORD_NUM);
+  localparam int unsigned ENTRY_NUM = TRIB_PER_STS * WORD_SPAN;
   localparam int unsigned CLR_GROUP_NUM = STS_NUM / 3;
 
   function automatic logic clear_marks(fzo_clr_t hpi, fzo_clr_t lpi, int unsigned lane,
@@ -448,9 +450,10 @@ module fzo_rx_lpm_chk #(
     int unsigned k;
     int unsigned slot;
     logic        hit;
-    k    = entry / WORD_NUM;
-    slot = LANE_NUM * (entry % WORD_NUM) + lane;
+    k    = entry / WORD_SPAN;
+    slot = LANE_NUM * (entry % WORD_SPAN) + lane;
     hit  = 1'b0;
+    if (entry % WORD_SPAN >= WORD_NUM) return 1'b0;
     if (lpi.valid && 32'(lpi.slot) == slot) begin
       hit = (lpi.kind == CLR_TUG3) || (lpi.kind == CLR_VTG && lpi.group < 3'd7
                                       && 32'(lpi.group) == k / 4);
