@@ -70,6 +70,12 @@ report_worst_slack -min
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \\
   -format summary -no_line_splits
 EOF
+  # Every endpoint of the whole design, for the slack of each unit
+  if [ "$design" = fzo_top ] && [ "$corner" = WC ]; then
+    printf '%s\n' "report_checks -path_delay max -group_path_count 100000000 \\" \
+      "  -endpoint_path_count 1 -format end -no_line_splits > $work/sta_${design}_${variant}_endpoints.txt" \
+      >>"$script"
+  fi
   sta -no_init -no_splash -exit "$script" >"$work/sta_${design}_${variant}_$corner.log" 2>&1
 }
 
@@ -89,14 +95,25 @@ number() {
   echo "$2"
 }
 
-cells=$(number "cell count" "$(awk '$3 == "cells" { print $1; exit }' "$stat")")
-area=$(number "area" "$(sed -n "s/^ *Chip area for module '.$design': *//p" "$stat")")
+# A hierarchical netlist lists every kept module and then the design's
+# totals, which follow the last "including submodules" header
+totals=$work/stat_${design}_${variant}_totals.txt
+if grep -q '^=== design hierarchy ===' "$stat"; then
+  awk '/Count including submodules/ { n++ } { line[NR] = $0; at[NR] = n }
+       END { for (i = 1; i <= NR; i++) if (at[i] == n) print line[i] }' "$stat" >"$totals"
+else
+  cp "$stat" "$totals"
+fi
+cells=$(number "cell count" "$(awk '$3 == "cells" { print $1; exit }' "$totals")")
+area=$(sed -n "s/^ *Chip area for top module '.$design': *//p" "$stat")
+[ -n "$area" ] || area=$(sed -n "s/^ *Chip area for module '.$design': *//p" "$stat")
+area=$(number "area" "$area")
 
 # Flops are the platform's DFF cells, macro bits come from the macro shapes
-flops=$(awk '$3 ~ /^(DFF|SDF|ASYNC_DFF)/ { n += $1 } END { print n + 0 }' "$stat")
-macros=$(awk '$3 ~ /^fake/ { n += $1 } END { print n + 0 }' "$stat")
+flops=$(awk '$3 ~ /^(DFF|SDF|ASYNC_DFF)/ { n += $1 } END { print n + 0 }' "$totals")
+macros=$(awk '$3 ~ /^fake/ { n += $1 } END { print n + 0 }' "$totals")
 macro_bits=$(awk '$3 ~ /^fake/ { split($3, shape, "_"); split(shape[2], size, "x")
-                                 n += $1 * size[1] * size[2] } END { print n + 0 }' "$stat")
+                                 n += $1 * size[1] * size[2] } END { print n + 0 }' "$totals")
 ram_used=$(number "RAM bits used" "$(awk '$1 == "total" { print $4 }' "$ram_report")")
 ram_tiles=$(number "RAM tiles" "$(awk '$1 == "total" { print $2 }' "$ram_report")")
 [ "$ram_tiles" = "$macros" ] ||
@@ -126,3 +143,9 @@ printf '%-28s %s\n' "Design" "$design" \
 echo
 echo "Ten worst setup paths at WC, indices folded (start, end, slack in ps)"
 echo "$paths" | column -t
+if [ "$design" = fzo_top ]; then
+  echo
+  echo "Units of the hierarchical netlist (setup slack at WC in ps)"
+  python3 "$root/syn/unit_table.py" "$stat" "$ram_report" \
+    "$work/sta_${design}_${variant}_endpoints.txt" || { echo "synth: no unit table"; exit 1; }
+fi

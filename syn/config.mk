@@ -23,6 +23,11 @@ export SDC_FILE            = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 
+# ABC maps each kept module on its own. The flattened default build, about
+# two million cells, did not finish its mapping in three hours.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 3000
+
 # =============================================================================
 # Memory macros
 # =============================================================================
