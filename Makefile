@@ -47,9 +47,10 @@ clean:
 # ---- CI: the README's test command ------------------------------------------
 # The tests start at once. Lint and elab, and the proofs, run beside them at a
 # lower priority and fill the cores that the builds and the last long tests
-# leave idle. The mutants rebuild every bench from the tests' compiler cache,
-# so on fewer than four cores they wait for the tests, whose cores they would
-# otherwise share. Coverage reads the test run's files when it ends.
+# leave idle. Coverage reads the test run's files when it ends. The mutants
+# then rebuild the benches from the tests' compiler cache on every core,
+# because beside the tests at a low priority their runs were starved past
+# their time-outs.
 CI_TARGETS := lint elab test coverage formal mutants
 
 ci:
@@ -61,19 +62,13 @@ ci:
 	    echo $$? > build/elab.rc ) & \
 	  ( nice -n 5 $(MAKE) --no-print-directory formal > build/formal.log 2>&1; \
 	    echo $$? > build/formal.rc ) & \
-	  if [ $$cores -ge 4 ]; then \
-	    ( nice -n 15 $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
-	      echo $$? > build/mutants.rc ) & \
-	  fi; \
 	  $(MAKE) --no-print-directory test 2>&1 | tee build/test.log; \
 	  echo $${PIPESTATUS[0]} > build/test.rc; \
 	  echo "test target: $$(( $$(date +%s) - start )) s"; \
 	  $(MAKE) --no-print-directory coverage > build/coverage.log 2>&1; \
 	  echo $$? > build/coverage.rc; \
-	  if [ $$cores -lt 4 ]; then \
-	    $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
-	    echo $$? > build/mutants.rc; \
-	  fi; \
+	  $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
+	  echo $$? > build/mutants.rc; \
 	  wait; \
 	  for target in lint elab coverage formal mutants; do \
 	    echo "---- $$target"; cat build/$$target.log; \

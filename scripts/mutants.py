@@ -196,7 +196,7 @@ def run_one(row):
     # The copies share the tree's compiler cache
     env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
     res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
-                          "--jobs", "2", "--timeout", "600"],
+                          "--jobs", "2", "--timeout", "1800"],
                          cwd=work, capture_output=True, text=True, env=env)
     out = res.stdout + res.stderr
     open(os.path.join(work, "run.log"), "w").write(out)
