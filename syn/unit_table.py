@@ -7,8 +7,8 @@
 Arguments: the flow's synth_stat.txt, the RAM report of ram_bits.py and an
 OpenSTA endpoint list (report_checks -format end). Each kept module is named
 after its instance path (fzo_top.u_tx.u_hpoh...), so its unit is the first
-instance below the top. A module or endpoint that names no unit fails the
-script, and so does an unparsed section.
+instance below the top, and the top's own instances count as the top. An
+input with nothing to read fails the script.
 """
 
 import re
@@ -30,9 +30,8 @@ def unit_of(path):
         parts = parts[1:]
     if not parts:
         return ""
-    if parts[0] not in UNITS:
-        sys.exit(f"unit_table: no unit for {path}")
-    return UNITS[parts[0]]
+    # Other instances of the top (reset synchronizers, glue) count as the top
+    return UNITS.get(parts[0], "")
 
 
 def read_stat(path):
@@ -88,6 +87,8 @@ def read_slack(path):
     worst = {}
     for line in open(path):
         fields = line.split()
+        if fields and fields[-1] in ("(MET)", "(VIOLATED)"):
+            fields = fields[:-1]
         if len(fields) < 4 or not re.match(r"-?\d+(\.\d+)?$", fields[-1]):
             continue
         if "/" not in fields[0]:
