@@ -404,6 +404,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
        ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
        the 12-slot line.
+   * - Common blocks
+     - ``fzo_pulse_sync`` is in the file lists and the common specification,
+       but no unit instantiates it and no bench compiles it, so it is
+       excluded from coverage. It should be tested or removed.
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by
@@ -432,7 +436,9 @@ its line went into the shared pointer classifier, and mutant 31 was drawn in
 its place with ``scripts/mutants.py redraw``. Mutant 25 follows its statement
 into the shared trace machine, where its variable is named ``at_o``, and
 mutant 17 follows its statement seven lines down in the elastic store's read
-stage. Mutant 6 is proved by eqy.
+stage. Mutant 27 follows its statement one line down in the low-order
+monitor's host block, where the 12-slot entry numbering added a line above
+it. Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
 are proved by a Yosys miter closed by ABC's ``dprove`` instead
@@ -450,18 +456,28 @@ and a payload report.
 4. Targets not met
 ==================
 
-Two attempts at 384 MHz have been made. The first synthesis of the whole
-design missed by 941 ps, all on the macro enables of the high-order path monitor's
-record memory, which then held both 64-byte traces of every path. The traces
-now sit in their own trace memory. In the second, the low-order pointer
-interpreter alone missed by 484 ps on the registered tributary record
-address of a lane, which drove the lane memory's in-flight compare and bank
-logic, the stage-4 registers and the pins of three RAMs. Each of the three
-memories now takes its own copy of that address, and the bank check of a
-read is registered a stage early. The whole design has not completed a
-synthesis since. The last ``make synth`` of the default build was stopped
-after three hours, still in ABC's mapping of the flattened design, with no
-netlist.
+Two attempts at 384 MHz had been made before the whole design was first
+synthesized. The first synthesis of the whole design missed by 941 ps, all
+on the macro enables of the high-order path monitor's record memory, which
+then held both 64-byte traces of every path. The traces now sit in their own
+trace memory. In the second, the low-order pointer interpreter alone missed
+by 484 ps on the registered tributary record address of a lane, which drove
+the lane memory's in-flight compare and bank logic, the stage-4 registers
+and the pins of three RAMs. Each of the three memories now takes its own
+copy of that address, and the bank check of a read is registered a stage
+early. A ``make synth`` of the flattened default build was then stopped
+after three hours in ABC's mapping.
+
+With the units and lanes kept apart through mapping, ``make synth``
+completes the default build in 108 minutes. At commit 469e79d every path
+meets 384 MHz at the slow corner before placement, with a worst setup slack
+of 19 ps, and the worst hold slack at the fast corner is 8 ps (README,
+synthesis table). The worst path runs from the stage-4 record valid of the
+low-order path monitor's lane 0 to the read address pins of every tile of
+that lane's J2 trace memory, through unbuffered nets, so it is the first
+candidate for a registered copy of the address per group of tiles when the
+layout shows its wire load. The 12-slot changes made after that commit keep
+the two-bank logic of the default build and have not been synthesized.
 
 The low-order path monitor alone (``make synth UNIT=fzo_rx_lpm
 STS_NUM=192``, slow corner, before placement) first missed the clock by
@@ -496,22 +512,35 @@ corner before placement, and with a hold slack of 21 ps at the fast corner.
 In both runs the worst path runs from the read select of the generator's
 justification count table to the write data of its macros.
 
-Two attempts at the CI time have been made. The first ran the mutants beside
-the tests and started the longest tests first, and ``.ci/run`` took 80
-minutes on 8 cores. The second moved the top-level tests that need no full
-line into a 24-slot simulation build and reuses the recorded equivalence
-proofs of the surviving mutants. On a clean clone with an empty ``HOME``,
-``.ci/run`` then took 37 minutes on 8 cores with 4.5 CPU-hours in all, and
-113 minutes when held to two cores (``taskset -c 0,1 bash .ci/run``), inside
-the 120-minute limit of a CI run. Both figures stay above the half hour
-sought on 8 cores and the 100 minutes sought on two. The five longest tests
-(section 7 of the verification plan) are the two default-build full-line
-targets and the J2 and 64-byte J1 trace tests, which need 583 to 612 frames
-for their X, Y and X messages. The 12-slot build (``rtl/fzo_sts12.f``) is
-now linted and elaborated, and a 12-slot frame has half the cycles of a
-24-slot one, but no test has moved to it yet (section 2, last row). Every bench has since been built with line coverage,
-which took 1.2 to 2.2 times the simulation time of the unit tests measured
-(section 7.8 of the verification plan).
+Two attempts at the CI time of ten minutes have been made. The first ran
+the mutants beside the tests and started the longest tests first, and
+``.ci/run`` took 80 minutes on 8 cores. The second moved the top-level tests
+that need no full line into a 24-slot simulation build and reuses the
+recorded equivalence proofs of the surviving mutants, and ``.ci/run`` took 37
+minutes on 8 cores and 113 minutes held to two cores.
+
+Coverage and the proofs have since joined the CI run, with targets of 75
+minutes held to two cores and half an hour on 8 cores, and one attempt at
+them has been made. 67 top-level tests moved to the 12-slot build
+(verification plan, section 3), the unit benches whose tests run for seconds
+are compiled without C++ optimization (a 48-slot correlator bench compiles in
+60 s of CPU instead of 382 s), the proofs run side by side within CPU-time
+budgets, and the flop build of the 1R1W wrapper writes a whole entry under
+its mask (a per-bit loop had doubled the simulation time of the top-level
+tests). Held to six cores (``taskset -c 2-7 bash .ci/run``, with a two-core
+run beside it) the test target took 72 minutes. Held to two cores the run
+was stopped after 76 minutes, with lint, elab and every proof passed and 14
+of 514 tests done. Both targets are missed. The top-level simulations are
+now slower than before this attempt, for three reasons measured on
+``top_hpi_moves_sonet``. Line and user coverage take 1.85 times the run time
+of an uninstrumented build (31.4 s against 17.0 s of CPU in the 12-slot
+build), and the cover properties alone 1.44 times. The checkers and RTL added
+with the proofs, the cover points and the J2 state flops take 1.3 times the
+earlier run time at 24 slots (28.1 s against 21.7 s) and 1.32 times in the
+default build. ``top_lo_fullline_noloss`` took 1,785 s against 744 s before,
+and the unit test ``lpm_ext_sdh`` 511 s. The next steps are a profile of
+these costs, cheaper forms of the per-record checks, and fewer cover
+properties evaluated in every cycle.
 
 The requirement figures and their state are given in the following table.
 
@@ -529,21 +558,18 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    AIS-V, LOM and the
                                                    monitor's label, RDI, RFI
                                                    and ERDI
-384 MHz on ASAP7                                   Not met. Every unit           ``make synth UNIT=<unit>
-                                                   measured alone meets it at    STS_NUM=192``
+384 MHz on ASAP7                                   Met by the whole design at    ``make synth``
                                                    the slow corner before
-                                                   placement, the transmit
-                                                   unit with 564 ps. The
-                                                   whole design and layout
-                                                   not measured
-Coverage, 90% of lines and branches per unit      Not measured on the whole     ``make coverage``
-and every cover point of the plan                  suite. Figures of part of
-                                                   the unit benches are in
-                                                   section 7.8 of the
-                                                   verification plan
-CI suite near ten minutes                          Not met. 37 minutes on 8      ``.ci/run``
-                                                   cores (tests 31), 4.5
-                                                   CPU-hours in all, and
-                                                   113 minutes on two cores
-                                                   (tests 102)
+                                                   placement (setup +19 ps,
+                                                   hold at the fast corner
+                                                   +8 ps), at commit 469e79d.
+                                                   Layout not run
+Coverage, 90% of lines and branches per unit       Met. 98.9 % of lines and      ``make coverage``
+and every cover point of the plan                  98.1 % of branches, every
+                                                   unit at 97 % or more, all
+                                                   60 cover points reached
+CI suite near ten minutes, with coverage and       Not met. Test target 72       ``.ci/run``
+proofs 75 minutes on two cores                     minutes on six cores, the
+                                                   two-core run stopped after
+                                                   76 minutes
 =================================================  ============================  =================================

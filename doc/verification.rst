@@ -932,23 +932,39 @@ byte skipped by the drop-bus sink, ``top_soh_kbytes_sonet``,
 ``top_hpm_g1_sonet`` and ``top_es_drop_sonet`` fail in the frame of the
 change. These altered copies were built by hand outside the suite.
 
-Coverage data was not collected. In the last ``.ci/run`` on a clean clone
-(8 cores, eight tests at a time, the machine otherwise idle) every one of the
-506 tests passed. The test target took 31 minutes and the whole run 37
-minutes, with 4.5 CPU-hours in all. Held to two cores (``taskset -c 0,1``)
-the same suite passed again, in 102 minutes for the test target and 113 for
-the whole run. The five longest tests of the 8-core run are given in the
-following table.
+The last ``.ci/run`` on a clean clone with an empty ``HOME`` was held to
+six cores (``taskset -c 2-7``) while a second run held to the other two
+cores ran beside it. Every one of the 514 tests passed. The test target took
+72 minutes and the whole run 81, lint, elab and all 27 proofs passed, and
+the run failed on two counts that were then mended. ``make coverage`` found
+the tiling functions of the RAM wrappers (evaluated at elaboration only), the
+structural top level and the unused pulse synchronizer without a line hit,
+and these four exclusions were added to ``dv/coverage_exclusions.txt``,
+after which ``make coverage`` passed on the same data (section 7.8). Of the
+mutants, which then ran at a low priority beside the tests, mutant 12 timed
+out while starved and mutant 27 had lost its line to an edit one line above
+it. The mutants now run after the tests on every core, with a time-out of
+1,800 s a run, and mutant 27 follows its line. Both rows were run again
+alone (``scripts/mutants.py run 27 12``): mutant 27 is killed by
+``lpm_smoke_basic``, and mutant 12 survives its tests and stays proved
+equivalent. The two-core run was stopped after 76 minutes, with lint, elab
+and every proof passed and 14 of the 514 tests done. The longest tests of
+the six-core run are given in the following table.
 
 ===========================  ========  =====  ===================================================
 Test                         Run time  Build  Why it is long
 ===========================  ========  =====  ===================================================
-top_lo_fullline_noloss         744 s   192    Full line, 28 VT1.5 in every STS-1, 40 frames
-top_lo_tim_sonet               510 s   24     612 frames for J2 X, Y and X, 16-byte messages
-top_lo_tim_sdh                 502 s   24     The same in SDH mode
-top_hpm_trace_xyx_sonet        458 s   24     64-byte J1 traces X, Y and X
-top_fullline_noloss            393 s   192    Full line, every pointer justifying, 20 frames
+top_lo_fullline_noloss        1,785 s  192    Full line, 28 VT1.5 in every STS-1, 40 frames
+top_fullline_noloss             875 s  192    Full line, every pointer justifying, 20 frames
+lpm_ext_sdh                     511 s  48     800 frames of the K4 extended label, unit bench
+top_tx_loop_sonet               480 s  192    Transmit loop of the default build
+top_lo_tim_sonet                442 s  12     612 frames for J2 X, Y and X, 16-byte messages
 ===========================  ========  =====  ===================================================
+
+The previous ``.ci/run``, without coverage and proofs and before the move to
+the 12-slot build, took 37 minutes on 8 cores and 113 held to two cores,
+with ``top_lo_fullline_noloss`` at 744 s. The run times grew with the
+instrumentation and the new checkers (known issues, section 4).
 
 The run before the move to the 24-slot build took 80 minutes on the same
 machine, with 9.5 CPU-hours. The run times of the tests that moved fell to
@@ -1345,36 +1361,57 @@ every other killed row stays on its test. The rows that survive (6, 12, 14,
 monitor's tests) took 130 s of CPU. Their tests were not changed, because no
 test kills them.
 
-7.8 Coverage of the unit benches
---------------------------------
+7.8 Coverage
+------------
 
-The unit benches of eight receive units and of the transmit path overhead
-and low-order stages were run with coverage in three runs
-(``scripts/run_tests.py --filter '^(es_|hpi_|soh_|tx_hpoh_|tx_lpg_)'``,
-``--filter '^(hpm_|lpi_|lpm_)'`` and ``--filter '^(frm_|dcpm_)'``, seed 1,
-282 tests, all passing), and ``make coverage`` was run on the coverage
-files of all three. The figures are given in the following table. The
-benches of the host block, the common blocks and the transmit top and
-transport overhead stages, and the top-level tests, were not part of these
-runs. The figures are therefore the share of the unit benches alone. The
-transmit and common units count only the files and instances that the
-benches that ran compile. The figures of the whole suite have not been
-measured.
+``make coverage`` was run on the coverage files of the six-core ``.ci/run``
+of section 7 (514 tests, every unit bench and top-level test, seed 1), with
+the exclusions of ``dv/coverage_exclusions.txt``. The figures of each unit
+are given in the following table. Every unit is above the 90 % threshold
+in lines and in branches, and every one of the 60 cover points of section 4
+was reached.
 
-===========  ====================  ====================  =======================================
-Unit         Lines                 Branches              Benches
-===========  ====================  ====================  =======================================
-rtl/dcpm     1245 of 1261 (98.7%)  492 of 509 (96.6%)    dcpm
-rtl/es       534 of 537 (99.4%)    193 of 196 (98.4%)    es
-rtl/frm      303 of 306 (99.0%)    131 of 132 (99.2%)    frm
-rtl/hpi      374 of 374 (100.0%)   135 of 136 (99.2%)    hpi
-rtl/hpm      465 of 465 (100.0%)   182 of 182 (100.0%)   hpm
-rtl/lpi      471 of 471 (100.0%)   211 of 212 (99.5%)    lpi, lpi smoke
-rtl/lpm      519 of 526 (98.6%)    195 of 201 (97.0%)    lpm, lpm smoke
-rtl/soh      583 of 587 (99.3%)    210 of 217 (96.7%)    soh
-rtl/tx       718 of 737 (97.4%)    297 of 315 (94.2%)    tx_hpoh, tx_lpg (not tx, tx_toh)
-rtl/common   665 of 753 (88.3%)    331 of 370 (89.4%)    Instances in the benches above
-===========  ====================  ====================  =======================================
+===========  ======================  ======================
+Unit         Lines                   Branches
+===========  ======================  ======================
+rtl/common   687 of 692 (99.2%)      340 of 343 (99.1%)
+rtl/dcpm     1248 of 1264 (98.7%)    496 of 511 (97.0%)
+rtl/es       541 of 554 (97.6%)      195 of 198 (98.4%)
+rtl/frm      303 of 306 (99.0%)      131 of 132 (99.2%)
+rtl/host     260 of 262 (99.2%)      123 of 124 (99.1%)
+rtl/hpi      374 of 374 (100.0%)     135 of 136 (99.2%)
+rtl/hpm      482 of 484 (99.5%)      192 of 194 (98.9%)
+rtl/lpi      473 of 474 (99.7%)      214 of 216 (99.0%)
+rtl/lpm      535 of 537 (99.6%)      203 of 205 (99.0%)
+rtl/soh      586 of 587 (99.8%)      216 of 219 (98.6%)
+rtl/tx       1561 of 1588 (98.2%)    694 of 717 (96.7%)
+rtl          7050 of 7122 (98.9%)    2939 of 2995 (98.1%)
+===========  ======================  ======================
+
+The hit counts of the cover points, summed over the suite, are given in the
+following table. The points that count bytes or records of every channel
+(C32, C38, C45, C55) reach millions of hits, the rarest (C29, the latency
+fit, and C27, the host reset alone) two and four.
+
+=====  =========  =====  =========  =====  =========  =====  ==========
+Point  Hits       Point  Hits       Point  Hits       Point  Hits
+=====  =========  =====  =========  =====  =========  =====  ==========
+C1     262        C16    94         C31    2298       C46    332
+C2     11         C17    3238       C32    1100783    C47    65928
+C3     78         C18    542        C33    98         C48    2002878
+C4     26         C19    396        C34    1632       C49    143
+C5     7          C20    7          C35    6          C50    262
+C6     6          C21    1016       C36    419744     C51    634878
+C7     1656       C22    4377       C37    111261     C52    56
+C8     1924       C23    1985       C38    59525651   C53    2817
+C9     24         C24    9563       C39    2031       C54    32
+C10    33         C25    294        C40    1608       C55    25404512
+C11    45         C26    6          C41    13383      C56    261676
+C12    52         C27    4          C42    3508       C57    36
+C13    241        C28    63157      C43    30         C58    153511
+C14    21329      C29    2          C44    2466       C59    22
+C15    371        C30    51         C45    3547151    C60    436
+=====  =========  =====  =========  =====  =========  =====  ==========
 
 The cost of the instrumentation was measured on single tests by running the
 simulation binaries of ``make test`` with coverage and the binaries of the
@@ -1399,11 +1436,11 @@ function of about 40,000 statements that registers its coverage points.
 Compiled at ``-O1`` with the rest of the run-once code, that file alone took
 more than four minutes of CPU time, against 20 s unoptimized, so the
 run-once code is now compiled unoptimized and only the evaluation code at
-``-O1``. The run time of ``hpi_just_majority`` did not change with this. The cost
-on a top-level test was not measured, because the 24-slot ``tb_top`` build
-with coverage, still compiled at ``-O1`` throughout, had not finished its
-run-once code after 34 minutes of CPU time and was stopped. No ``tb_top``
-build has been made with the unoptimized run-once code.
+``-O1``. The run time of ``hpi_just_majority`` did not change with this.
+With the run-once code unoptimized, the 12-slot ``tb_top`` builds in about
+2.5 minutes, and ``top_hpi_moves_sonet`` ran in 31.4 s of CPU time with line
+and user coverage, 24.4 s with user coverage alone and 17.0 s without either
+(one run each, the machine shared with other runs).
 
 8 Unit benches, proofs and mutants
 ==================================
