@@ -11,24 +11,37 @@ specifications and the standards. It is written in SystemVerilog classes and
 runs in Verilator with random initial state and assertions on. The files are
 listed in the following table.
 
-=============================  ===================================================================
-File                           Contents
-=============================  ===================================================================
-``dv/tb/fzo_tb_if.sv``         Signal bundle of every ``fzo_top`` port and the core cycle count
-``dv/tb/fzo_tb_pkg.sv``        Line source, scrambler, pointer and trace helpers, gearbox model
-``dv/tb/fzo_tb_model_pkg.sv``  Reference model of the framer, section and line monitor, high-order
-                               pointer interpreter and high-order path monitor
-``dv/tb/fzo_tb_env_pkg.sv``    Register map, APB4 master, drop-bus sink, overhead port monitors,
-                               system timing driver and the environment that schedules the model
-``dv/tb/fzo_tb_test_pkg.sv``   Tests, one class each, selected by ``+test=``
-``dv/tb/tb_top.sv``            Clocks, design instance, watchdog and test start
-``dv/chk/fzo_*_chk.sv``        Assertion checkers of the units, bound into every unit instance
-``dv/chk/fzo_*_cov.sv``        Cover modules of the cover points, bound into the units like the
-                               checkers
-``dv/tb/fzo_tb_cov.sv``        Cover points on the stimulus, the ports and testbench results, with
-                               their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
-``dv/tb/tests.list``           Test list for ``scripts/run_tests.py``
-=============================  ===================================================================
+=================================  ===================================================================
+File                               Contents
+=================================  ===================================================================
+``dv/tb/fzo_tb_if.sv``             Signal bundle of every ``fzo_top`` port and the core cycle count
+``dv/tb/fzo_tb_pkg.sv``            Line source, scrambler, pointer and trace helpers, gearbox model
+``dv/tb/fzo_tb_model_pkg.sv``      Reference model of the framer, section and line monitor, high-order
+                                   pointer interpreter and high-order path monitor
+``dv/tb/fzo_tb_env_pkg.sv``        Register map, APB4 master, drop-bus sink, overhead port monitors,
+                                   system timing driver and the environment that schedules the model
+``dv/tb/fzo_tb_far_pkg.sv``        Far-end receiver of the transmitted line (section 10.2)
+``dv/tb/fzo_tb_tx_pkg.sv``         Add source and transmit register map (section 10.1)
+``dv/tb/fzo_tb_test_pkg.sv``       Base tests and test selection by ``+test=``. The package includes
+                                   the layer files below in this order.
+``dv/tb/fzo_tb_test_frm_soh.svh``  Framer, section and line monitor, LOS and LOF tests
+``dv/tb/fzo_tb_test_bench.svh``    Register access, reset, environment self-check and register header
+                                   tests
+``dv/tb/fzo_tb_test_ptr_es.svh``   High-order pointer interpreter, elastic store, full line and
+                                   latency tests
+``dv/tb/fzo_tb_test_path.svh``     High-order path monitor, reprovisioning, trace and provisioning
+                                   tests
+``dv/tb/fzo_tb_test_lo.svh``       Low-order receive tests
+``dv/tb/fzo_tb_test_counts.svh``   One-second counts, dDEG and error-rate tests
+``dv/tb/fzo_tb_test_tx.svh``       Transmit tests
+``dv/tb/tb_top.sv``                Clocks, design instance, watchdog and test start
+``dv/chk/fzo_*_chk.sv``            Assertion checkers of the units, bound into every unit instance
+``dv/chk/fzo_*_cov.sv``            Cover modules of the cover points, bound into the units like the
+                                   checkers
+``dv/tb/fzo_tb_cov.sv``            Cover points on the stimulus, the ports and testbench results, with
+                                   their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
+``dv/tb/tests.list``               Test list for ``scripts/run_tests.py``
+=================================  ===================================================================
 
 1.1 Line source
 ---------------
@@ -1754,16 +1767,16 @@ Test                         Case                                               
 10.1 Add source
 ---------------
 
-The add source answers every ``add_req`` with its word exactly ``ADD_LAT``
-(2) cycles later and starts a new frame on ``add_fs_req``. Its frames are
-built by the line source of section 1.1 without scrambling or line errors,
-so it has the same structures, pointer moves, AIS-P and unequipped paths. The
-SPE and J1 marks are derived from the pointer period of every byte. H3 is
-marked in a decrement frame and the byte after H3 is left unmarked in an
-increment frame. Each DCC and order-wire add request is answered ``ADD_LAT``
-cycles later with a byte that counts up by one per request of its index
-(the request count plus 17 times the index), so a lost or repeated byte shows
-at the far end.
+The add source (``dv/tb/fzo_tb_tx_pkg.sv``) answers every ``add_req`` with
+its word exactly ``ADD_LAT`` (2) cycles later and starts a new frame on
+``add_fs_req``. Its frames are built by the line source of section 1.1
+without scrambling or line errors, so it has the same structures, pointer
+moves, AIS-P and unequipped paths. The SPE and J1 marks are derived from the
+pointer period of every byte. H3 is marked in a decrement frame and the byte
+after H3 is left unmarked in an increment frame. Each DCC and order-wire add
+request is answered ``ADD_LAT`` cycles later with a byte that counts up by
+one per request of its index (the request count plus 17 times the index), so
+a lost or repeated byte shows at the far end.
 
 A VT-structured path carries the tributaries of the line source, with
 their own pointers, justifications, V5 and BIP-2. Its V1 bytes (row 0 of a

@@ -203,7 +203,7 @@ module tb_top #(
     env = new(tb_if, STS_NUM);
     env.apb.idle();
     test = make_test(name, env);
-    if (test == null) test = fzo_tb_tx_pkg::make_tx_test(name, env);
+    if (test == null) test = fzo_tb_test_pkg::make_tx_test(name, env);
     if (test == null) $fatal(1, "TEST FAILED: unknown test %s", name);
     fork
       env.drive_line();
