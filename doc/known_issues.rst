@@ -307,18 +307,37 @@ the design against its specification, or by reasoning, and are not fixed yet.
        the far end.
    * - Top level
      - The model monitors the VC-3 of a TU-3 only in ``top_lo_tu3_vc3_*``,
-       with TU-3 justifications but no TU-3 AIS or LOP, no J1 TIM and no
-       ERDI, so the VC-3 path monitoring is not compared through the TU-3
-       defects of ``top_lo_tu3_defects_*``.
+       with TU-3 justifications, and in ``top_lo_tu3_ais_*``, with J1 TIM
+       and steady TU-3 pointers, but with no TU-3 AIS or LOP and no ERDI, so
+       the VC-3 path monitoring is not compared through the TU-3 defects of
+       ``top_lo_tu3_defects_*``.
        In an AU-4 the drop-bus sink checks V1 marks only for their position
        on a TUG-2 V byte in row 0, not for the multiframe phase, and it
        follows no TUG-2 tributary by its own pointer. Their bytes are checked
        as VC-4 bytes, all ones accepted.
    * - Top level
-     - The model's AIS-V action of a tributary is taken from the pointer
-       defects, server fail and INIT of its records. The tests that check it
-       keep labels, traces and RDI clean, so AIS-V on TIM, UNEQ and PLM is
-       not checked at the top level.
+     - The model's AIS-V action of a tributary includes TIM, UNEQ and PLM
+       under the choices of its record, and ``top_lo_ais_poh_*`` compare it
+       on the drop bus in the exact multiframe. That rests on every V5 and J2
+       of the tested defects lying between V2 and V3 and on every choice
+       being written after the V2, because a scrub record can carry a defect
+       or a choice earlier, at a time the model does not know. A V5 or J2 in
+       another phase, and a choice written elsewhere in the multiframe, are
+       not compared. ``top_lo_ais_*`` still compare AIS-V from the pointer
+       defects with an allowance of three frames.
+   * - Top level
+     - TU-3 AIS from TIM, UNEQ and PLM of the VC-3 is compared in
+       ``top_lo_tu3_ais_*`` only, with steady TU-3 pointers and both AU-4
+       pointers at 435, so that no TU-3 H1 or H2 lies between a change and
+       the record of the VC-3's G1. Other placements are not compared.
+   * - Correlator
+     - The VC-3 of a TU-3 in TUG-3 0 is monitored in the path record of the
+       AU-4's head slot, and ``dcpm_es_ais_o`` of a head ORs in the action of
+       that slot's own path (correlator specification, section 4.5). Read
+       literally, TIM, UNEQ or PLM of that VC-3 with its action enabled then
+       sends AIS-P for the whole AU-4 and not only TU-3 AIS. This was found
+       by reading the specification and was not run. The VC-3 of TUG-3 0
+       stays clean in every test.
    * - Top level
      - The source's own AIS-V is built as all-ones bytes with no VC marks, while
        the interpreter keeps marking VCs at the old offset until it enters

@@ -261,8 +261,9 @@ and predicts the monitor's status word of every tributary and the record it
 sends at each V3.
 
 The records give the rest of the low-order layer. The correlator's AIS
-action of a tributary is set by a record with AIS, LOP, SRV or INIT (the
-labels, traces and RDI of the tests that check it stay clean). The
+action of a tributary is set by a record with AIS, LOP, SRV or INIT, and by
+TIM, UNEQ and PLM as the provisioning of the record chooses (correlator
+specification, section 4.2). The
 one-second counts of a tributary add, for every record of the second, the
 BIP-2 errors (SONET) or one errored block (SDH) and likewise REI-V, and the
 justification marks. NDS is set by AIS, LOP and SRV, and in SDH also by UNEQ
@@ -277,6 +278,30 @@ met the condition, at the start of the second or after any byte of it. A
 second between the two is not compared. NDS is compared only when its
 condition held, or was absent, in every record of the second and of the one
 before.
+
+A record at the V3 of multiframe ``m`` sets or ends the action from the
+byte after that V3, so the V1 and V2 of multiframe ``m + 1``, three line
+frames after the record, are the first pointer word on the drop bus that
+shows it. A scrub record can carry a new label or trace defect, or a new
+choice, before that V3, at a time the model does not know. The tests of
+AIS-V from TIM, UNEQ and PLM (``top_lo_ais_poh_*``) therefore place the V5 of
+every label tributary and the J2 of every trace tributary between its V2 and
+V3, and write a changed choice after the V2 of its tributary, so that no
+pointer word lies between a change and its record. Every V1 and V2 pair on
+the drop bus is then compared with the action of the record before it, with
+no allowance, and the line frame of every start and end of AIS-V with the
+frame that the model gives.
+
+The TU-3 AIS of a VC-3 is the AIS-P action of the path of its member slot
+(correlator specification, section 4.3). That action can change at the byte
+that changes the defect or at a write of the path configuration, through a
+scrub record, and at the latest at the record of the VC-3's G1. In
+``top_lo_tu3_ais_*`` both AU-4 pointers are 435, so every TU-3 H1 lies in
+line row 8 and its H2 in row 0 of the next frame, the J1 to G1 of every VC-3
+lie in rows 2 to 6, and a choice is written in row 1. The path model of each
+VC-3 notes its action after every byte and write, and every TU-3 pointer
+word is compared with the action noted before it. The first word that shows
+a change is the one of the next line frame.
 
 For the SONET dEXC and dDEG of a tributary the model keeps the block count
 and window sum of both detectors with the rules of the tributary's size
@@ -349,7 +374,9 @@ Low-order pointers        H4 machine per VT-structured STS-1, pointer       LO p
 Low-order path overhead   V5 label, RDI, RFI, Z7 ERDI, extended label and   LO path status
                           J2 per tributary (unit bench model)
 Low-order actions         AIS-V action per tributary from the records of    Drop-bus V1 and V2, tributary
-                          the monitor model                                 bytes
+                          the monitor model, TIM, UNEQ and PLM under the    bytes, TU-3 H1 and H2
+                          AIS choices included, TU-3 AIS from the VC-3
+                          path model
 Low-order counts          NE, FE, PJI, PJD, NDS and FDS per tributary and   TRIB_PM0 to TRIB_PM2
                           second
 ========================  ================================================  =============================
@@ -556,6 +583,16 @@ top_lo_ais_sonet             12     64      Three STS-1s of VT1.5, mixed groups 
                                             at most 3 frames after the record that sets or ends it, and every
                                             other byte matches the source
 top_lo_ais_sdh               12     64      The same in SDH mode
+top_lo_ais_poh_sonet         12     236     Two STS-1s (28 VT1.5, mixed groups): UNEQ-V, PLM-V and TIM-V on
+                                            path terminations under each AIS choice (default, never, always,
+                                            alternate default) and on monitors, a PLM choice set to always and
+                                            back and a UNEQ choice set to never in service, TIM ended by
+                                            disabling it, a wrong trace with TIM disabled and the expected
+                                            trace with TIM enabled. Every V1 and V2 pair on the drop bus from
+                                            frame 28 against the action of the model's record before it, the
+                                            frame of every start and end of AIS-V against the model, the
+                                            monitor status of the 16 planned tributaries from frame 40
+top_lo_ais_poh_sdh           12     236     The same in SDH mode, where TIM and UNEQ give AIS-V by default
 top_lo_pm_sonet              12     56      Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
                                             BIP-2 error and 15% with REI-V, VT justifications, RDI-V and
                                             LOP-V on one tributary each throughout, then AIS-P of
@@ -633,6 +670,15 @@ top_lo_tu3_vc3_sonet         24     76      The TU-3s of top_lo_tu3_sonet under 
                                             acceptance, and its PATH_PM0 in every second of 4 frames against
                                             a path model fed with the VC-3 bytes as sent (seed 41)
 top_lo_tu3_vc3_sdh           24     76      The same in SDH mode (seed 42)
+top_lo_tu3_ais_sonet         24     80      The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
+                                            VC-3 unequipped, then 13h and back, under UNEQ choices always,
+                                            never and default and PLM choices default, never and always, all
+                                            written in service, and TIM of another VC-3 under the choices
+                                            always, never and default, then TIM disabled. Every TU-3 pointer
+                                            word on the drop bus from frame 28 against the action of the VC-3
+                                            path model, the frame of every start and end of TU-3 AIS against
+                                            the model, and the path status and counts of top_lo_tu3_vc3_*
+top_lo_tu3_ais_sdh           24     80      The same in SDH mode
 top_lo_tim_sonet             12     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                             VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                             status from frame 40 and accepted J2 words from frame 28 against
@@ -725,6 +771,12 @@ C58   Tributary SF and SD in the status, the change bits with      top_lo_exc_* 
       irq, and on the protection port, declared and cleared
 C59   J2 returned to an earlier trace, TIM-V set and cleared       top_lo_tim_*                             fzo_rx_lpm_cov
 C60   B3, C2, J1 and G1 of the VC-3 of a TU-3 in its member slot   top_lo_tu3_vc3_*                         fzo_rx_hpm_cov
+C61   AIS-V on the drop bus from TIM-V, UNEQ-V and PLM-V, its      top_lo_ais_poh_*                         fzo_tb_cov
+      end, a choice changed in service, and a defect held
+      without AIS-V by its choice
+C62   TU-3 AIS on the drop bus from TIM, UNEQ and PLM of the       top_lo_tu3_ais_*                         fzo_tb_cov
+      VC-3, its end, a choice changed in service, and a defect
+      held without TU-3 AIS by its choice
 ====  ===========================================================  =======================================  =======================================
 
 A cover point of the table is written as a cover property, or a covergroup

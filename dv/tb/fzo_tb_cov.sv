@@ -126,4 +126,40 @@ module fzo_tb_cov #(
   C52_sink_v1_mark_fault :
   cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_v1_faults));
 
+  C61_ais_v_from_tim :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_tim));
+
+  C61_ais_v_from_uneq :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_uneq));
+
+  C61_ais_v_from_plm :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_plm));
+
+  C61_ais_v_ended :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_poh_ends));
+
+  C61_ais_v_by_choice_in_service :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_by_choice));
+
+  C61_ais_v_withheld_by_choice :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::trib_ais_withheld));
+
+  C62_tu3_ais_from_vc3_tim :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_tim));
+
+  C62_tu3_ais_from_vc3_uneq :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_uneq));
+
+  C62_tu3_ais_from_vc3_plm :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_plm));
+
+  C62_tu3_ais_ended :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_poh_ends));
+
+  C62_tu3_ais_by_choice_in_service :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_by_choice));
+
+  C62_tu3_ais_withheld_by_choice :
+  cover property (@(posedge clk) $changed(fzo_tb_cov_pkg::tu3_ais_withheld));
+
 endmodule

@@ -871,6 +871,12 @@ package fzo_tb_model_pkg;
     function bit action(fzo_tb_path_model p);
       fzo_tb_slot_model m = hpi.slot[p.head];
       if (m.state inside {P_AIS, P_AISC, P_LOP, P_LOPC} || hpi.fail[p.head]) return 1;
+      return poh_action(p);
+    endfunction
+
+    // TIM, UNEQ and PLM share of the action. It is all of the TU-3 AIS that
+    // the VC-3 of a TU-3 gives through the path record of its member slot.
+    function bit poh_action(fzo_tb_path_model p);
       if (p.tim && ais_enabled(p.nim, p.tim_ais, sdh)) return 1;
       if (p.uneq && ais_enabled(p.nim, p.uneq_ais, sdh)) return 1;
       if (p.plm && ais_enabled(p.nim, p.plm_ais, 1)) return 1;
@@ -1092,6 +1098,40 @@ package fzo_tb_model_pkg;
       end
     endfunction
   endclass
+
+  // ===========================================================================
+  // Tributary consequent action
+  // ===========================================================================
+
+  // Provisioning of a tributary record: nim, then the TIM, UNEQ and PLM choices
+  typedef struct packed {
+    bit [1:0] plm_ais;
+    bit [1:0] uneq_ais;
+    bit [1:0] tim_ais;
+    bit       nim;
+  } fzo_tb_trib_prov_t;
+
+  // AIS-V (or TU-3 AIS) action that the correlator stores for a tributary
+  // record. The pointer defects, server fail and INIT always give it, and
+  // TIM, UNEQ and PLM give it as the record's choices say for a path
+  // termination.
+  function automatic bit trib_action(bit [15:0] defect, bit [6:0] prov, bit sdh);
+    if (defect[fzo_pkg::DEF_LP_AIS] || defect[fzo_pkg::DEF_LP_LOP] || defect[fzo_pkg::DEF_LP_SRV] ||
+        defect[fzo_pkg::DEF_LP_INIT])
+      return 1;
+    return trib_poh_cause(defect, prov, sdh) != 0;
+  endfunction
+
+  // Which of TIM, UNEQ and PLM (bits 0 to 2) give the action of a record
+  function automatic bit [2:0] trib_poh_cause(bit [15:0] defect, bit [6:0] prov, bit sdh);
+    fzo_tb_trib_prov_t       p = prov;
+    bit                [2:0] cause = '0;
+    cause[0] = defect[fzo_pkg::DEF_LP_TIM] && fzo_tb_hpm_model::ais_enabled(p.nim, p.tim_ais, sdh);
+    cause[1] = defect[fzo_pkg::DEF_LP_UNEQ] &&
+        fzo_tb_hpm_model::ais_enabled(p.nim, p.uneq_ais, sdh);
+    cause[2] = defect[fzo_pkg::DEF_LP_PLM] && fzo_tb_hpm_model::ais_enabled(p.nim, p.plm_ais, 1);
+    return cause;
+  endfunction
 
   // ===========================================================================
   // Low-order pointer interpreter, one H4 machine per STS-1 and one pointer

@@ -6,6 +6,24 @@
   // Low-order layer
   // ===========================================================================
 
+  // Frame of the line whose start is the last one at or before a cycle
+  function automatic int unsigned frame_at(fzo_tb_env env, longint cycle);
+    int unsigned number = 0;
+    foreach (env.start_of[n]) if (env.start_of[n] <= cycle) number = n;
+    return number;
+  endfunction
+
+  // One action of a tributary as the model's record gives it, due on the
+  // drop bus from cycle due
+  typedef struct {
+    int unsigned frame;
+    longint      due;
+    bit          act;
+    bit    [2:0] cause;
+    bit    [2:0] poh;
+    bit    [6:0] prov;
+  } fzo_tb_trib_act_t;
+
   // Every STS-1 carries 28 VT1.5 and justifies once every four frames, and
   // every VT pointer moves. The sink follows each tributary by the VT pointers
   // it sees on the drop bus and counts its bytes against the source.
@@ -1010,7 +1028,7 @@
 
     // One TU-3 byte in stream order. The counts leave in the record of the
     // G1 byte.
-    function void vc3_byte(fzo_tb_lo_event e);
+    virtual function void vc3_byte(fzo_tb_lo_event e);
       int unsigned      t = e.index;
       fzo_tb_path_model m = vc3[t];
       if (!e.spe) return;
@@ -1176,6 +1194,262 @@
       if (seen_uneq == 0 || seen_plm == 0 || seen_rdi == 0 || total_ne == 0 || total_fe == 0)
         defer("the plan did not bring the VC-3 models through UNEQ, PLM, RDI, B3 and REI");
       foreach (vc3[t]) if (!vc3[t].j1_valid) defer($sformatf("VC-3 of tributary %0d accepted no J1", t));
+      end_deferred();
+    endtask
+  endclass
+
+  // TU-3 AIS on the drop bus from TIM, UNEQ and PLM of the VC-3 in a TU-3,
+  // which the path record of its member slot carries to the correlator, under
+  // each AIS choice of the path configuration and with choices changed in
+  // service. The path's action can change at the byte that changes the
+  // defect or at the write of a choice, through a scrub record, and at the
+  // latest at the record of its G1, and it then replaces every TU-3 byte.
+  // Both AU-4 pointers are 435, so every TU-3 H1 lies in line row 8 and its
+  // H2 in row 0 of the next frame, and every VC-3 has its J1 to G1 in rows 2
+  // to 6. A choice is written in row 1. The first TU-3 pointer word that
+  // shows a change is therefore the one of the next frame. Every TU-3
+  // pointer word of the drop bus from frame 28 is compared with the model's
+  // action, beside the path status and counts that test_lo_tu3_vc3 compares.
+  class test_lo_tu3_ais extends test_lo_tu3_vc3;
+    localparam int unsigned WORD_CHECK = 28;
+    localparam int unsigned WRITE_PERCENT = 15;
+
+    // Configuration changes: VC-3 by TU-3 index, frame of the write, field
+    typedef struct {
+      int unsigned trib;
+      int unsigned frame;
+      int unsigned field;
+      int unsigned choice;
+    } vc3_change_t;
+
+    localparam int unsigned F_TIM_AIS = 0;
+    localparam int unsigned F_UNEQ_AIS = 1;
+    localparam int unsigned F_PLM_AIS = 2;
+    localparam int unsigned F_TIM_OFF = 3;
+
+    byte_t            other [$];
+    vc3_change_t      change_q [$];
+    int               tim_at;
+    fzo_tb_trib_act_t act_q [int unsigned][$];
+    fzo_tb_trib_act_t act_now [int unsigned];
+    fzo_tb_trib_act_t act_prev [int unsigned];
+    fzo_tb_trib_act_t noted [int unsigned];
+    bit               drop_ais [int unsigned];
+    int unsigned      starts [int unsigned];
+    int unsigned      ends [int unsigned];
+    int unsigned      ais_of [int unsigned];
+    int unsigned      tu3_words_checked;
+    int unsigned      tu3_ais_words;
+    int unsigned      tu3_withheld;
+    int unsigned      tu3_faults;
+
+    function new(fzo_tb_env env);
+      byte_t t16[16];
+      super.new(env);
+      name   = "lo_tu3_ais";
+      tim_at = -1;
+      make_trace16("TU3 VC3 OTHER", t16);
+      foreach (t16[i]) other.push_back(t16[i]);
+    endfunction
+
+    // VC-3 A (TUG-3 2 of the first AU-4) goes through UNEQ and PLM, VC-3 B
+    // (TUG-3 1 of the second) expects another trace and goes to TIM, and the
+    // VC-3 of TUG-3 0 stays clean.
+    function fzo_tb_path_model vc3_a();
+      return vc3[tug(0, 2).index];
+    endfunction
+
+    function fzo_tb_path_model vc3_b();
+      return vc3[tug(1, 1).index];
+    endfunction
+
+    function void provision();
+      super.provision();
+      vc3_a().uneq_ais = 2;
+      vc3_b().tim_ais  = 2;
+      change_q = '{
+          '{tug(0, 2).index, 42, F_UNEQ_AIS, 1},
+          '{tug(0, 2).index, 46, F_UNEQ_AIS, 0},
+          '{tug(0, 2).index, 60, F_PLM_AIS, 1},
+          '{tug(0, 2).index, 63, F_PLM_AIS, 2}
+      };
+    endfunction
+
+    task config_paths();
+      super.config_paths();
+      write_path_trace(vc3_b(), other);
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      fzo_tb_trib a = tug(0, 2);
+      if (number == 32) a.vc3_poh[2] = 8'h00;
+      if (number == 50) a.vc3_poh[2] = 8'h13;
+      if (number == 66) a.vc3_poh[2] = 8'h04;
+    endfunction
+
+    // Action of a VC-3 after one of its bytes or a write, noted when it or
+    // its defects or choices change
+    function void note(int unsigned t, longint cycle, int unsigned number);
+      fzo_tb_path_model m = vc3[t];
+      fzo_tb_trib_act_t a;
+      a.frame = number;
+      a.due   = cycle;
+      a.act   = poh_model.poh_action(m);
+      a.poh   = {m.plm, m.uneq, m.tim};
+      a.cause = {m.plm && fzo_tb_hpm_model::ais_enabled(m.nim, m.plm_ais, 1),
+                 m.uneq && fzo_tb_hpm_model::ais_enabled(m.nim, m.uneq_ais, sdh),
+                 m.tim && fzo_tb_hpm_model::ais_enabled(m.nim, m.tim_ais, sdh)};
+      a.prov  = {2'(m.plm_ais), 2'(m.uneq_ais), 2'(m.tim_ais), m.nim};
+      if (noted.exists(t) && noted[t].act == a.act && noted[t].poh == a.poh && noted[t].prov == a.prov)
+        return;
+      noted[t] = a;
+      act_q[t].push_back(a);
+    endfunction
+
+    function void vc3_byte(fzo_tb_lo_event e);
+      super.vc3_byte(e);
+      if (vc3.exists(e.index))
+        note(e.index, env.start_of[e.frame] + longint'(e.pos) * env.frame_cycles / (ROWS * COLS * env.sts_num),
+             e.frame);
+    endfunction
+
+    task per_frame(int unsigned number);
+      super.per_frame(number);
+      check_tu3_words(number);
+      if (tim_at < 0 && vc3_b().tim) begin
+        tim_at = number;
+        change_q.push_back('{tug(1, 1).index, number + 4, F_TIM_AIS, 1});
+        change_q.push_back('{tug(1, 1).index, number + 8, F_TIM_AIS, 0});
+        change_q.push_back('{tug(1, 1).index, number + 12, F_TIM_OFF, 0});
+        $display("FIGURE top_%s_vc3_tim_model_frame %0d", name, number);
+      end
+      write_changes(number + 1);
+    endtask
+
+    // The writes of the next frame, in its row 1
+    task write_changes(int unsigned number);
+      vc3_change_t keep[$];
+      bit          due = 0;
+      foreach (change_q[i]) if (change_q[i].frame == number) due = 1;
+      if (!due) return;
+      env.wait_until(env.start_of[number-1] + longint'(env.frame_cycles) * (100 + WRITE_PERCENT) / 100);
+      foreach (change_q[i]) begin
+        vc3_change_t      c = change_q[i];
+        fzo_tb_path_model m = vc3[c.trib];
+        if (c.frame != number) begin
+          keep.push_back(c);
+          continue;
+        end
+        case (c.field)
+          F_TIM_AIS:  m.tim_ais = c.choice;
+          F_UNEQ_AIS: m.uneq_ais = c.choice;
+          F_PLM_AIS:  m.plm_ais = c.choice;
+          default:    m.tim_en = 0;
+        endcase
+        write_path_cfg(m);
+        note(c.trib, env.vif.cycle, number);
+        $display("top_%s: VC-3 record %0d configuration %08h written in frame %0d", name, m.record,
+                 path_cfg_word(m), number);
+      end
+      change_q = keep;
+      check_tu3_words(number);
+    endtask
+
+    // Every TU-3 pointer word against the action noted before it
+    task check_tu3_words(int unsigned number);
+      while (env.sink.tu3_words.size() > 0 && env.sink.tu3_words[0].cycle <= env.vif.cycle) begin
+        fzo_tb_lo_word w = env.sink.tu3_words.pop_front();
+        int unsigned   t = w.trib;
+        if (act_q.exists(t))
+          while (act_q[t].size() > 0 && act_q[t][0].due <= w.cycle) begin
+            if (act_now.exists(t)) act_prev[t] = act_now[t];
+            act_now[t] = act_q[t].pop_front();
+          end
+        if (number < WORD_CHECK) continue;
+        if (!act_now.exists(t)) begin
+          tu3_faults++;
+          defer($sformatf("frame %0d: TU-3 %0d pointer word with no model action", number, t));
+          continue;
+        end
+        compare_tu3_word(w, act_now[t], number);
+      end
+    endtask
+
+    function void compare_tu3_word(fzo_tb_lo_word w, fzo_tb_trib_act_t a, int unsigned number);
+      int unsigned t = w.trib;
+      int unsigned seen_frame;
+      tu3_words_checked++;
+      if (w.ais) begin
+        tu3_ais_words++;
+        ais_of[t] = ais_of.exists(t) ? ais_of[t] + 1 : 1;
+      end
+      if (a.poh != 0 && a.cause == 0 && !w.ais) begin
+        tu3_withheld++;
+        fzo_tb_cov_pkg::tu3_ais_withheld++;
+      end
+      if (w.ais != a.act) begin
+        tu3_faults++;
+        defer($sformatf("frame %0d: TU-3 %0d pointer word AIS %0d at cycle %0d, model action %0d since cycle %0d of frame %0d (defects %03b, provisioning %02h)",
+                        number, t, w.ais, w.cycle, a.act, a.due, a.frame, a.poh, a.prov));
+      end
+      if (drop_ais.exists(t) && drop_ais[t] != w.ais && w.ais == a.act) begin
+        seen_frame = frame_at(env, w.cycle);
+        $display("top_%s: TU-3 %0d AIS %s in frame %0d, model frame %0d", name, t,
+                 w.ais ? "starts" : "ends", seen_frame, a.frame + 1);
+        if (seen_frame != a.frame + 1)
+          defer($sformatf("TU-3 %0d AIS %s in frame %0d, model frame %0d", t,
+                          w.ais ? "starts" : "ends", seen_frame, a.frame + 1));
+        if (w.ais) begin
+          starts[t] = starts.exists(t) ? starts[t] + 1 : 1;
+          if (a.cause[0]) fzo_tb_cov_pkg::tu3_ais_tim++;
+          if (a.cause[1]) fzo_tb_cov_pkg::tu3_ais_uneq++;
+          if (a.cause[2]) fzo_tb_cov_pkg::tu3_ais_plm++;
+        end else begin
+          ends[t] = ends.exists(t) ? ends[t] + 1 : 1;
+          fzo_tb_cov_pkg::tu3_ais_poh_ends++;
+        end
+        if (a.poh != 0 && act_prev.exists(t) && act_prev[t].poh == a.poh && act_prev[t].prov != a.prov)
+          fzo_tb_cov_pkg::tu3_ais_by_choice++;
+      end
+      drop_ais[t] = w.ais;
+    endfunction
+
+    // Starts and ends that the plan gives by the choices of each standard:
+    // A under UNEQ always, never, default, then PLM default, never, always
+    // and its end, B under TIM always, never, default and TIM disabled
+    task run();
+      int unsigned a;
+      int unsigned b;
+      int unsigned c;
+      int unsigned want_a = 3;
+      int unsigned want_b = sdh ? 2 : 1;
+      start(1, 0);
+      a = tug(0, 2).index;
+      b = tug(1, 1).index;
+      c = tug(0, 0).index;
+      hpi_slots         = '{0, 1};
+      env.sink.keep_tu3 = 1;
+      poll_frames(0, frames);
+      $display("FIGURE top_%s_vc3_status_compared %0d", name, status_compared);
+      $display("FIGURE top_%s_vc3_mismatches_status_trace %0d %0d", name, status_mismatches,
+               trace_mismatches);
+      $display("FIGURE top_%s_tu3_words_checked %0d", name, tu3_words_checked);
+      $display("FIGURE top_%s_tu3_words_ais %0d", name, tu3_ais_words);
+      $display("FIGURE top_%s_tu3_words_withheld %0d", name, tu3_withheld);
+      $display("FIGURE top_%s_tu3_faults %0d", name, tu3_faults);
+      foreach (tu3s[i]) begin
+        int unsigned t = tu3s[i];
+        $display("FIGURE top_%s_tu3_%0d_drop_ais_starts_ends_words %0d %0d %0d", name, t,
+                 starts.exists(t) ? starts[t] : 0, ends.exists(t) ? ends[t] : 0,
+                 ais_of.exists(t) ? ais_of[t] : 0);
+      end
+      if (!starts.exists(a) || starts[a] != want_a || !ends.exists(a) || ends[a] != want_a)
+        defer($sformatf("VC-3 of TU-3 %0d: TU-3 AIS should start and end %0d times", a, want_a));
+      if (!starts.exists(b) || starts[b] != want_b || !ends.exists(b) || ends[b] != want_b)
+        defer($sformatf("VC-3 of TU-3 %0d: TU-3 AIS should start and end %0d times", b, want_b));
+      if (ais_of.exists(c)) defer($sformatf("TU-3 %0d of a clean VC-3 sent AIS", c));
+      if (tim_at < 0 || change_q.size() != 0) defer("the plan did not reach TIM and every write");
+      if (tu3_withheld == 0) defer("no VC-3 defect was held without its action");
       end_deferred();
     endtask
   endclass
@@ -1704,11 +1978,9 @@
       end
     endfunction
 
-    // AIS action of the record, with the default choices of a PT tributary
-    // whose label, trace and RDI stay clean
+    // AIS action of the record
     function void on_record(lpm_report_t report);
-      bit     act = report.defect[fzo_pkg::DEF_LP_AIS] || report.defect[fzo_pkg::DEF_LP_LOP] ||
-                    report.defect[fzo_pkg::DEF_LP_SRV] || report.defect[fzo_pkg::DEF_LP_INIT];
+      bit     act = trib_action(report.defect, report.prov, sdh);
       longint start = env.start_of[record_frame];
       if (act_track[report.chan].value != int'(act)) actions++;
       act_track[report.chan].note(act, start, start + lag);
@@ -1777,6 +2049,324 @@
       if (silent != 0) defer($sformatf("%0d tributaries had no byte checked", silent));
       if (stuck != 0) defer($sformatf("%0d tributaries not followed again at the end", stuck));
       if (ais_words == 0 || entries == 0) defer("no AIS-V reached the drop bus after settling");
+    endfunction
+  endclass
+
+
+  // AIS-V on the drop bus from TIM-V, UNEQ-V and PLM-V under every AIS
+  // choice of the tributary configuration, on path terminations and
+  // monitors, and from choices changed in service. A record at the V3 of
+  // multiframe m sets or ends the action from the byte after that V3, so the
+  // V1 and V2 of multiframe m + 1, three frames later, are the first pointer
+  // word that shows it. A scrub record can carry a new defect before the V3
+  // does, so every label tributary has its V5 between V2 and V3 and every
+  // trace tributary its J2, and a choice is written after the V2 of its
+  // tributary. No pointer word then falls between the change and the V3
+  // record. Every V1 and V2 pair on the drop bus from frame 28 is compared
+  // with the record before it, and the monitor status of the planned
+  // tributaries with the monitor model from frame 40.
+  class test_lo_ais_poh extends test_lo_defects;
+    localparam int unsigned LPM_EXP_J2 = 'h10000;
+    localparam int unsigned WORD_CHECK = 28;
+    localparam int unsigned LABEL_ON = 32;
+    localparam int unsigned LABEL_OFF = 96;
+    localparam int unsigned TRACE_START = 24;
+    localparam int unsigned TIM_HOLD = 8;
+
+    // Tributary plan: label or trace, NIM, AIS choice
+    typedef struct {
+      int unsigned trib;
+      int unsigned defect;
+      bit          nim;
+      int unsigned choice;
+    } plan_t;
+
+    localparam int unsigned TIM = 0;
+    localparam int unsigned UNEQ = 1;
+    localparam int unsigned PLM = 2;
+
+    plan_t       plan       [$];
+    byte_t       trace_x    [$];
+    byte_t       trace_y    [$];
+
+    // Configuration changes in service: tributary, earliest frame, the
+    // choice of one defect or TIM disabled
+    typedef struct {
+      int unsigned trib;
+      int unsigned frame;
+      int unsigned defect;
+      int unsigned choice;
+      bit          tim_off;
+    } change_t;
+
+    change_t          change_q   [$];
+    int               tim_since;
+    bit               tim_ended;
+
+    fzo_tb_trib_act_t act_q      [int unsigned][$];
+    fzo_tb_trib_act_t act_now    [int unsigned];
+    fzo_tb_trib_act_t act_prev   [int unsigned];
+    int unsigned      last_v3    [int unsigned];
+    bit               drop_ais   [int unsigned];
+    int unsigned      starts     [int unsigned];
+    int unsigned      ends       [int unsigned];
+    int unsigned      ais_of     [int unsigned];
+    int unsigned      words_checked;
+    int unsigned      ais_words;
+    int unsigned      withheld;
+    int unsigned      faults;
+    int unsigned      late_changes;
+
+    function new(fzo_tb_env env);
+      byte_t t16[16];
+      super.new(env);
+      name        = "lo_ais_poh";
+      first_check = 40;
+      tim_since   = -1;
+      make_trace16("VT TRACE X", t16);
+      foreach (t16[i]) trace_x.push_back(t16[i]);
+      make_trace16("VT TRACE Y", t16);
+      foreach (t16[i]) trace_y.push_back(t16[i]);
+    endfunction
+
+    // Label tributaries have their V5 in bytes 0 to 13 after V2 (VT pointer
+    // below 14), trace tributaries their J2 there (VT1.5 pointer 78 to 91),
+    // as monitor_vt_path spreads the pointers. 32 is a VT2 and 36 a VT6.
+    function void provision();
+      int unsigned mixed[VT_GROUPS] = '{0, 1, 2, 0, 1, 3, 2};
+      int unsigned vt15[VT_GROUPS] = '{default: 0};
+      fzo_tb_path  p;
+      p = env.src.add_path(0, 1, 0);
+      p.set_vt(vt15, 0);
+      p = env.src.add_path(1, 1, 0);
+      p.set_vt(mixed, 0);
+      for (int unsigned s = 2; s < env.sts_num; s++) void'(env.src.add_path(s, 1, 40 + s));
+      lpi.sdh = sdh;
+      lpm.sdh = sdh;
+      for (int unsigned s = 0; s < 2; s++) monitor_vt_path(env.src.path[s]);
+
+      plan = '{
+          '{0, UNEQ, 0, 0},
+          '{4, UNEQ, 0, 1},
+          '{8, UNEQ, 0, 2},
+          '{24, UNEQ, 0, 3},
+          '{32, UNEQ, 0, 2},
+          '{12, PLM, 0, 0},
+          '{16, PLM, 0, 1},
+          '{20, PLM, 1, 2},
+          '{36, PLM, 0, 0},
+          '{3, TIM, 0, 0},
+          '{7, TIM, 0, 1},
+          '{11, TIM, 0, 2},
+          '{15, TIM, 0, 3},
+          '{19, TIM, 1, 2},
+          '{23, TIM, 0, 2},
+          '{27, TIM, 0, 2}
+      };
+      foreach (plan[i]) begin
+        lpm_cfg c = lpm.cfg_of(plan[i].trib);
+        c.nim = plan[i].nim;
+        case (plan[i].defect)
+          TIM: begin
+            c.tim_ais = 2'(plan[i].choice);
+            // 23 sends a wrong trace with TIM disabled, 27 the expected one
+            c.tim_en  = (plan[i].trib != 23);
+            foreach (c.exp_trace[b]) c.exp_trace[b] = trace_x[b];
+          end
+          UNEQ: c.uneq_ais = 2'(plan[i].choice);
+          default: c.plm_ais = 2'(plan[i].choice);
+        endcase
+        watch.push_back(plan[i].trib);
+      end
+
+      // in service: PLM of 16 from never to always and back, UNEQ of 24
+      // from the default to never
+      change_q = '{'{16, 64, PLM, 2, 0}, '{24, 72, UNEQ, 1, 0}, '{16, 80, PLM, 1, 0}};
+    endfunction
+
+    task config_paths();
+      super.config_paths();
+      foreach (plan[i]) begin
+        int unsigned t = plan[i].trib;
+        if (plan[i].defect != TIM) continue;
+        for (int unsigned w = 0; w < 4; w++)
+        env.apb.write(U_LPM, LPM_EXP_J2 + 4 * t + w, {trace_x[4*w], trace_x[4*w+1],
+                                                       trace_x[4*w+2], trace_x[4*w+3]});
+      end
+    endtask
+
+    function void frame_plan(fzo_tb_line_src src, int unsigned number);
+      foreach (plan[i]) begin
+        fzo_tb_trib tr = trib(plan[i].trib);
+        if (plan[i].defect == TIM) begin
+          if (number != TRACE_START) continue;
+          tr.j2_trace = (plan[i].trib == 27) ? trace_x : trace_y;
+          tr.j2_index = 0;
+        end else if (number == LABEL_ON) begin
+          tr.label = (plan[i].defect == UNEQ) ? 3'b000 : 3'b011;
+        end else if (number == LABEL_OFF) begin
+          tr.label = 3'b010;
+        end
+      end
+    endfunction
+
+    // The design's AIS action must have been raised for exactly these
+    // tributaries: UNEQ and TIM by default in SDH only, PLM by default in
+    // both standards, never with choice 1 or on a monitor, always with 2
+    function bit plan_ais(int unsigned t);
+      case (t)
+        8, 32, 12, 36, 16, 11: return 1;
+        0, 24, 3, 15: return sdh;
+        default: return 0;
+      endcase
+    endfunction
+
+    function void on_record(lpm_report_t report);
+      fzo_tb_trib_act_t a;
+      a.frame = record_frame;
+      a.due   = env.start_of[record_frame] + 2 * longint'(env.frame_cycles);
+      a.act   = trib_action(report.defect, report.prov, sdh);
+      a.cause = trib_poh_cause(report.defect, report.prov, sdh);
+      a.poh   = {report.defect[fzo_pkg::DEF_LP_PLM], report.defect[fzo_pkg::DEF_LP_UNEQ],
+                 report.defect[fzo_pkg::DEF_LP_TIM]};
+      a.prov  = report.prov;
+      act_q[report.chan].push_back(a);
+      last_v3[report.chan] = record_frame;
+    endfunction
+
+    task per_frame(int unsigned number);
+      super.per_frame(number);
+      check_words(number);
+      plan_tim_end(number);
+      apply_changes(number);
+    endtask
+
+    // Every pointer word of the drop bus against the action of the record
+    // before it
+    task check_words(int unsigned number);
+      foreach (env.sink.head[h]) begin
+        fzo_tb_drop_lo lo = env.sink.head[h].lo;
+        if (lo == null) continue;
+        while (lo.words.size() > 0 && lo.words[0].cycle <= env.vif.cycle) begin
+          fzo_tb_lo_word w = lo.words.pop_front();
+          int unsigned   t = w.trib;
+          if (act_q.exists(t))
+            while (act_q[t].size() > 0 && act_q[t][0].due <= w.cycle) begin
+              if (act_now.exists(t)) act_prev[t] = act_now[t];
+              act_now[t] = act_q[t].pop_front();
+            end
+          if (number < WORD_CHECK || !act_now.exists(t)) continue;
+          compare_word(w, act_now[t], number);
+        end
+      end
+    endtask
+
+    function void compare_word(fzo_tb_lo_word w, fzo_tb_trib_act_t a, int unsigned number);
+      int unsigned t = w.trib;
+      int unsigned seen_frame;
+      words_checked++;
+      if (w.ais) begin
+        ais_words++;
+        ais_of[t] = ais_of.exists(t) ? ais_of[t] + 1 : 1;
+      end
+      if (a.poh != 0 && a.cause == 0 && !w.ais) begin
+        withheld++;
+        fzo_tb_cov_pkg::trib_ais_withheld++;
+      end
+      if (w.ais != a.act) begin
+        faults++;
+        defer($sformatf("frame %0d: tributary %0d pointer word AIS-V %0d at cycle %0d, model action %0d from the V3 of frame %0d (defects %03b, provisioning %02h)",
+                        number, t, w.ais, w.cycle, a.act, a.frame, a.poh, a.prov));
+      end
+      if (drop_ais.exists(t) && drop_ais[t] != w.ais && w.ais == a.act) begin
+        // the first word of the new state lies three frames after the record
+        seen_frame = frame_at(env, w.cycle);
+        $display("top_%s: tributary %0d AIS-V %s in frame %0d, model frame %0d", name, t,
+                 w.ais ? "starts" : "ends", seen_frame, a.frame + 3);
+        if (seen_frame != a.frame + 3) begin
+          late_changes++;
+          defer($sformatf("tributary %0d AIS-V %s in frame %0d, model frame %0d", t,
+                          w.ais ? "starts" : "ends", seen_frame, a.frame + 3));
+        end
+        if (w.ais) begin
+          starts[t] = starts.exists(t) ? starts[t] + 1 : 1;
+          if (a.cause[0]) fzo_tb_cov_pkg::trib_ais_tim++;
+          if (a.cause[1]) fzo_tb_cov_pkg::trib_ais_uneq++;
+          if (a.cause[2]) fzo_tb_cov_pkg::trib_ais_plm++;
+        end else begin
+          ends[t] = ends.exists(t) ? ends[t] + 1 : 1;
+          fzo_tb_cov_pkg::trib_ais_poh_ends++;
+        end
+        // a change with the same defects as the record before came from the
+        // choice written in service
+        if (a.poh != 0 && act_prev.exists(t) && act_prev[t].poh == a.poh && act_prev[t].prov != a.prov)
+          fzo_tb_cov_pkg::trib_ais_by_choice++;
+      end
+      drop_ais[t] = w.ais;
+    endfunction
+
+    // TIM is ended by disabling it, once the model has held it for a while
+    task plan_tim_end(int unsigned number);
+      if (tim_ended) return;
+      if (tim_since < 0 && lpm.rec_of(11).tim) tim_since = number;
+      if (tim_since < 0 || number < tim_since + TIM_HOLD) return;
+      foreach (plan[i]) if (plan[i].defect == TIM && plan[i].trib != 23 && plan[i].trib != 27)
+        change_q.push_back('{plan[i].trib, number, TIM, 0, 1});
+      tim_ended = 1;
+      $display("FIGURE top_%s_tim_model_frames %0d %0d", name, tim_since, number);
+    endtask
+
+    // A change is written after the V2 of its tributary, in the frame three
+    // frames after its last V3
+    task apply_changes(int unsigned number);
+      change_t keep[$];
+      foreach (change_q[i]) begin
+        change_t c = change_q[i];
+        lpm_cfg  cfg = lpm.cfg_of(c.trib);
+        if (number < c.frame || !last_v3.exists(c.trib) || number != last_v3[c.trib] + 3) begin
+          keep.push_back(c);
+          continue;
+        end
+        if (c.tim_off) cfg.tim_en = 0;
+        else if (c.defect == TIM) cfg.tim_ais = 2'(c.choice);
+        else if (c.defect == UNEQ) cfg.uneq_ais = 2'(c.choice);
+        else cfg.plm_ais = 2'(c.choice);
+        env.apb.write(U_LPM, LPM_CFG + 32 * (c.trib / TRIBS_PER_SLOT) + c.trib % TRIBS_PER_SLOT,
+                      cfg.word());
+        $display("top_%s: tributary %0d configuration %08h written in frame %0d", name, c.trib,
+                 cfg.word(), number);
+      end
+      change_q = keep;
+    endtask
+
+    task run();
+      start(1, 0);
+      foreach (env.sink.head[h]) if (env.sink.head[h].lo != null) env.sink.head[h].lo.keep_words = 1;
+      poll_frames(0, frames);
+      report_poh();
+      end_deferred();
+    endtask
+
+    function void report_poh();
+      $display("FIGURE top_%s_status_words_compared %0d", name, compared);
+      $display("FIGURE top_%s_pointer_words_checked %0d", name, words_checked);
+      $display("FIGURE top_%s_pointer_words_ais %0d", name, ais_words);
+      $display("FIGURE top_%s_pointer_words_withheld %0d", name, withheld);
+      $display("FIGURE top_%s_faults %0d %0d", name, faults, late_changes);
+      foreach (plan[i]) begin
+        int unsigned t = plan[i].trib;
+        int unsigned s = starts.exists(t) ? starts[t] : 0;
+        int unsigned e = ends.exists(t) ? ends[t] : 0;
+        int unsigned n = ais_of.exists(t) ? ais_of[t] : 0;
+        $display("FIGURE top_%s_trib_%0d_drop_ais_starts_ends_words %0d %0d %0d", name, t, s, e, n);
+        if (plan_ais(t) && (s == 0 || e == 0))
+          defer($sformatf("tributary %0d: AIS-V should start and end on the drop bus, seen %0d and %0d times",
+                          t, s, e));
+        if (!plan_ais(t) && n != 0)
+          defer($sformatf("tributary %0d: %0d pointer words in AIS-V, none expected from its choices", t, n));
+      end
+      if (!tim_ended || change_q.size() != 0) defer("the choices and the TIM end were not all written");
+      if (withheld == 0) defer("no defect was held without its action");
     endfunction
   endclass
 

@@ -340,6 +340,10 @@ package fzo_tb_test_pkg;
         test_lo_tu3_vc3 t = new(env);
         return t;
       end
+      "lo_tu3_ais": begin
+        test_lo_tu3_ais t = new(env);
+        return t;
+      end
       "lo_deg": begin
         test_lo_deg t = new(env);
         return t;
@@ -370,6 +374,10 @@ package fzo_tb_test_pkg;
       end
       "lo_ais": begin
         test_lo_ais t = new(env);
+        return t;
+      end
+      "lo_ais_poh": begin
+        test_lo_ais_poh t = new(env);
         return t;
       end
       "lo_reprov": begin
