@@ -1507,6 +1507,48 @@ With the run-once code unoptimized, the 12-slot ``tb_top`` builds in about
 and user coverage, 24.4 s with user coverage alone and 17.0 s without either
 (one run each, the machine shared with other runs).
 
+7.9 AIS-V and TU-3 AIS from TIM, UNEQ and PLM
+---------------------------------------------
+
+The model's tributary action was extended to TIM, UNEQ and PLM under the
+AIS choices, and the tests of AIS-V and TU-3 AIS from these defects were
+added. They and the existing tests that share the changed model code were
+run with ``scripts/run_tests.py --jobs 2`` (seed 1) on a machine shared with
+other runs. The results are given in the following table. Every start and
+end of an action on the drop bus fell in the frame that the model gives.
+
+========================  =====  ======  ======  ==================================================
+Test                      Slots  Result  Wall    Note
+========================  =====  ======  ======  ==================================================
+top_lo_ais_poh_sonet      12     pass    147 s   2,288 pointer words, 71 in AIS-V, 88 held clear
+                                                 under a defect, 6 starts and 6 ends, 3,152 status
+                                                 words
+top_lo_ais_poh_sdh        12     pass    143 s   2,288 pointer words, 99 in AIS-V, 44 held clear,
+                                                 10 starts and 10 ends, 3,152 status words
+top_lo_tu3_ais_sonet      24     pass    109 s   159 TU-3 pointer words, 22 in AIS, 24 held clear,
+                                                 4 starts and 4 ends, TIM in the model at frame 64
+top_lo_tu3_ais_sdh        24     pass    99 s    159 TU-3 pointer words, 35 in AIS, 11 held clear,
+                                                 5 starts and 5 ends
+top_lo_ais_sonet, _sdh    12     pass    38 s    Action now from the shared model function
+top_lo_tu3_vc3_sonet,     24     pass    97 s,   Path model byte function now overridable
+_sdh                                     100 s
+top_prov_sonet            12     pass    48 s    Path action split into its pointer and POH shares
+========================  =====  ======  ======  ==================================================
+
+The TU-3 test was first built at 12 slots, where it stops in the first
+frame on the lane memory checker of the high-order path monitor (lane 0,
+rule ``rule_real_read_not_in_flight``) like every receive TU-3 test
+(known issues), so it runs in the 24-slot build. C61 and C62 were reached
+in these runs, as the coverage files of the four new tests show, but
+``make coverage`` was not run on the suite after they were added.
+
+The checks were shown to fail on purpose on a copy of the testbench built
+outside the tree. With the model's AIS-V action due one multiframe later
+than the record gives it, ``top_lo_ais_poh_sdh`` failed in frame 54 on the
+first AIS-V word of tributary 0. With PLM giving AIS-P by default in SDH
+only, ``top_lo_tu3_ais_sonet`` failed in frame 56 on the first TU-3 AIS word
+from PLM.
+
 8 Unit benches, proofs and mutants
 ==================================
 
