@@ -4,7 +4,8 @@
 # =============================================================================
 """Merges the coverage files of the last make test run with verilator_coverage
 and checks every RTL unit's line and branch figures and the plan's cover
-points. Writes build/coverage/{merged.dat,rtl.info,annotated/}.
+points. Writes build/coverage/{merged.dat,rtl.info,annotated/}. The known
+shortfalls that apply are those of the tier of that run.
 
 A line is an lcov DA line of rtl.info. A branch is one arm of an if, case or
 ?: (every line and branch point of the merged data except a block), summed
@@ -81,17 +82,27 @@ def pct(hit, total):
 
 # ---- inputs -----------------------------------------------------------------
 def read_results():
+    """Tier of the run and (name, result, coverage file) of each test."""
     if not os.path.exists(RESULTS):
         raise Fail("no build/test/results.tsv: run make test first")
+    tier = None
     tests = []
     for num, line in enumerate(open(RESULTS), 1):
+        m = re.match(r"^# tier (ci|regress)$", line.strip())
+        if m:
+            tier = m.group(1)
+            continue
+        if line.startswith("#"):
+            continue
         parts = line.split()
-        if len(parts) != 3:
+        if len(parts) != 8:
             raise Fail(f"build/test/results.tsv:{num}: unparsed line")
-        tests.append(tuple(parts))
+        tests.append(tuple(parts[:3]))
+    if tier is None:
+        raise Fail("build/test/results.tsv names no tier")
     if not tests:
         raise Fail("build/test/results.tsv lists no test")
-    return tests
+    return tier, tests
 
 
 def read_exclusions():
@@ -117,8 +128,10 @@ def read_exclusions():
     return rules
 
 
-def read_known():
-    """unit rtl/UNIT lines|branches FIGURE REASON, or CNUMBER REASON."""
+def read_known(tier):
+    """TIER unit rtl/UNIT lines|branches FIGURE REASON, or TIER CNUMBER
+    REASON. A line of tier ci applies to a CI run only, one of tier all to
+    both tiers."""
     units, covers = {}, {}
     if not os.path.exists(KNOWN):
         return units, covers
@@ -128,14 +141,16 @@ def read_known():
         if not line:
             continue
         where = f"dv/known_coverage.txt:{num}"
-        m = re.match(r"^unit\s+(\S+)\s+(lines|branches)\s+([\d.]+)\s+\S", line)
-        c = re.match(r"^C(\d+)\s+\S", line)
+        m = re.match(r"^(ci|all)\s+unit\s+(\S+)\s+(lines|branches)\s+([\d.]+)\s+\S", line)
+        c = re.match(r"^(ci|all)\s+C(\d+)\s+\S", line)
         if m:
-            key = m.group(1)
-            units[(key, m.group(2))] = float(m.group(3))
+            key = m.group(2)
+            if m.group(1) == "all" or tier == "ci":
+                units[(key, m.group(3))] = float(m.group(4))
         elif c:
-            key = "C" + c.group(1)
-            covers[int(c.group(1))] = line.split(None, 1)[1]
+            key = "C" + c.group(2)
+            if c.group(1) == "all" or tier == "ci":
+                covers[int(c.group(2))] = line.split(None, 2)[2]
         else:
             raise Fail(f"{where}: unparsed line")
         if not re.search(r"(?<![\w/])" + re.escape(key) + r"(?![\w])", doc):
@@ -173,14 +188,15 @@ def excluded(rules, path, line, source):
 def main():
     failures = []
     try:
-        tests = read_results()
+        tier, tests = read_results()
         rules = read_exclusions()
-        known_units, known_covers = read_known()
+        known_units, known_covers = read_known(tier)
         plan = read_plan()
     except Fail as exc:
         print(f"coverage: {exc}")
         print("0 passed, 1 failed")
         return 1
+    print(f"coverage of the last {tier} tier run, {len(tests)} tests")
 
     # ---- test files ---------------------------------------------------------
     files = []

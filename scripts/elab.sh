@@ -44,11 +44,13 @@ for flist in "$@"; do
 done
 
 status=0
+failed=0
 i=0
 for flist in "$@"; do
   name=$(basename "$flist" .f)
-  wait "${pids[$i]}" || status=1
+  wait "${pids[$i]}" || { status=1; failed=$((failed + 1)); }
   cat "build/elab/$name.result"
   i=$((i + 1))
 done
+echo "$(($# - failed)) passed, $failed failed"
 exit $status

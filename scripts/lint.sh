@@ -31,12 +31,14 @@ for flist in "$@"; do
 done
 
 status=0
+failed=0
 i=0
 for flist in "$@"; do
   name=$(basename "$flist" .f)
-  wait "${pids[$i]}" || { status=1; echo "lint $name: FAILED"; }
+  wait "${pids[$i]}" || { status=1; failed=$((failed + 1)); echo "lint $name: FAILED"; }
   cat "build/lint/$name.log"
   i=$((i + 1))
 done
 [ $status -eq 0 ] && echo "lint passed on $# builds"
+echo "$(($# - failed)) passed, $failed failed"
 exit $status

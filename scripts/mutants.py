@@ -5,8 +5,11 @@
 """draw UNIT  adds three rows for UNIT to dv/mutants/mutants.tsv.
 redraw ID  removes row ID when its line is gone and adds one row of the same
            unit and kind in its place.
-run [ID..] applies each row (or the rows named) to a copy of the tree and runs
-           its test.
+run [--tier ci|regress] [ID..]
+           applies each row (or the rows named) to a copy of the tree and runs
+           its test. A row that names a unit's prefix runs the unit's tests of
+           the tier (ci by default). In the ci tier a row marked equivalent is
+           decided by its proof alone.
 try ID T   applies row ID to a copy and runs test T instead of the row's test,
            to show that T kills it before the row is moved to T.
 
@@ -17,10 +20,10 @@ Each line's fault is the first operator of OPERATORS that applies to it.
 import concurrent.futures as cf
 import os
 import re
-import resource
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -165,12 +168,21 @@ def redraw(row_id):
     print(f"row {row_id} left the table, row {next_id} drawn at {pos}")
 
 
-def cpu_seconds():
-    use = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return use.ru_utime + use.ru_stime
+def timed(cmd, cwd, log_path, env=None):
+    """Runs cmd with its output in log_path. Returns the exit code, the wall
+    seconds and the CPU seconds of the process and every child it waited for."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                env=env)
+        _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def run_one(row):
+def run_one(row, tier="ci"):
+    """Result, wall seconds and CPU seconds of one row against its test."""
+    start = time.time()
     work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -185,36 +197,56 @@ def run_one(row):
             shutil.copy(src, work)
     path = os.path.join(work, row["file"])
     if not os.path.exists(path):
-        return row, "line gone"
+        return row, "line gone", 0.0, 0.0
     lines = open(path).read().split("\n")
     idx = int(row["line"]) - 1
     if idx >= len(lines) or lines[idx].strip() != row["old"]:
-        return row, "line gone"
+        return row, "line gone", 0.0, 0.0
     lines[idx] = lines[idx].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    pattern = "^" + row["test"] + ("" if row["test"].endswith("_") else "$")
+
+    # A unit prefix takes the unit's tests of the tier, a test name is found
+    # in every list
+    if row["test"].endswith("_"):
+        pattern, lists = "^" + row["test"], tier
+    else:
+        pattern, lists = "^" + row["test"] + "$", "regress"
     # The copies share the tree's compiler cache
     env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
-    res = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", pattern,
-                          "--jobs", "2", "--timeout", "1800"],
-                         cwd=work, capture_output=True, text=True, env=env)
-    out = res.stdout + res.stderr
-    open(os.path.join(work, "run.log"), "w").write(out)
+    _, _, cpu = timed([sys.executable, "scripts/run_tests.py", "--tier", lists,
+                       "--filter", pattern, "--jobs", "2", "--timeout", "1800"],
+                      work, os.path.join(work, "run.log"), env)
+    wall = time.time() - start
+    out = open(os.path.join(work, "run.log"), errors="replace").read()
     if "BUILD FAILED" in out:
-        return row, "does not build"
-    m = re.search(r"(\d+) passed, (\d+) failed", out)
+        return row, "does not build", wall, cpu
+    m = re.search(r"^(\d+) passed, (\d+) failed$", out, re.M)
     if not m:
-        return row, "no result"
+        return row, "no result", wall, cpu
     if int(m.group(2)) == 0:
-        return row, "survived"
+        return row, "survived", wall, cpu
     # A wall-clock time-out is no kill, only a failing check or the watchdog
     killers = re.findall(r"^\s*FAIL\s+(\S+)", out, re.M)
     if not killers:
-        return row, "time-out only, no kill"
-    return row, "killed by " + ", ".join(killers[:3])
+        return row, "time-out only, no kill", wall, cpu
+    return row, "killed by " + ", ".join(killers[:3]), wall, cpu
 
 
-def run(ids):
+def proof_results(text):
+    """Row id to True (proved) or False (not proved) from prove.sh output."""
+    out = {}
+    for m in re.finditer(r"^(equivalent|NOT PROVED)\s+mutant (\d+)", text, re.M):
+        out[m.group(2)] = m.group(1) == "equivalent"
+    return out
+
+
+def run(args):
+    tier = "ci"
+    if args[:1] == ["--tier"] and len(args) >= 2:
+        tier, args = args[1], args[2:]
+    if tier not in ("ci", "regress"):
+        sys.exit(f"unknown tier {tier}")
+    ids = args
     rows = read_table()
     if not rows:
         sys.exit("no mutants drawn")
@@ -226,36 +258,74 @@ def run(ids):
     bad = 0
     waived = 0
     equivalent = 0
+    survivors = set()
+    lines = {}
 
-    # The equivalence proofs run beside the mutants, and count only for
-    # survivors marked equivalent
+    # The equivalence proofs run beside the mutants. In the regress tier they
+    # count only for survivors marked equivalent, in the ci tier they decide
+    # those rows alone.
     proof = None
+    proof_log = os.path.join(ROOT, "build", "mutants", "prove.log")
+    os.makedirs(os.path.dirname(proof_log), exist_ok=True)
     if any(r["waiver"].startswith("equivalent") for r in rows):
-        proof = subprocess.Popen(["bash", "dv/mutants/eqy/prove.sh"], cwd=ROOT)
+        pool = cf.ThreadPoolExecutor(max_workers=1)
+        proof = pool.submit(timed, ["bash", "dv/mutants/eqy/prove.sh"], ROOT, proof_log)
+        pool.shutdown(wait=False)
+    by_proof = [r for r in rows if tier == "ci" and r["waiver"].startswith("equivalent")]
+    simulated = [r for r in rows if r not in by_proof]
+
     # Rows against a top-level test run last, when the tree's own tb_top
     # build has filled the compiler cache
-    rows.sort(key=lambda r: (r["test"].startswith("top_"), int(r["id"])))
+    simulated.sort(key=lambda r: (r["test"].startswith("top_"), int(r["id"])))
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, result in pool.map(run_one, rows):
+        for row, result, wall, cpu in pool.map(lambda r: run_one(r, tier), simulated):
             note = ""
             if result == "survived" and row["waiver"].startswith("equivalent"):
                 equivalent += 1
+                survivors.add(row["id"])
                 note = "(" + row["waiver"] + ")"
             elif result == "survived" and row["waiver"]:
                 waived += 1
                 note = "(waived: " + row["waiver"] + ")"
             elif not result.startswith("killed"):
                 bad += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} {result} {note}")
+            lines[row["id"]] = (f"mutant {row['id']:>3} {row['unit']:<7} "
+                                f"{row['file']}:{row['line']} {result} {note}",
+                                result, wall, cpu)
+            print(f"{lines[row['id']][0]}, {cpu:.0f} s of CPU", flush=True)
+
+    # Survivors marked equivalent count only when their proofs close again
+    proof_cpu = 0.0
+    if proof:
+        rc, proof_wall, proof_cpu = proof.result()
+        proved = proof_results(open(proof_log, errors="replace").read())
+        print(f"equivalence proofs: exit {rc}, {proof_wall:.0f} s, {proof_cpu:.0f} s of CPU")
+        for row in rows:
+            if row not in by_proof and row["id"] not in survivors:
+                continue
+            if not proved.get(row["id"], False):
+                print(f"mutant {row['id']:>3} equivalence not proved, see {os.path.relpath(proof_log, ROOT)}")
+                bad += 1
+            elif row in by_proof:
+                equivalent += 1
+                lines[row["id"]] = (f"mutant {row['id']:>3} {row['unit']:<7} "
+                                    f"{row['file']}:{row['line']} proved equivalent "
+                                    f"({row['waiver']})", "proved equivalent", 0.0, 0.0)
+                print(lines[row["id"]][0] + ", decided by its proof", flush=True)
     if waived > 2:
         print("more than two waivers")
         bad += 1
 
-    # Survivors marked equivalent count only when their proofs close again
-    if proof and proof.wait() and equivalent:
-        bad += equivalent
-    print(f"mutants: {len(rows) - bad} killed or waived, {bad} open, "
-          f"{cpu_seconds():.0f} s of CPU")
+    with open(os.path.join(ROOT, "build", "mutants", "results.tsv"), "w") as out:
+        out.write(f"# tier {tier}\n# id\tresult\tseconds\tcpu_seconds\n")
+        for row in rows:
+            if row["id"] in lines:
+                _, result, wall, cpu = lines[row["id"]]
+                out.write(f"{row['id']}\t{result}\t{wall:.0f}\t{cpu:.0f}\n")
+    cpu = sum(v[3] for v in lines.values()) + proof_cpu
+    print(f"mutants ({tier} tier): {len(rows) - bad} killed, equivalent or waived, "
+          f"{bad} open, {cpu:.0f} s of CPU")
+    print(f"{len(rows) - bad} passed, {bad} failed")
     sys.exit(1 if bad else 0)
 
 
@@ -265,8 +335,8 @@ def try_test(row_id, test):
         sys.exit(f"no row {row_id}")
     row = dict(rows[0], test=test)
     row["id"] = row_id + "_" + test
-    _, result = run_one(row)
-    print(f"mutant {row_id} against {test}: {result}, {cpu_seconds():.0f} s of CPU")
+    _, result, wall, cpu = run_one(row)
+    print(f"mutant {row_id} against {test}: {result}, {wall:.0f} s, {cpu:.0f} s of CPU")
 
 
 if __name__ == "__main__":

@@ -9,9 +9,13 @@ separated, '-' for none), plusargs (comma separated, '-' for none). A test
 passes when the simulation exits 0 and prints 'TEST PASSED'. Tests named in
 dv/known_failing.txt are run and reported, but do not fail the run.
 
+The CI tier reads every tests.list under dv/, the regress tier also every
+regress.list beside them.
+
 Every bench is built with line and user coverage, and each test writes its
 own coverage file at exit, in cov/ beside its bench. build/test/results.tsv
-lists the tests of the last run with their results and coverage files.
+lists the tests of the last run with their results, coverage files, run
+times and the CPU time of their bench build.
 """
 
 import argparse
@@ -38,11 +42,18 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 RESULTS = os.path.join("build", "test", "results.tsv")
+TIERS = {
+    "ci": ["dv/**/tests.list"],
+    "regress": ["dv/**/tests.list", "dv/**/regress.list"],
+}
 
 
-def read_lists(pattern):
+def read_lists(patterns):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, pattern), recursive=True)):
+    paths = set()
+    for pattern in patterns:
+        paths.update(glob.glob(os.path.join(ROOT, pattern), recursive=True))
+    for path in sorted(paths):
         for num, line in enumerate(open(path), 1):
             line = line.split("#", 1)[0].strip()
             if not line:
@@ -77,6 +88,30 @@ def build_env():
     return env
 
 
+def timed(cmd, log, timeout=None, env=None):
+    """Runs cmd with its output in the open file log. Returns the exit code,
+    the wall and CPU seconds (the process and every child it waited for) and
+    whether the wall-clock time-out stopped it."""
+    start = time.time()
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                            env=env)
+    stopped = threading.Event()
+
+    def stop():
+        stopped.set()
+        proc.kill()
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return (proc.returncode, time.time() - start,
+            usage.ru_utime + usage.ru_stime, stopped.is_set())
+
+
 def build(test, jobs):
     key = build_key(test)
     out = os.path.join(ROOT, "build", "test", key)
@@ -85,9 +120,8 @@ def build(test, jobs):
            "--top-module", test["top"], "-f", test["flist"], "-o", "sim"]
            + test["opts"])
     with open(os.path.join(out, "build.log"), "w") as log:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                             env=build_env())
-    return key, rc, os.path.join(out, "sim")
+        rc, wall, cpu, _ = timed(cmd, log, env=build_env())
+    return key, rc, os.path.join(out, "sim"), wall, cpu
 
 
 def cost(test):
@@ -138,18 +172,16 @@ def run(test, sim, timeout, seed):
 
     cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
            f"+seed={seed}", f"+verilator+coverage+file+{cov_path}"] + test["plus"]
-    start = time.time()
-    try:
-        res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                             timeout=timeout)
-        text = res.stdout + res.stderr
-        ok = res.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
-        ok = False
-    open(log_path, "w").write(text)
+    with open(log_path, "wb") as log:
+        rc, wall, cpu, timed_out = timed(cmd, log, timeout=timeout)
+    if timed_out:
+        with open(log_path, "a") as log:
+            log.write("\nwall-clock time-out\n")
+    text = open(log_path, errors="replace").read()
+    ok = (not timed_out and rc == 0 and "TEST PASSED" in text
+          and "TEST FAILED" not in text)
     figures = [l for l in text.splitlines() if l.startswith("FIGURE")]
-    return ok, time.time() - start, log_path, figures
+    return ok, wall, cpu, log_path, figures, timed_out
 
 
 def cores():
@@ -163,16 +195,18 @@ def cores():
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--lists", default="dv/**/tests.list")
+    ap.add_argument("--tier", choices=sorted(TIERS), default="ci")
+    ap.add_argument("--lists", action="append",
+                    help="list files (glob) read in place of the tier's lists")
     ap.add_argument("--filter", default="")
     ap.add_argument("--timeout", type=int, default=3600)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--jobs", type=int, default=cores())
     args = ap.parse_args()
 
-    tests = [t for t in read_lists(args.lists) if re.search(args.filter, t["name"])]
+    tests = [t for t in read_lists(args.lists or TIERS[args.tier]) if re.search(args.filter, t["name"])]
     if not tests:
-        sys.exit("no test selected")
+        sys.exit(f"no test selected in the {args.tier} tier")
     names = [t["name"] for t in tests]
     if len(set(names)) != len(names):
         sys.exit("test names repeat: " + " ".join(sorted({n for n in names if names.count(n) > 1})))
@@ -199,6 +233,7 @@ def main():
     order = sorted(builds, key=lambda k: build_cost(builds[k]), reverse=True)
     results = {}
     covs = {}
+    built = {}
     lock = threading.Lock()
     ready = []
     seq = [0]
@@ -211,7 +246,7 @@ def main():
     for key in order:
         push(-build_cost(builds[key]), ("build", key))
 
-    def report(t, ok, secs, log, figures, timed_out):
+    def report(t, ok, secs, cpu, log, figures, timed_out):
         for fig in figures:
             print(f"  {t['name']}: {fig}")
         if ok:
@@ -221,7 +256,8 @@ def main():
         else:
             state = "TIME-OUT" if timed_out else "FAIL"
         shown = os.path.relpath(log, ROOT) if os.path.isabs(log) else log
-        print(f"{state:>14}  {t['name']:<36} {secs:7.1f} s  {shown}", flush=True)
+        print(f"{state:>14}  {t['name']:<36} {secs:7.1f} s {cpu:7.1f} s CPU  {shown}",
+              flush=True)
 
     def work():
         while True:
@@ -237,31 +273,37 @@ def main():
                 continue
             if item[0] == "build":
                 key = item[1]
+                first = builds[key][0]
                 try:
-                    _, rc, sim = build(builds[key][0], min(args.jobs, 4 if builds[key][0]["top"] == "tb_top" else 2))
+                    _, rc, sim, wall, cpu = build(
+                        first, min(args.jobs, 4 if first["top"] == "tb_top" else 2))
                 except Exception as exc:  # noqa: BLE001
                     print(f"build {key}: {exc}", flush=True)
-                    rc, sim = 1, None
+                    rc, sim, wall, cpu = 1, None, 0.0, 0.0
+                with lock:
+                    built[key] = (wall, cpu)
                 if rc:
                     print(f"BUILD FAILED {key}: see build/test/{key}/build.log", flush=True)
+                else:
+                    print(f"built {key} in {wall:.0f} s, {cpu:.0f} s of CPU", flush=True)
                 for t in builds[key]:
                     if rc:
                         with lock:
-                            results[t["name"]] = (False, 0.0, "build failed", [], False)
-                            report(t, False, 0.0, "build failed", [], False)
+                            results[t["name"]] = (False, 0.0, 0.0, "build failed", [], False)
+                            report(t, False, 0.0, 0.0, "build failed", [], False)
                     else:
                         push(-cost(t), ("test", t, sim))
             else:
                 t, sim = item[1], item[2]
                 try:
                     covs[t["name"]] = os.path.relpath(cov_file(t, sim), ROOT)
-                    ok, secs, log, figures = run(t, sim, args.timeout, args.seed)
-                    timed_out = not ok and "wall-clock time-out" in open(log).read()
+                    ok, secs, cpu, log, figures, timed_out = run(t, sim, args.timeout, args.seed)
                 except Exception as exc:  # noqa: BLE001
-                    ok, secs, log, figures, timed_out = False, 0.0, f"runner error: {exc}", [], False
+                    ok, secs, cpu, log, figures, timed_out = (
+                        False, 0.0, 0.0, f"runner error: {exc}", [], False)
                 with lock:
-                    results[t["name"]] = (ok, secs, log, figures, timed_out)
-                    report(t, ok, secs, log, figures, timed_out)
+                    results[t["name"]] = (ok, secs, cpu, log, figures, timed_out)
+                    report(t, ok, secs, cpu, log, figures, timed_out)
 
     threads = [threading.Thread(target=work) for _ in range(args.jobs)]
     for th in threads:
@@ -273,14 +315,25 @@ def main():
     known_failed = sum(1 for n, r in results.items() if not r[0] and n in known)
     failed = len(results) - passed - known_failed
 
+    # One line a test. The build columns repeat on every test of one build.
     with open(results_path, "w") as out:
+        out.write(f"# tier {args.tier}\n")
+        out.write("# test\tresult\tcoverage\tseconds\tcpu_seconds"
+                  "\tbuild\tbuild_seconds\tbuild_cpu_seconds\n")
         for t in tests:
-            ok = results[t["name"]][0]
+            ok, secs, cpu = results[t["name"]][:3]
             state = "pass" if ok else "known-failing" if t["name"] in known else "fail"
-            out.write(f"{t['name']}\t{state}\t{covs.get(t['name'], '-')}\n")
+            key = build_key(t)
+            build_wall, build_cpu = built.get(key, (0.0, 0.0))
+            out.write(f"{t['name']}\t{state}\t{covs.get(t['name'], '-')}\t{secs:.1f}"
+                      f"\t{cpu:.1f}\t{key}\t{build_wall:.1f}\t{build_cpu:.1f}\n")
 
     longest = sorted(results.items(), key=lambda kv: kv[1][1], reverse=True)[:5]
     print("longest: " + ", ".join(f"{n} {r[1]:.0f} s" for n, r in longest))
+    build_cpu = sum(cpu for _, cpu in built.values())
+    test_cpu = sum(r[2] for r in results.values())
+    print(f"{args.tier} tier: {len(builds)} builds in {build_cpu:.0f} s of CPU, "
+          f"{len(tests)} tests in {test_cpu:.0f} s of CPU")
     if known_failed:
         print(f"{known_failed} known failing (dv/known_failing.txt)")
     print(f"{passed} passed, {failed} failed")
