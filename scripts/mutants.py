@@ -9,7 +9,7 @@ run [--tier ci|regress] [ID..]
            applies each row (or the rows named) to a copy of the tree and runs
            its test. A row that names a unit's prefix runs the unit's tests of
            the tier (ci by default). In the ci tier a row marked equivalent is
-           decided by its proof alone.
+           decided by its proof alone, and a waived row is not run.
 try ID T   applies row ID to a copy and runs test T instead of the row's test,
            to show that T kills it before the row is moved to T.
 
@@ -272,7 +272,17 @@ def run(args):
         proof = pool.submit(timed, ["bash", "dv/mutants/eqy/prove.sh"], ROOT, proof_log)
         pool.shutdown(wait=False)
     by_proof = [r for r in rows if tier == "ci" and r["waiver"].startswith("equivalent")]
-    simulated = [r for r in rows if r not in by_proof]
+    # A waived row has no killing test, so its run shows only that it still
+    # survives, which the regress tier shows
+    by_waiver = [r for r in rows if tier == "ci" and r["waiver"]
+                 and not r["waiver"].startswith("equivalent")]
+    simulated = [r for r in rows if r not in by_proof and r not in by_waiver]
+    for row in by_waiver:
+        waived += 1
+        lines[row["id"]] = (f"mutant {row['id']:>3} {row['unit']:<7} "
+                            f"{row['file']}:{row['line']} waived, run in the regress tier only "
+                            f"(waived: {row['waiver']})", "waived, not run", 0.0, 0.0)
+        print(lines[row["id"]][0], flush=True)
 
     # Rows against a top-level test run last, when the tree's own tb_top
     # build has filled the compiler cache

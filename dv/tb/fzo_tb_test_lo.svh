@@ -29,12 +29,18 @@
   // it sees on the drop bus and counts its bytes against the source.
   class test_lo_fullline extends test_fullline;
     int unsigned vt_every;
+    int unsigned vt_start;
+    bit          latency;
 
     function new(fzo_tb_env env);
       super.new(env);
       name     = "lo_fullline";
       vt_every = 4;
+      vt_start = 24;
+      latency  = 0;
       void'($value$plusargs("vt_every=%d", vt_every));
+      void'($value$plusargs("vt_start=%d", vt_start));
+      void'($value$plusargs("latency=%d", latency));
     endfunction
 
     function void provision();
@@ -55,7 +61,7 @@
     // restarts it and holds AIS-V for four more multiframes.
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       super.frame_plan(src, number);
-      if (number < 24 || number % 4 != 0) return;
+      if (number < vt_start || number % 4 != 0) return;
       foreach (src.path[h]) begin
         fzo_tb_path p = src.path[h];
         foreach (p.trib[k]) begin
@@ -65,12 +71,25 @@
       end
     endfunction
 
+    // The receive latency can be measured on the first frames, before the
+    // first justification of slot 0 in frame 8.
     task run();
-      start(1, 0);
+      latency_fit fit = new();
+      env.make_line(sdh, offset, 0);
+      if (latency) env.src.probe_head = 0;
+      provision();
+      env.provision_models(1);
+      bring_up_keep();
       env.sink.tally = 1;
       hpi_slots      = '{0};
       chk_frm        = 1;
-      poll_frames(0, frames);
+      poll_frames(0, latency ? 6 : frames);
+      if (latency) begin
+        fit.sample(env);
+        poll_frames(env.src.frame_count, env.src.frame_count + 1);
+        fit.fit(env);
+        poll_frames(env.src.frame_count + 1, frames);
+      end
       report();
       report_lo();
     endtask

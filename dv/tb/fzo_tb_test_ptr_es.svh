@@ -296,12 +296,9 @@
   // The fill of slot 0 read at many instants fixes the cycle in which a byte
   // that entered the line is written into the elastic store. The latency
   // excluding the fill adds the store's own write, read and output cycles.
-  class test_latency extends fzo_tb_path_test;
+  class latency_fit;
     longint sample_t   [$];
     int     sample_fill[$];
-    function new(fzo_tb_env env);
-      super.new(env, "latency");
-    endfunction
 
     longint in_sorted [$];
     longint out_sorted[$];
@@ -318,18 +315,8 @@
       return lo;
     endfunction
 
-    task run();
-      longint min_total = -1;
-      int     best_d = -1;
-      int     best_cost = 1 << 30;
-      int     cost                [400];
-      int     best_list           [  $];
-      env.make_line(sdh, offset, 0);
-      env.src.probe_head = 0;
-      provision();
-      env.provision_models(1);
-      bring_up_keep();
-      poll_frames(0, 6);
+    // Fill of slot 0 at 200 instants, with the probed bytes of head 0 timed
+    task sample(fzo_tb_env env);
       for (int k = 0; k < 200; k++) begin
         bit     [31:0] value;
         longint        t0;
@@ -339,7 +326,15 @@
         sample_t.push_back((t0 + env.vif.cycle) / 2);
         sample_fill.push_back(int'(value[14:10]));
       end
-      poll_frames(env.src.frame_count, env.src.frame_count + 1);
+    endtask
+
+    // Delay that fits the samples best, once the sampled bytes have left
+    task fit(fzo_tb_env env);
+      longint min_total = -1;
+      int     best_d = -1;
+      int     best_cost = 1 << 30;
+      int     cost                [400];
+      int     best_list           [  $];
       foreach (env.sink.out_time[i]) begin
         if (env.src.in_time.exists(
                 i
@@ -393,5 +388,24 @@
         fzo_tb_cov_pkg::latency_fits++;
         env.wait_cycles(1);
       end
+    endtask
+  endclass
+
+  class test_latency extends fzo_tb_path_test;
+    function new(fzo_tb_env env);
+      super.new(env, "latency");
+    endfunction
+
+    task run();
+      latency_fit latency = new();
+      env.make_line(sdh, offset, 0);
+      env.src.probe_head = 0;
+      provision();
+      env.provision_models(1);
+      bring_up_keep();
+      poll_frames(0, 6);
+      latency.sample(env);
+      poll_frames(env.src.frame_count, env.src.frame_count + 1);
+      latency.fit(env);
     endtask
   endclass

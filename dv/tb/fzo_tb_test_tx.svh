@@ -1078,15 +1078,18 @@
     endfunction
 
     task run();
-      bit [31:0] rdata;
-      longint    words;
+      bit          [31:0] rdata;
+      longint             words;
+      int unsigned        wait_frames;
       env.add_silent = 1;
       bring_up();
 
       // Every word requested after the sweep is missing, 81 in every 100
-      // cycles, so eight frames hold far more than the 16-bit maximum.
-      env.wait_cycles(8 * env.frame_cycles);
-      words = 8 * longint'(env.frame_cycles) * 81 / 100;
+      // cycles, so the wait holds more than the 16-bit maximum (8 frames at
+      // 48 slots, 28 at 12).
+      wait_frames = (65536 * 100 / 81) / env.frame_cycles + 2;
+      env.wait_cycles(wait_frames * env.frame_cycles);
+      words = wait_frames * longint'(env.frame_cycles) * 81 / 100;
       env.apb.read(U_TX, 'h003, rdata);
       if (rdata != 32'h0000_FFFF)
         defer($sformatf("ADD_MISS %0d after about %0d missing words, expected 65535", rdata,
