@@ -541,7 +541,7 @@ minutes on 8 cores and 113 minutes held to two cores.
 Coverage and the proofs have since joined the CI run, with targets of 75
 minutes held to two cores and half an hour on 8 cores, and one attempt at
 them has been made. 67 top-level tests moved to the 12-slot build
-(verification plan, section 3), the unit benches whose tests run for seconds
+(verification plan, section 4), the unit benches whose tests run for seconds
 are compiled without C++ optimization (a 48-slot correlator bench compiles in
 60 s of CPU instead of 382 s), the proofs run side by side within CPU-time
 budgets, and the flop build of the 1R1W wrapper writes a whole entry under

@@ -1109,7 +1109,7 @@ built from the issue rules of section 3.4, and asserts that every visit is
 written back two cycles after its start with every earlier record and clear
 of its entry in it. The proof ``dcpm_trib`` of ``make formal`` shows the
 same for one entry of a table built for 8 slots (verification plan, section
-8.3). Every count table carries its own
+7.5). Every count table carries its own
 checker (common blocks specification, section 8.7). Its shadow model is kept
 only for tables of up to 128 entries per lane, so the tributary count tables
 are checked against the bench model alone.

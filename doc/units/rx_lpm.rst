@@ -912,6 +912,6 @@ bench and not by the bring-up bench.
 The proofs ``lpm_record`` and ``lpm_lane`` of ``make formal`` cover the
 record update of every read (order, scrub, clear, the label, RDI and RFI
 filters and the counts) and the channel clear of one record, the clear that
-a scrub hands to a real read included (verification plan, sections 8.1 and
-8.2). The checker ``fzo_rx_lpm_chk`` asserts the same properties for every
+a scrub hands to a real read included (verification plan, sections 7.3 and
+7.4). The checker ``fzo_rx_lpm_chk`` asserts the same properties for every
 record of every lane.
