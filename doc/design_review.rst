@@ -10,7 +10,10 @@ through it: operations meeting on the same state, full queues, errors and
 resets in mid-operation, and the budgets. Every finding below was shown with
 a failing case and the architecture was changed. The table gives each finding
 with its severity, the change made and the test or run that covers it. A
-finding whose covering test does not exist yet says so.
+finding whose covering test does not exist yet says so. Each test named is
+followed by its tier (verification plan, section 3), ``ci`` for a test of
+the CI list and ``regress`` for one of the full regression only. A proof of
+``make formal`` runs in both tiers and is marked ``ci``.
 
 .. list-table::
    :header-rows: 1
@@ -29,10 +32,12 @@ finding whose covering test does not exist yet says so.
      - The stream and the FIFO carry the high-order J1 and the low-order start
        as separate marks. Only the high-order J1 drives the pointer generator,
        and ``drop_j1`` marks it alone.
-     - ``es_lo_marks`` (elastic store unit test), ``top_lo_fullline_noloss``
-       and ``top_lo_fullline_48`` (28 VT1.5 in every STS-1: V1 marks on the
-       V1 bytes only, no NDF after settling, every tributary byte out equals
-       in). AU-4s with TU-3s at the top level are not built yet.
+     - ``es_lo_marks`` (ci) in the elastic store bench, and
+       ``top_lo_fullline_noloss`` (ci) and ``top_lo_fullline_48`` (ci) with 28
+       VT1.5 in every STS-1: V1 marks on the V1 bytes only, no NDF after
+       settling, every tributary byte out equal to the byte in.
+       ``top_lo_tu3_sonet`` (ci) and ``top_lo_tu3_sdh`` (ci) carry TU-3s in
+       AU-4s and compare every VC-4 byte of the drop bus with the bytes sent.
    * - R2
      - Transmit pointers taken from add-bus marks. A VT decrement shows on V3
        two frames after V1/V2 were sent, and an STS justification shows well
@@ -42,17 +47,18 @@ finding whose covering test does not exist yet says so.
        interpret them at H2 or V2, repeat the source's justifications in the
        same frame, and use their own pointer only for AIS, unequipped, an
        invalid source pointer and recovery, with NDF.
-     - ``top_tx_just_sonet`` and ``top_tx_just_sdh`` (drop bus looped to the
-       add bus with every STS pointer justifying once in four frames: legal
-       pointers, no byte lost or repeated, generated counts equal to the add
-       counts), ``top_tx_model_*`` (every head pointer equal to the add
-       side's in the same frame), and at unit level ``tx_pass``,
-       ``tx_pass_192`` and ``tx_ais``. The tributary part is covered by the
-       unit test ``tx_lpg_pass`` and at the top level by
-       ``top_tx_lo_loop_sonet`` and ``top_tx_lo_loop_mixed_sdh`` (every
-       tributary justifying once in four superframes through the transmitter,
-       each justification legal at the far end, no BIP-2 error, the looped
-       receiver in NORM).
+     - ``top_tx_just_sonet`` (ci) and ``top_tx_just_sdh`` (ci) loop the drop
+       bus to the add bus with every STS pointer justifying once in four
+       frames: legal pointers, no byte lost or repeated, generated counts equal
+       to the add counts. ``top_tx_model_sonet`` (ci), ``top_tx_model_sonet_2``
+       (ci) and ``top_tx_model_sdh`` (ci) require every head pointer to equal
+       the add side's in the same frame, and at unit level ``tx_pass`` (ci),
+       ``tx_pass_192`` (ci) and ``tx_ais`` (ci) cover the same. The tributary
+       part is covered by the unit test ``tx_lpg_pass`` (ci) and at the top
+       level by ``top_tx_lo_loop_sonet`` (ci) and ``top_tx_lo_loop_mixed_sdh``
+       (ci), with every tributary justifying once in four superframes through
+       the transmitter, each justification legal at the far end, no BIP-2 error
+       and the looped receiver in NORM.
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -60,15 +66,14 @@ finding whose covering test does not exist yet says so.
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - ``top_tx_loop_sonet``, ``top_tx_loop_sdh`` and their 48-slot forms
-       (``line_tx`` looped to ``line_rx``, no B1, B2 or B3 count),
-       ``top_tx_loop_error_sonet`` and ``top_tx_loop_error_sdh`` (one bit
-       error counted once),
-       the far-end B1 check of every ``top_tx_*`` test in the 24- and
-       48-slot builds,
-       and at unit level ``tx_toh_basic``, ``tx_toh_basic_192`` and
-       ``tx_toh_random`` (transport overhead stage looped into the receive
-       framer and section monitor).
+     - ``top_tx_loop_sonet`` (ci), ``top_tx_loop_sdh`` (ci),
+       ``top_tx_loop_sonet_48`` (ci) and ``top_tx_loop_sdh_48`` (ci) loop
+       ``line_tx`` to ``line_rx`` with no B1, B2 or B3 count, and
+       ``top_tx_loop_error_sonet`` (ci) and ``top_tx_loop_error_sdh`` (ci)
+       count one bit error once. The far end checks B1 in every transmit test.
+       At unit level ``tx_toh_basic`` (ci), ``tx_toh_basic_192`` (ci) and
+       ``tx_toh_random`` (ci) loop the transport overhead stage into the
+       receive framer and section monitor.
    * - R4
      - Generated justification counts have no path into the one-second banks,
        because the elastic store sits after every monitor.
@@ -76,8 +81,9 @@ finding whose covering test does not exist yet says so.
      - The elastic store and the transmit generators keep their own per-path
        counters, which join the one-second swap. Event records carry the
        detected justifications.
-     - ``es_pjc`` (generated counts and the swap), ``dcpm_pm_swap`` and
-       ``top_pm_bip_sonet`` (detected counts through the records).
+     - ``es_pjc`` (ci) for the generated counts and the swap, ``dcpm_pm_swap``
+       (ci), and ``top_pm_bip_sonet`` (ci) for the detected counts through the
+       records.
    * - R5
      - Posted channel commands wait for an event byte that never comes. A
        tributary removed by reprovisioning keeps its defect, SF and interrupt
@@ -86,13 +92,17 @@ finding whose covering test does not exist yet says so.
      - A scrub per lane sends every record through its pipeline as a
        pseudo-event at least once per superframe in idle cycles. Records
        outside the provisioned structure report nothing.
-     - Lane memory scrub rules in ``common_*`` tests. ``top_reprov_sonet`` and
-       ``top_reprov_sdh`` split an STS-3c in TIM and UNEQ into STS-1s and back,
-       and check that every record left behind reads its initial state.
-       ``lpm_clear`` clears a VT group in the low-order path monitor and
-       reads the initial state of its records. The top-level case of a VT group changed while
-       a member is in LOP-V, and of tributaries under AIS-P, is planned
-       (``top_lo_reprov``) and not built yet.
+     - ``common_lane_mem_dense`` (ci) requires every record to be scrubbed
+       during a dense run of events. ``top_reprov_sonet`` (ci) and
+       ``top_reprov_sdh`` (ci) split an STS-3c in TIM and UNEQ into STS-1s and
+       back, and check that every record left behind reads its initial state.
+       ``lpm_clear`` (ci) clears a VT group in the low-order path monitor and
+       reads the initial state of its records. ``top_lo_reprov_sonet`` (ci) and
+       ``top_lo_reprov_sdh`` (ci) change a VT group of four VT1.5 into three
+       VT2 while member 3 is in LOP-V, and the member reads as cleared and
+       counts nothing. ``top_lo_pm_sonet`` (ci), ``top_lo_pm_sdh`` (ci) and
+       ``top_lo_pm_sonet_2`` (ci) count the near-end defect seconds of every
+       tributary of an STS-1 in AIS-P.
    * - R6
      - FIFOs of a concatenated group never aligned. Turning three STS-1s with
        different fills into an STS-3c leaves members behind the head for good,
@@ -101,8 +111,9 @@ finding whose covering test does not exist yet says so.
      - One shared fill (read and write pointer) per group. Re-centre, clear and
        structure change act on the whole group at one column boundary, with
        NDF on the head.
-     - ``es_conc_change``, ``es_conc_change_192``, ``es_overflow`` and
-       ``es_overflow_192`` (elastic store unit tests).
+     - The elastic store unit tests ``es_conc_change`` (ci),
+       ``es_conc_change_192`` (ci), ``es_overflow`` (ci) and
+       ``es_overflow_192`` (ci).
    * - R7
      - Every configuration change clears the channel. Rewriting the expected
        J1 of a path in TIM drops its accepted trace and lifts its AIS for at
@@ -110,17 +121,17 @@ finding whose covering test does not exist yet says so.
      - medium
      - Only structure changes clear a channel. Other changes keep accepted
        values and re-evaluate the affected defects at the next frame.
-     - ``hpm_j1_tim_rewrite`` (high-order path monitor unit test),
-       ``top_prov_sdh`` and ``top_prov_sonet`` (PT to NIM and back on a path
-       in TIM with no AIS-P and no NDF).
+     - ``hpm_j1_tim_rewrite`` (ci) in the high-order path monitor bench, and
+       ``top_prov_sdh`` (ci) and ``top_prov_sonet`` (ci), which take a path in
+       TIM from PT to NIM and back with no AIS-P and no NDF.
    * - R8
      - One misplaced ``sys_fp`` restarts the system frame, which cuts the
        transmitted frame and sends NDF on every path.
      - medium
      - The system timing free-runs, counts misplaced pulses and re-phases only
        after three consecutive pulses agree.
-     - ``es_sysfp_spurious``, ``es_sysfp_rephase`` and ``es_sysfp_missing``
-       (elastic store unit tests).
+     - The elastic store unit tests ``es_sysfp_spurious`` (ci),
+       ``es_sysfp_rephase`` (ci) and ``es_sysfp_missing`` (ci).
    * - R9
      - With 48,000 cycles a frame in every build, the long trace, label and
        persistence tests alone need about 92 million cycles.
@@ -128,7 +139,8 @@ finding whose covering test does not exist yet says so.
      - The frame period scales with ``STS_NUM`` (6,000 cycles in the 24-slot
        build). Long tests run in that build, and the trace, label and
        persistence machines also in unit benches. Each test has a frame budget.
-     - The run time printed by ``make test``.
+     - The run time of ``make ci`` against its budget (verification plan,
+       section 3.2), measured by ``.ci/run``.
    * - R10
      - A 16-byte store overflows when every pointer justifies every four
        frames and the line is also fast in the same direction, because no
@@ -137,9 +149,11 @@ finding whose covering test does not exist yet says so.
      - The elastic store specification gives the depth budget at the worst
        phase. The maximum justification rate is tested with the line at the
        system rate, and offsets only with lower incoming rates.
-     - ``es_full_mixed``, ``es_full_192c`` and ``top_fullline_noloss`` at the
-       system rate, ``es_ppm_fast_48``, ``es_ppm_slow_48``, ``top_es_ppm_fast``
-       and ``top_es_ppm_slow`` with lower justification rates.
+     - ``es_full_mixed`` (ci), ``es_full_192c`` (ci), ``top_fullline_noloss``
+       (ci), ``top_lo_fullline_noloss`` (ci) and ``top_lo_fullline_192`` (ci)
+       at the system rate, and ``es_ppm_fast_48`` (ci), ``es_ppm_slow_48``
+       (ci), ``top_es_ppm_fast`` (ci) and ``top_es_ppm_slow`` (ci) with lower
+       justification rates.
    * - R11
      - Correlator inputs collide. With every STS pointer at 782, the B3 records
        of all paths arrive in one burst that overlaps the section monitor's
@@ -148,9 +162,9 @@ finding whose covering test does not exist yet says so.
      - The section and line monitor and each path monitor have their own
        correlator inputs. Generated justification counts live in their own
        tables.
-     - ``dcpm_burst`` and ``dcpm_burst_192`` (every correlator input loaded
-       in every cycle of a frame, checked by assertion that no record is
-       lost).
+     - ``dcpm_burst`` (ci) and ``dcpm_burst_192`` (ci) load every correlator
+       input in every cycle of a frame, and an assertion checks that no record
+       is lost.
 
 2. Second review
 ================
@@ -177,8 +191,9 @@ table says.
      - The lane memory tracks every read-modify-write in flight. A scrub of a
        record in flight is refused, and a real read of a record under scrub
        drops the scrub's writeback and has it retried.
-     - ``common_lane_mem_races``, ``common_lane_mem_races_small`` and the
-       lane memory proofs (``make formal``).
+     - ``common_lane_mem_races`` (ci), ``common_lane_mem_races_small`` (ci) and
+       ``common_lane_mem_races_three`` (ci), and the lane memory proofs
+       ``lane_mem`` (ci), ``lane_mem_k6`` (ci) and ``lane_mem_three`` (ci).
    * - S2
      - Loss of pointer reaches the correlator too late for the AIS limit. The
        path monitor reads a path's record only on its path overhead bytes,
@@ -186,11 +201,14 @@ table says.
      - high
      - Every path sends a record once per frame at its first payload position
        after H3, whatever the pointer state, so pointer defects are reported
-       right after the H2 decision. The same rule will apply to tributaries at
+       right after the H2 decision. The same rule applies to tributaries at
        V3.
-     - ``hpm_h3_pointer`` and ``dcpm_ais_timing``, and at the top level
-       ``top_reprov_*`` and ``top_los_lof_*`` (AIS-P on the drop bus against
-       the model's pointer states). The tributary case is not built yet.
+     - ``hpm_h3_pointer`` (ci) and ``dcpm_ais_timing`` (ci), and at the top
+       level ``top_reprov_sonet`` (ci), ``top_reprov_sdh`` (ci),
+       ``top_los_lof_sonet`` (ci) and ``top_los_lof_sdh`` (ci), which compare
+       AIS-P on the drop bus with the model's pointer states. For tributaries
+       ``top_lo_ais_sonet`` (ci) and ``top_lo_ais_sdh`` (ci) require the
+       drop-bus AIS-V of LOP-V within three frames of the record that sets it.
    * - S3
      - A host reset turns a pending write into a corrupt core write. The
        request has passed the synchronizer when ``presetn`` is asserted, and
@@ -199,11 +217,12 @@ table says.
      - The request's address, data and control sit in host-side flops that
        ``presetn`` does not clear, and they are loaded only after the core has
        seen the request low and the acknowledge has returned low.
-     - ``host_host_reset``, ``host_host_reset_fast`` and
-       ``host_host_reset_slow`` (host unit tests) and the handshake proof. At
-       the top level ``top_reset_host`` and, with the transmit and low-order
-       paths running, ``top_tx_lo_reset_host`` (a transmit read aborted by the
-       reset, a read in the first cycle after it answered, no far-end error).
+     - The host unit tests ``host_host_reset`` (ci), ``host_host_reset_fast``
+       (ci) and ``host_host_reset_slow`` (ci) and the handshake proof
+       ``host_hs`` (ci). At the top level ``top_reset_host`` (ci), and
+       ``top_tx_lo_reset_host`` (ci) with the transmit and low-order paths
+       running: a transmit read aborted by the reset, a read in the first cycle
+       after it answered, no far-end error.
    * - S4
      - REI counts are lost or repeated when line and system rates differ,
        because the transmit generator reads a REI level once per transmitted
@@ -212,27 +231,28 @@ table says.
      - REI is kept as a pending count per channel. Each received result adds
        to it and each transmitted REI field takes away what it sends, carrying
        any excess forward.
-     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` for the line and
-       the high-order paths. For tributaries, ``top_tx_lo_loop_sonet`` sends
-       one errored block round the loop and requires exactly one REI-V sent
-       and counted. ``top_tx_rei_v_fast_sonet`` and ``top_tx_rei_v_slow_sdh``
-       send one REI-V per errored block with the line 20 ppm fast and slow.
+     - ``top_tx_rei_fast_sonet`` (ci) and ``top_tx_rei_slow_sdh`` (ci) for the
+       line and the high-order paths. For tributaries ``top_tx_lo_loop_sonet``
+       (ci) sends one errored block round the loop and requires exactly one
+       REI-V sent and counted, and ``top_tx_rei_v_fast_sonet`` (ci) and
+       ``top_tx_rei_v_slow_sdh`` (ci) require one REI-V per errored block with
+       the line 20 ppm fast and slow.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
      - medium
      - Low-order RDI minimums count transmitted V5 bytes of the tributary (one
        in SDH, 20 in SONET). Line, high-order and TU-3 paths keep frame counts.
-     - ``tx_lpg_rdi`` (unit test, RDI-V in exactly 20 V5 bytes in SONET),
-       ``top_tx_lo_loop_mixed_sdh`` (a tributary back from forced AIS sends
-       RDI-V in at least one V5 for the receiver's AIS-V) and
-       ``top_tx_lo_force_sonet`` (the same run still open after 6 V5 bytes,
-       because the whole 20-byte run needs about 90 frames),
-       ``top_tx_rdi_v_sonet`` (one superframe of server failure gives one
-       run of exactly 20 RDI-V bits at the far end), ``top_tx_rdi_v_sdh``
-       (one superframe in AIS-V gives a run of exactly one RDI-V bit) and
-       ``top_tx_rdi_v_long_sonet`` (six failed superframes give a run of
-       exactly 25).
+     - The unit test ``tx_lpg_rdi`` (ci) requires RDI-V in exactly 20 V5 bytes
+       in SONET. ``top_tx_lo_loop_mixed_sdh`` (ci) requires a tributary back
+       from forced AIS to send RDI-V in at least one V5 for the receiver's
+       AIS-V, and ``top_tx_lo_force_sonet`` (ci) the same run still open after
+       6 V5 bytes, because the whole 20-byte run needs about 90 frames. At the
+       far end ``top_tx_rdi_v_sonet`` (ci) requires one run of exactly 20 RDI-V
+       bits for one superframe of server failure, ``top_tx_rdi_v_sdh`` (ci) a
+       run of exactly one bit for one superframe in AIS-V, and
+       ``top_tx_rdi_v_long_sonet`` (ci) a run of exactly 25 for six failed
+       superframes.
 
 3. Review of the changes for traces, count tables and back-reporting
 ====================================================================
@@ -259,21 +279,23 @@ requirements in the same way. The findings are given in the following table.
      - high
      - An idle-cycle access that writes back (scrub, host, sweep) starts only
        when its writeback is sure of a free slot.
-     - The lane memory proofs (``make formal``, ``lane_mem`` and
-       ``lane_mem_k6`` unbounded with scrubs offered in any cycle,
-       ``lane_mem_dense`` bounded at 70 cycles on a run with a read and a
-       writeback in every valid word), ``common_lane_mem_dense``,
-       ``common_lane_mem_dense_odd`` and ``common_lane_mem_dense_small``, and
-       ``lpi_full_lane``, ``lpi_full_lane_full_rate`` and
-       ``lpi_full_lane_192`` (28 VT1.5 on every slot with equal pointers and
-       host reads running, no pointer update lost), ``lpm_full_lane*`` (the
-       same for the path monitor, with status reads running).
-       ``top_lo_fullline_noloss`` carries 28 VT1.5 in every STS-1 with every
-       STS and VT pointer moving and loses no tributary byte. ``top_lo_ber_*``
-       (48 slots) runs the full line with every STS and VT pointer equal, so
-       that every lane carries a V byte in every valid word of the run, reads
-       monitor status words in every frame and tributary counts in every
-       second, and compares them with the models.
+     - The lane memory proofs ``lane_mem`` (ci) and ``lane_mem_k6`` (ci),
+       unbounded with scrubs offered in any cycle, and ``lane_mem_dense`` (ci),
+       bounded at 70 cycles on a run with a read and a writeback in every valid
+       word. ``common_lane_mem_dense`` (ci), ``common_lane_mem_dense_odd`` (ci)
+       and ``common_lane_mem_dense_small`` (ci). ``lpi_full_lane`` (ci),
+       ``lpi_full_lane_full_rate`` (ci) and ``lpi_full_lane_192`` (ci) carry 28
+       VT1.5 on every slot with equal pointers and host reads running, and lose
+       no pointer update. ``lpm_full_lane`` (ci), ``lpm_full_lane_full_rate``
+       (ci), ``lpm_full_lane_seed2`` (ci) and ``lpm_full_lane_seed3`` (ci) do
+       the same for the path monitor with status reads running.
+       ``top_lo_fullline_noloss`` (ci) carries 28 VT1.5 in every STS-1 with
+       every STS and VT pointer moving and loses no tributary byte.
+       ``top_lo_ber_sonet`` (ci), ``top_lo_ber_sdh`` (ci) and
+       ``top_lo_ber_sonet_2`` (ci) run the full line of the 48-slot build with
+       every STS and VT pointer equal, so that every lane carries a V byte in
+       every valid word of the run, read monitor status words in every frame
+       and tributary counts in every second, and compare them with the models.
    * - T2
      - The correlator cannot take four records a cycle. With equal VT
        pointers the fixed-position records of 5,376 tributaries arrive at four
@@ -282,13 +304,16 @@ requirements in the same way. The findings are given in the following table.
      - high
      - Per-channel correlator tables are split by lane and banked like the
        lane memories, one read-modify-write per lane per valid cycle.
-     - Correlator side: ``dcpm_trib_full`` and ``dcpm_trib_full_192`` send four
-       records a cycle for 1,344 cycles and check every tributary's actions,
-       REI and one-second counts against the model. ``lpm_full_lane*`` show
-       the path monitor sending a record in every valid cycle of a full lane.
-       At the top level ``top_lo_ber_*`` (48 slots) runs the full line of
-       VT1.5 with equal pointers at a BER of 1e-3 and compares the one-second
-       counts of every tributary of three STS-1s with the model, second by
+     - On the correlator side ``dcpm_trib_full`` (ci) and
+       ``dcpm_trib_full_192`` (ci) send four records a cycle for 1,344 cycles
+       and check every tributary's actions, REI and one-second counts against
+       the model. ``lpm_full_lane`` (ci), ``lpm_full_lane_full_rate`` (ci),
+       ``lpm_full_lane_seed2`` (ci) and ``lpm_full_lane_seed3`` (ci) show the
+       path monitor sending a record in every valid cycle of a full lane. At
+       the top level ``top_lo_ber_sonet`` (ci), ``top_lo_ber_sdh`` (ci) and
+       ``top_lo_ber_sonet_2`` (ci) run the full line of VT1.5 of the 48-slot
+       build with equal pointers at a BER of 1e-3 and compare the one-second
+       counts of every tributary of two STS-1s with the model, second by
        second. The default build with equal pointers is not run at the top
        level.
    * - T3
@@ -301,18 +326,20 @@ requirements in the same way. The findings are given in the following table.
      - Each received block adds its count (one per errored block for V5), each
        transmitted field sends the pending count and clears it, and the count
        saturates at the field maximum.
-     - ``top_tx_rei_fast_sonet`` and ``top_tx_rei_slow_sdh`` (REI-L and
-       REI-P summed at the far end equal to the received B2 and B3 violations,
-       line 20 ppm fast and slow, nothing left after the errors stop), at unit
-       level ``tx_toh_rei``, ``tx_toh_rei_m0m1_192`` and ``tx_lpg_rei`` (one
-       REI-V per errored block), and on the correlator side ``dcpm_back_line``,
-       ``dcpm_back_path`` and ``dcpm_trib_actions`` (increments, takes, a take
-       meeting an increment, saturation). At the top level
-       ``top_tx_lo_loop_sonet`` loops one errored VT1.5 block and requires one
-       REI-V sent and one counted, and ``top_tx_rei_v_fast_sonet`` and
-       ``top_tx_rei_v_slow_sdh`` make every block of 28 tributaries and about
-       half of another 28 errored for six superframes with the line 20 ppm
-       fast and slow: one REI-V per errored block and none after.
+     - ``top_tx_rei_fast_sonet`` (ci) and ``top_tx_rei_slow_sdh`` (ci) require
+       REI-L and REI-P summed at the far end to equal the received B2 and B3
+       violations with the line 20 ppm fast and slow, and nothing left after
+       the errors stop. At unit level ``tx_toh_rei`` (ci) and
+       ``tx_toh_rei_m0m1_192`` (ci) cover the line REI and ``tx_lpg_rei`` (ci)
+       one REI-V per errored block, and on the correlator side
+       ``dcpm_back_line`` (ci), ``dcpm_back_path`` (ci) and
+       ``dcpm_trib_actions`` (ci) cover increments, takes, a take meeting an
+       increment and saturation. At the top level ``top_tx_lo_loop_sonet`` (ci)
+       loops one errored VT1.5 block and requires one REI-V sent and one
+       counted, and ``top_tx_rei_v_fast_sonet`` (ci) and
+       ``top_tx_rei_v_slow_sdh`` (ci) make every block of 28 tributaries and
+       about half of another 28 errored for six superframes with the line 20
+       ppm fast and slow: one REI-V per errored block and none after.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -322,13 +349,13 @@ requirements in the same way. The findings are given in the following table.
      - medium
      - After a swap the next message is compared with the accepted buffer,
        which holds the message just received.
-     - ``top_hpm_trace_xyx_sdh`` (16-byte J1 and J0) and
-       ``top_hpm_trace_xyx_sonet`` (64-byte J1), acceptance and TIM in the
-       model's frame. The bench of the low-order path monitor tests J2
-       acceptance and TIM (``lpm_j2_*``). ``top_lo_tim_sdh`` and
-       ``top_lo_tim_sonet`` return J2 from Y to X on a VT1.5, a VT2 and a
-       VT6 (612 frames): TIM-V set on Y, cleared on X, and the accepted J2
-       words in the model's frame.
+     - ``top_hpm_trace_xyx_sdh`` (ci) with 16-byte J1 and J0 and
+       ``top_hpm_trace_xyx_sonet`` (ci) with 64-byte J1 require acceptance and
+       TIM in the model's frame. The bench of the low-order path monitor tests
+       J2 acceptance and TIM in ``lpm_j2_sonet`` (ci) and ``lpm_j2_sdh`` (ci).
+       ``top_lo_tim_sdh`` (ci) and ``top_lo_tim_sonet`` (ci) return J2 from Y
+       to X on a VT1.5, a VT2 and a VT6 over 612 frames: TIM-V set on Y,
+       cleared on X, and the accepted J2 words in the model's frame.
    * - T5
      - Transmit NDF on recovery needs V1 before V2 is known. A forced
        unequipped tributary released while the source increments in the same
@@ -339,21 +366,97 @@ requirements in the same way. The findings are given in the following table.
      - The generators never send NDF or re-code a valid source pointer.
        Forced unequipped keeps the source pointer where it is valid. A return
        from AIS or from the generator's own pointer passes the source pointers
-       through, and the far end accepts them as three equal new pointers.
-     - ``top_tx_release_sonet`` and ``top_tx_release_sdh`` (forced AIS-P and
-       forced unequipped released while the source justifies in the release
-       frame: the far end accepts three equal pointers and no byte is
-       misaligned after acceptance), ``top_tx_lo_loop_mixed_sdh`` and
-       ``top_tx_lo_force_sonet`` (forced AIS and forced unequipped tributaries
-       released while the source justifies in the release superframe, the
-       pointer accepted again with no BIP-2 error at the far end and the
-       looped receiver back in NORM), and at unit level ``tx_ais``,
-       ``tx_uneq``, ``tx_lpg_ais`` and ``tx_lpg_uneq`` (tributary and TU-3
-       releases). ``top_tx_tu3_ais_sdh`` releases a forced TU-3 AIS while
-       the source increments: the pointer is accepted again and every VC-3
-       is in place, but the test fails on the VC-3 J1 written into the AIS
-       of the frame in which the source decrements (known issues).
-       ``top_tx_tu3_uneq_sdh`` fails because forced unequipped of a TU-3 is
-       not built. A
+       through, and the far end accepts them as three equal new pointers. A
        return from the own pointer is bridged by three AIS-P frames, because a
        far end in NORM can read the new offset as a justification.
+     - ``top_tx_release_sonet`` (ci) and ``top_tx_release_sdh`` (ci) release
+       forced AIS-P and forced unequipped while the source justifies in the
+       release frame: the far end accepts three equal pointers and no byte is
+       misaligned after acceptance. ``top_tx_lo_loop_mixed_sdh`` (ci) and
+       ``top_tx_lo_force_sonet`` (ci) release forced AIS and forced unequipped
+       tributaries while the source justifies in the release superframe: the
+       pointer is accepted again with no BIP-2 error at the far end, and the
+       looped receiver is back in NORM. At unit level ``tx_ais`` (ci),
+       ``tx_uneq`` (ci), ``tx_lpg_ais`` (ci) and ``tx_lpg_uneq`` (ci) cover
+       tributary and TU-3 releases. ``top_tx_tu3_ais_sdh`` (ci) releases a
+       forced TU-3 AIS while the source increments, and the pointer is accepted
+       again with every VC-3 in place. ``top_tx_tu3_uneq_sdh`` (ci) releases a
+       forced unequipped TU-3.
+
+4. Review of the 12-slot build and the two test tiers
+=====================================================
+
+The architecture changes for the 12-slot build and for the split of the
+suite into a CI tier and a full regression were read against the
+requirements in the same way. The findings are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - U1
+     - A record of the 12-slot build is read again three words later, not
+       only a TU-3 record. A lane of that build has three words a column, so
+       an STS-1 at pointer 1 has its J1 three words after the fixed-position
+       read of its path record. The record is read again while its update is
+       in flight, and one of the two writebacks, a channel clear or the
+       one-second mark, is lost.
+     - high
+     - Any record of the 12-slot build can be read again three words after
+       its last read. The lane memory forwards the newest update in flight
+       to such a read and drops a superseded writeback, and the update stages
+       deliver the fields that the next read needs within that distance. The
+       same holds for the slot-rotating files and the correlator's path
+       tables.
+     - Not covered yet. The forward and its proof are not built (known issues,
+       section 2, 12-slot build). The lane memory still refuses a real read of
+       a record whose update is in flight, and the caller rule
+       ``rule_real_read_not_in_flight`` of its checker stops every simulation
+       that makes one. The receive and transmit TU-3 tests stop on it at 12
+       slots and run in the 24-slot build.
+   * - U2
+     - No proof covers the forward. A record read at cycles t, t+3 and t+6
+       while the writeback of the read at t waits in the bank buffer gets a
+       stale record when the forward lets the buffer win.
+     - medium
+     - The lane memory proof covers the forward at the 12-slot size, with a
+       read of one record every three cycles, scrubs, host accesses and
+       clears, and shows that every read returns the newest update.
+     - Not covered yet. The forward and its proof are not built (known issues,
+       section 2, 12-slot build). ``lane_mem_three`` (ci) proves the three-bank
+       lane memory of the 12-slot build without the forward, at eight records,
+       with a real read of a record in flight excluded by the caller rules.
+   * - U3
+     - The CI run tests lane memories that do not ship. The 12-slot build
+       has three banks and the forward, the shipped sizes two banks by
+       parity and the writeback buffer. With the dense V2 tests outside CI,
+       a fault in the two-bank scrub admission of finding T1 lands unseen.
+     - high
+     - ``make ci`` also runs top-level tests of the 24- or 48-slot build with
+       dense V2 runs and the scrub and host reads going, and the lane memory
+       proofs at the two-bank size.
+     - @@FIG: tests@@ of the CI list run dense V2 runs through the two-bank
+       lane memories with the scrub and host reads going. The two-bank lane
+       memory proofs ``lane_mem`` (ci) and ``lane_mem_k6`` (ci) are unbounded
+       at eight records of four bits with quiet windows of 4 and 6 cycles, and
+       ``lane_mem_dense`` (ci) is bounded at 70 cycles at eight records on a
+       run with a read and a writeback in every valid word.
+   * - U4
+     - The CI run no longer measures the targets. With the full-line and
+       latency tests in ``make regress`` only, ``make ci`` checks neither the
+       no-loss target nor the receive latency.
+     - medium
+     - ``make ci`` runs one test of the default build: the full line with 28
+       VT1.5 in every STS-1 and every pointer justifying once every four
+       frames, over fewer frames, reporting the receive latency. Lint and
+       elab of every shipped build stay in ``make ci``.
+     - ``top_lo_fullline_192`` (ci) runs that line over
+       @@FIG: frames of top_lo_fullline_192@@ frames, counts the tributary
+       bytes lost or duplicated and prints the receive latency. Its figures are
+       given in the README.
