@@ -657,9 +657,9 @@ of list have five fields a line: name, file list, top module, build options
 (``-GSTS_NUM=N`` for a reduced build, ``-`` for the default build of 192
 slots) and plusargs, with ``#`` starting a comment. ``make test`` runs the
 CI list and ``make test TIER=regress`` runs every list. One test of a
-``regress.list`` runs with ``scripts/run_tests.py --tier regress --filter
-'^name$'``. The Tier column of the test tables of section 4 names the list
-of each test.
+``regress.list`` runs with
+``scripts/run_tests.py --tier regress --filter '^name$'``. The Tier column
+of the test tables of section 4 names the list of each test.
 
 The CI list is made of the following tests:
 
@@ -1727,10 +1727,12 @@ invariants that make the proofs inductive.
 
 The deliberate faults stand in ``dv/mutants/mutants.tsv``, one a row. They
 are test bugs, each applied by ``make mutants`` to its own copy of the tree
-and never to the product. Thirty lines were drawn with ``shuf``, three in
-each unit of the table and about half in control logic, by
-``scripts/mutants.py draw`` when the unit's own tests first passed. The
-fields of a row are listed in the following table.
+and never to the product. The table holds 30 rows, three for each of ten
+units and half of them in control logic, drawn with ``shuf`` by
+``scripts/mutants.py draw`` when the unit's own tests first passed. A row
+whose line is gone is replaced by ``scripts/mutants.py redraw`` with a row of
+the same unit and kind. The fields of a row are listed in the following
+table.
 
 ======  ============================================================================
 Field   Content
@@ -1749,12 +1751,12 @@ test    Killing test, or a unit prefix (``hpm_``) that stands for every test of
 waiver  ``equivalent`` with the proof that shows it, or the reason of a waiver
 ======  ============================================================================
 
-The tiers decide the rows as follows. In the ci tier every other row is
-applied to its copy and run against its killing test, which must fail. A
-row marked ``equivalent`` is not simulated and is decided by its proof
-alone, and a waived row is not run. In the regress tier every row is run
-against its test, and a row that names a unit prefix against every test of
-that unit in both lists. A row that survives there counts only when it is
+The tiers decide the rows as follows. In the ci tier a row marked
+``equivalent`` is not simulated and is decided by its proof alone, and a
+waived row is not run. Every other row is applied to its copy and run
+against its killing test, which must fail. In the regress tier every row is
+run against its test, and a row that names a unit prefix against every test
+of that unit in both lists. A row that survives there counts only when it is
 waived or its equivalence proof closes again. In both tiers a run stopped
 only by its time-out is no kill, and at most two rows may be waived.
 
