@@ -1568,18 +1568,20 @@ every behaviour of the real RAM.
 7.1 Lane memory
 ---------------
 
-The lane memory proofs check every guarantee of ``fzo_lane_mem_chk``
-(common blocks specification, section 6) with its caller rules as
-assumptions, at eight records of four bits and four reads in flight.
-Scrubs may be offered in any cycle on any bank, host accesses and resets
-are free, so every dense run of events with scrubs and host accesses in its
-idle cycles is among the traces covered. ``lane_mem`` and ``lane_mem_k6``
-prove the two-bank memory of the shipped builds, and ``lane_mem_three`` the
-three-bank memory of the 12-slot build. ``lane_mem_dense`` drives a read and
-a writeback of the next bank in every valid word, with the writeback
-latency of 4 cycles of the path monitor, and checks that a scrub is admitted
-and a host request acknowledged within 30 cycles. Its harness assumes that
-within every 10 cycles an idle cycle follows a word of each bank.
+``lane_mem``, ``lane_mem_k6`` and ``lane_mem_three`` check every guarantee
+of ``fzo_lane_mem_chk`` (common blocks specification, section 6) with its
+caller rules as assumptions, at eight records of four bits and four reads
+in flight. Scrubs may be offered in any cycle on any bank, and host accesses
+and resets are free, so every dense run of events with scrubs and host
+accesses in its idle cycles is among the traces covered. ``lane_mem`` and
+``lane_mem_k6`` prove the two-bank memory of the shipped builds, and
+``lane_mem_three`` the three-bank memory of the 12-slot build.
+``lane_mem_dense`` drives a two-bank memory of eight records with a read
+and a writeback of the next bank in every valid word, at the writeback
+latency of 4 cycles of the path monitor, and checks that a scrub is
+admitted and a host request acknowledged within 30 cycles. Its harness
+assumes that within every 10 cycles an idle cycle follows a word of each
+bank.
 
 The 12-slot build needs a forward of the newest update in flight to a new
 read of its record (design review, section 4). The forward is not built, so
