@@ -37,6 +37,10 @@ module fzo_dcpm_trib_cov
     input logic           [STAT_W-1:0] mask
 );
 
+  // A point whose expression requires a record or pointer strobe is clocked
+  // only in that strobe's cycles. Its hits are the same, and the simulator
+  // skips it in every other cycle.
+
   localparam int unsigned STAT_SF = KEEP_W;
   localparam int unsigned STAT_SD = KEEP_W + 1;
 
@@ -51,49 +55,49 @@ module fzo_dcpm_trib_cov
   // ===========================================================================
 
   C45_drop_ais_v_ended :
-  cover property (@(posedge clk) disable iff (!rst_n) ais_off && type_q1 != TRIB_TU3);
+  cover property (@(posedge clk iff rec_q1) disable iff (!rst_n) ais_off && type_q1 != TRIB_TU3);
 
   // ===========================================================================
   // TU-3 defects
   // ===========================================================================
 
   C56_tu3_ais_defect :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && type_q2 == TRIB_TU3 && defect_new[DEF_LP_AIS] && !defect_old[DEF_LP_AIS]);
 
   C56_tu3_lop_defect :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && type_q2 == TRIB_TU3 && defect_new[DEF_LP_LOP] && !defect_old[DEF_LP_LOP]);
 
   C56_tu3_ais_action :
-  cover property (@(posedge clk) disable iff (!rst_n) ais_on && type_q1 == TRIB_TU3);
+  cover property (@(posedge clk iff rec_q1) disable iff (!rst_n) ais_on && type_q1 == TRIB_TU3);
 
   // ===========================================================================
   // dEXC and dDEG windows
   // ===========================================================================
 
   C57_exc_vt15 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT15 && exc_new && !exc_old);
 
   C57_exc_vt2 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT2 && exc_new && !exc_old);
 
   C57_exc_vt6 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT6 && exc_new && !exc_old);
 
   C57_deg_vt15 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT15 && deg_new && !deg_old);
 
   C57_deg_vt2 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT2 && deg_new && !deg_old);
 
   C57_deg_vt6 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       valid_q2 && !sdh && type_q2 == TRIB_VT6 && deg_new && !deg_old);
 
   // ===========================================================================
@@ -101,31 +105,35 @@ module fzo_dcpm_trib_cov
   // ===========================================================================
 
   C58_sf_declared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q2 && sf_new && !sf_old);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n) valid_q2 && sf_new && !sf_old);
 
   C58_sf_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q2 && !sf_new && sf_old);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n) valid_q2 && !sf_new && sf_old);
 
   C58_sd_declared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q2 && sd_new && !sd_old);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n) valid_q2 && sd_new && !sd_old);
 
   C58_sd_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q2 && !sd_new && sd_old);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n) valid_q2 && !sd_new && sd_old);
 
   C58_protection_sf_declared :
-  cover property (@(posedge clk) disable iff (!rst_n) event_sent && sf_new && !sent_sf);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
+      event_sent && sf_new && !sent_sf);
 
   C58_protection_sf_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) event_sent && !sf_new && sent_sf);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
+      event_sent && !sf_new && sent_sf);
 
   C58_protection_sd_declared :
-  cover property (@(posedge clk) disable iff (!rst_n) event_sent && sd_new && !sent_sd);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
+      event_sent && sd_new && !sent_sd);
 
   C58_protection_sd_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) event_sent && !sd_new && sent_sd);
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
+      event_sent && !sd_new && sent_sd);
 
   C58_change_read_sf_sd :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
       host_change_read && (change[STAT_SF] && mask[STAT_SF] || change[STAT_SD] && mask[STAT_SD]));
 
   // ===========================================================================
@@ -133,7 +141,8 @@ module fzo_dcpm_trib_cov
   // ===========================================================================
 
   C51_trib_change_read_under_mask :
-  cover property (@(posedge clk) disable iff (!rst_n) host_change_read && |(change & mask));
+  cover property (@(posedge clk iff valid_q2) disable iff (!rst_n)
+      host_change_read && |(change & mask));
 
 endmodule
 

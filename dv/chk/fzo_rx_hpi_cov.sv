@@ -39,6 +39,10 @@ module fzo_rx_hpi_cov
     input logic                       ndf
 );
 
+  // A point whose expression requires a record or pointer strobe is clocked
+  // only in that strobe's cycles. Its hits are the same, and the simulator
+  // skips it in every other cycle.
+
   localparam logic [3:0] VOTE_TWO_ERRORS = 4'd8;
 
   logic head_q2;
@@ -69,32 +73,33 @@ module fzo_rx_hpi_cov
   // ===========================================================================
 
   C14_pointer_increment :
-  cover property (@(posedge clk) disable iff (!rst_n) step_q3 && inc);
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n) step_q3 && inc);
 
   C14_pointer_decrement :
-  cover property (@(posedge clk) disable iff (!rst_n) step_q3 && dec);
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n) step_q3 && dec);
 
   C14_pointer_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n) step_q3 && ndf && state_old == PTR_NORM);
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
+      step_q3 && ndf && state_old == PTR_NORM);
 
   C17_ndf_offset_out_of_range :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       head_q2 && class_ndf_on && !class_in_range && !class_ais_seen && class_ind == IND_INV);
 
   C19_two_errors_increment_majority :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       head_q2 && !vote && class_ind == IND_INC && class_inc_match == VOTE_TWO_ERRORS);
 
   C19_two_errors_decrement_majority :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       head_q2 && !vote && class_ind == IND_DEC && class_dec_match == VOTE_TWO_ERRORS);
 
   C19_two_errors_increment_8of10 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       head_q2 && vote && class_ind == IND_INC && class_inc_match == VOTE_TWO_ERRORS);
 
   C19_two_errors_decrement_8of10 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       head_q2 && vote && class_ind == IND_DEC && class_dec_match == VOTE_TWO_ERRORS);
 
   // ===========================================================================
@@ -102,36 +107,36 @@ module fzo_rx_hpi_cov
   // ===========================================================================
 
   C15_ais_entered :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && state_old == PTR_NORM && state_new == PTR_AIS);
 
   C15_ais_left_by_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && state_old == PTR_AIS && state_new == PTR_NORM && ndf);
 
   C16_lop_invalid_pointers :
-  cover property (@(posedge clk) disable iff (!rst_n) step_q3 && lop_by_invalid);
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n) step_q3 && lop_by_invalid);
 
   C16_lop_left_by_new_pointers :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && state_old == PTR_LOP && state_new == PTR_NORM && ind_q3 == IND_NEW
           && lop_invalid_q[idx_q3]);
 
   // SONET reaches LOP through the eight-frame window. SDH keeps the pointer,
   // so its point is a normal pointer that follows a single AIS pointer.
   C18_alternating_ais_lop_sonet :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && !sdh && state_old == PTR_NORM && state_new == PTR_LOP
           && (ind_q3 == IND_AIS || ind_q3 == IND_NORM));
 
   C18_alternating_ais_sdh :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && sdh && state_old == PTR_NORM && state_new == PTR_NORM
           && ind_q3 == IND_NORM && ais_count == 2'd1);
 
   // A slot that changes role restarts in its loss state
   C31_pointer_record_restart_on_role_change :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q2) disable iff (!rst_n)
       h2_q2 && member_q2 != member_old_q2 && state_q2 != PTR_INIT);
 
   // ===========================================================================
@@ -139,11 +144,11 @@ module fzo_rx_hpi_cov
   // ===========================================================================
 
   C20_member_lopc_48c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && level_q3 == CONC_48C && state_old == PTR_CONC && state_new == PTR_LOPC);
 
   C20_member_aisc_48c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff h2_q3) disable iff (!rst_n)
       step_q3 && level_q3 == CONC_48C && state_old == PTR_CONC && state_new == PTR_AISC);
 
 endmodule

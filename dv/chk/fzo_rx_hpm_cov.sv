@@ -49,6 +49,10 @@ module fzo_rx_hpm_cov
     input logic                        c2_change
 );
 
+  // A point whose expression requires a record or pointer strobe is clocked
+  // only in that strobe's cycles. Its hits are the same, and the simulator
+  // skips it in every other cycle.
+
   logic is_c2;
   logic is_g1;
   logic is_j1;
@@ -65,24 +69,27 @@ module fzo_rx_hpm_cov
   // ===========================================================================
 
   C21_c2_uneq_pt :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_c2 && !cfg_q4.nim && def_new.uneq && !def_old.uneq);
 
   C21_c2_uneq_nim :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_c2 && cfg_q4.nim && def_new.uneq && !def_old.uneq);
 
   C21_c2_plm_sonet :
-  cover property (@(posedge clk) disable iff (!rst_n) is_c2 && !sdh && def_new.plm && !def_old.plm);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_c2 && !sdh && def_new.plm && !def_old.plm);
 
   C21_c2_plm_sdh :
-  cover property (@(posedge clk) disable iff (!rst_n) is_c2 && sdh && def_new.plm && !def_old.plm);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_c2 && sdh && def_new.plm && !def_old.plm);
 
   C21_c2_pdi_sonet :
-  cover property (@(posedge clk) disable iff (!rst_n) is_c2 && !sdh && def_new.pdi && !def_old.pdi);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_c2 && !sdh && def_new.pdi && !def_old.pdi);
 
   C21_c2_vcais_sdh_nim :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_c2 && sdh && cfg_q4.nim && def_new.vcais && !def_old.vcais);
 
   // ===========================================================================
@@ -106,22 +113,27 @@ module fzo_rx_hpm_cov
   );
 
   C22_j1_accept_16byte :
-  cover property (@(posedge clk) disable iff (!rst_n) is_j1 && j1_accept && !cfg_q4.j1_64);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_j1 && j1_accept && !cfg_q4.j1_64);
 
   C22_j1_accept_64byte :
-  cover property (@(posedge clk) disable iff (!rst_n) is_j1 && j1_accept && cfg_q4.j1_64);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_j1 && j1_accept && cfg_q4.j1_64);
 
   C22_j1_tim_set :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q4 && def_new.tim && !def_old.tim);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      valid_q4 && def_new.tim && !def_old.tim);
 
   C22_j1_tim_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_q4 && !def_new.tim && def_old.tim);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      valid_q4 && !def_new.tim && def_old.tim);
 
   C33_j1_earlier_message :
   cover property (@(posedge clk) disable iff (!rst_n) j1_returned);
 
   C34_j1_16byte_crc_error :
-  cover property (@(posedge clk) disable iff (!rst_n) is_j1 && j1_crc_bad && !cfg_q4.j1_64);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_j1 && j1_crc_bad && !cfg_q4.j1_64);
 
   // ===========================================================================
   // G1 RDI and ERDI
@@ -132,33 +144,33 @@ module fzo_rx_hpm_cov
   assign g1_step = valid_q3 && ev_q3 == EV_G1;
 
   C23_rdi_one_short :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q3) disable iff (!rst_n)
       g1_step && g1_count == g1_persist - 1'b1 && g1_cand != g1_acc && g1_code != g1_cand);
 
   C23_rdi_persistence_sonet :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q3) disable iff (!rst_n)
       g1_step && !sdh && g1_accept && g1_count == g1_persist - 1'b1 && g1_code != g1_acc);
 
   C23_rdi_persistence_sdh :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q3) disable iff (!rst_n)
       g1_step && sdh && g1_accept && g1_count == g1_persist - 1'b1 && g1_code != g1_acc);
 
   C23_erdi_server :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_g1 && cfg_q4.erdi_en && def_new.rdis && !def_old.rdis);
 
   C23_erdi_connectivity :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_g1 && cfg_q4.erdi_en && def_new.rdic && !def_old.rdic);
 
   C23_erdi_payload :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_g1 && cfg_q4.erdi_en && def_new.rdip && !def_old.rdip);
 
   // A record that enters a new structure starts clean, whether the channel
   // clear or the structure change itself removes its defects
   C31_path_record_clean_on_structure :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q3) disable iff (!rst_n)
       valid_q3 && ev_q3 != EV_SCRUB && (clear_q3 || conc_change) && def_before != '0);
 
   // ===========================================================================
@@ -184,16 +196,17 @@ module fzo_rx_hpm_cov
   end
 
   C60_tu3_vc3_b3_errors :
-  cover property (@(posedge clk) disable iff (!rst_n) is_g1 && lo_q4 && bip_err_q4 != '0);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
+      is_g1 && lo_q4 && bip_err_q4 != '0);
 
   C60_tu3_vc3_c2_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) is_c2 && lo_q4 && c2_change);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n) is_c2 && lo_q4 && c2_change);
 
   C60_tu3_vc3_j1_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) is_j1 && lo_q4 && j1_accept);
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n) is_j1 && lo_q4 && j1_accept);
 
   C60_tu3_vc3_rdi :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       is_g1 && lo_q4 && def_new.rdi && !def_old.rdi);
 
   // ===========================================================================
@@ -220,39 +233,39 @@ module fzo_rx_hpm_cov
       cfg_write && tim_q[cfg_entry] && cfg_old_nim && !cfg_new_nim);
 
   C36_tim_ais_default :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.tim && cfg_q4.tim_ais == AIS_MODE_DEFAULT);
 
   C36_tim_ais_never :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.tim && cfg_q4.tim_ais == AIS_MODE_NEVER);
 
   C36_tim_ais_always :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.tim && cfg_q4.tim_ais == AIS_MODE_ALWAYS);
 
   C36_uneq_ais_default :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.uneq && cfg_q4.uneq_ais == AIS_MODE_DEFAULT);
 
   C36_uneq_ais_never :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.uneq && cfg_q4.uneq_ais == AIS_MODE_NEVER);
 
   C36_uneq_ais_always :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.uneq && cfg_q4.uneq_ais == AIS_MODE_ALWAYS);
 
   C36_plm_ais_default :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.plm && cfg_q4.plm_ais == AIS_MODE_DEFAULT);
 
   C36_plm_ais_never :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.plm && cfg_q4.plm_ais == AIS_MODE_NEVER);
 
   C36_plm_ais_always :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid_q4) disable iff (!rst_n)
       valid_q4 && def_new.plm && cfg_q4.plm_ais == AIS_MODE_ALWAYS);
 
 endmodule

@@ -40,6 +40,10 @@ module fzo_rx_lpi_cov
     input logic                    ndf
 );
 
+  // A point whose expression requires a record or pointer strobe is clocked
+  // only in that strobe's cycles. Its hits are the same, and the simulator
+  // skips it in every other cycle.
+
   logic step;
   logic vt_step;
   logic tu3_step;
@@ -97,54 +101,55 @@ module fzo_rx_lpi_cov
   // ===========================================================================
 
   C37_vt_pointer_increment :
-  cover property (@(posedge clk) disable iff (!rst_n) vt_step && inc);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n) vt_step && inc);
 
   C37_vt_pointer_decrement :
-  cover property (@(posedge clk) disable iff (!rst_n) vt_step && dec);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n) vt_step && dec);
 
   C38_vt15_vt2_vt6_in_one_sts :
   cover property (@(posedge clk) disable iff (!rst_n)
       byte_valid && byte_struct.mode == MODE_VT && has_vt15 && has_vt2 && has_vt6);
 
   C39_ais_v_entered :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       vt_step && state_old == PTR_NORM && state_new == PTR_AIS);
 
   C39_ais_v_left_by_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       vt_step && state_old == PTR_AIS && state_new == PTR_NORM && ndf);
 
   C40_lop_v_invalid_pointers :
-  cover property (@(posedge clk) disable iff (!rst_n) vt_step && lop_by_invalid);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n) vt_step && lop_by_invalid);
 
   C40_lop_v_left_by_new_pointers :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       vt_step && state_old == PTR_LOP && state_new == PTR_NORM && ind_q5 == IND_NEW
           && lop_invalid_q[addr_q5]);
 
   C41_lom_with_moving_pointer :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q4) disable iff (!rst_n)
       fired_q4 && vt_trib_q4 && lom_q4 && (ind_q4 == IND_INC || ind_q4 == IND_DEC));
 
   C41_pointer_moves_after_lom :
-  cover property (@(posedge clk) disable iff (!rst_n) vt_step && (inc || dec) && lom_seen_q);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
+      vt_step && (inc || dec) && lom_seen_q);
 
   // The pointer word is the same one C41 sees, here taken with the AIS-V
   // state that the marks carry to the drop bus
   C46_drop_ais_v_lom_moving_pointer :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q4) disable iff (!rst_n)
       fired_q4 && vt_trib_q4 && lom_q4 && !pend_q4 && mark_state_q4 == PTR_AIS
           && (ind_q4 == IND_INC || ind_q4 == IND_DEC));
 
   C42_new_vt_pointer_without_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       vt_step && state_old == PTR_NORM && state_new == PTR_NORM && ind_q5 == IND_NEW
           && off_new != off_old);
 
   // A member in LOP-V has met eight invalid pointers, after acquisition or
   // since reset, unlike a record still in its reset state
   C49_lop_v_member_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       fired_q5 && pend_q5 && vt_q5 && state_old == PTR_LOP
           && (lop_invalid_q[addr_q5] || inv_old == 4'(LOP_LIMIT)));
 
@@ -153,25 +158,26 @@ module fzo_rx_lpi_cov
   // ===========================================================================
 
   C53_tu3_increment :
-  cover property (@(posedge clk) disable iff (!rst_n) tu3_step && inc);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n) tu3_step && inc);
 
   C53_tu3_decrement :
-  cover property (@(posedge clk) disable iff (!rst_n) tu3_step && dec);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n) tu3_step && dec);
 
   C53_tu3_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n) tu3_step && ndf && state_old == PTR_NORM);
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
+      tu3_step && ndf && state_old == PTR_NORM);
 
   C53_tu3_new_pointer :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       tu3_step && state_old == PTR_NORM && state_new == PTR_NORM && ind_q5 == IND_NEW
           && off_new != off_old);
 
   C54_tu3_ais_left_by_ndf :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       tu3_step && state_old == PTR_AIS && state_new == PTR_NORM && ndf);
 
   C54_tu3_lop_left_by_new_pointers :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff fired_q5) disable iff (!rst_n)
       tu3_step && state_old == PTR_LOP && state_new == PTR_NORM && ind_q5 == IND_NEW
           && lop_invalid_q[addr_q5]);
 

@@ -29,6 +29,10 @@ module fzo_rx_lpm_cov
     input logic                             j2_accept
 );
 
+  // A point whose expression requires a record or pointer strobe is clocked
+  // only in that strobe's cycles. Its hits are the same, and the simulator
+  // skips it in every other cycle.
+
   logic erdi_old;
   logic erdi_new;
 
@@ -40,21 +44,23 @@ module fzo_rx_lpm_cov
   // ===========================================================================
 
   C43_uneq_v_pt :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && !nim && def_new.uneq && !def_old.uneq);
 
   C43_uneq_v_nim :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && nim && def_new.uneq && !def_old.uneq);
 
   C43_plm_v_sonet :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && !sdh && def_new.plm && !def_old.plm);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && !sdh && def_new.plm && !def_old.plm);
 
   C43_plm_v_sdh :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && sdh && def_new.plm && !def_old.plm);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && sdh && def_new.plm && !def_old.plm);
 
   C43_vcais_v_sdh_nim :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && sdh && nim && def_new.vcais && !def_old.vcais);
 
   // ===========================================================================
@@ -62,31 +68,36 @@ module fzo_rx_lpm_cov
   // ===========================================================================
 
   C44_rdi_v_set :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && def_new.rdi && !def_old.rdi);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && def_new.rdi && !def_old.rdi);
 
   C44_rdi_v_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && !def_new.rdi && def_old.rdi);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && !def_new.rdi && def_old.rdi);
 
   C44_rfi_v_set :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && def_new.rfi && !def_old.rfi);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && def_new.rfi && !def_old.rfi);
 
   C44_rfi_v_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && !def_new.rfi && def_old.rfi);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && !def_new.rfi && def_old.rfi);
 
   C44_erdi_v_server :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && erdi_en && def_new.rdis && !def_old.rdis);
 
   C44_erdi_v_connectivity :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && erdi_en && def_new.rdic && !def_old.rdic);
 
   C44_erdi_v_payload :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
       valid && erdi_en && def_new.rdip && !def_old.rdip);
 
   C44_erdi_v_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && erdi_en && !erdi_new && erdi_old);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && erdi_en && !erdi_new && erdi_old);
 
   // ===========================================================================
   // Near-end defect second under AIS-P
@@ -95,10 +106,12 @@ module fzo_rx_lpm_cov
   // Both reports carry the server fail that the correlator counts as NDS. A
   // slot without SPE marks reports its tributaries only from the scrub.
   C48_trib_report_under_ais_p :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && report && ho_state == PTR_AIS);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && report && ho_state == PTR_AIS);
 
   C48_trib_scrub_report_in_slot_fail :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && scrub && live && slot_fail);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && scrub && live && slot_fail);
 
   // ===========================================================================
   // J2 trace
@@ -124,10 +137,12 @@ module fzo_rx_lpm_cov
   cover property (@(posedge clk) disable iff (!rst_n) j2_returned);
 
   C59_tim_v_set :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && def_new.tim && !def_old.tim);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && def_new.tim && !def_old.tim);
 
   C59_tim_v_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && !def_new.tim && def_old.tim);
+  cover property (@(posedge clk iff valid) disable iff (!rst_n)
+      valid && !def_new.tim && def_old.tim);
 
 endmodule
 
