@@ -104,26 +104,18 @@ module fzo_cnt_table_chk #(
           previous_q      <= '0;
           running_used_q  <= '0;
           previous_used_q <= '0;
-        end else begin
-          for (int e = 0; e < DEPTH; e++) begin
-            counts_t now;
-            logic    used;
-            now  = running_q[e];
-            used = running_used_q[e];
-            if (inc_take && (32'(inc_entry_i[l]) == e)) begin
-              now  = add_sat(now, inc_amount_i[l]);
-              used = 1'b1;
-            end
-            if (swap_i) begin
-              previous_q[e]      <= now;
-              previous_used_q[e] <= used;
-              running_q[e]       <= '0;
-              running_used_q[e]  <= 1'b0;
-            end else begin
-              running_q[e]      <= now;
-              running_used_q[e] <= used;
-            end
+        end else if (swap_i) begin
+          previous_q      <= running_q;
+          previous_used_q <= running_used_q;
+          running_q       <= '0;
+          running_used_q  <= '0;
+          if (inc_take) begin
+            previous_q[inc_entry_i[l]]      <= add_sat(running_q[inc_entry_i[l]], inc_amount_i[l]);
+            previous_used_q[inc_entry_i[l]] <= 1'b1;
           end
+        end else if (inc_take) begin
+          running_q[inc_entry_i[l]]      <= add_sat(running_q[inc_entry_i[l]], inc_amount_i[l]);
+          running_used_q[inc_entry_i[l]] <= 1'b1;
         end
       end
 
