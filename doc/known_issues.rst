@@ -423,10 +423,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
        ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
        the 12-slot line.
-   * - Common blocks
-     - ``fzo_pulse_sync`` is in the file lists and the common specification,
-       but no unit instantiates it and no bench compiles it, so it is
-       excluded from coverage. It should be tested or removed.
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by

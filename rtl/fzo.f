@@ -2,7 +2,6 @@
 rtl/pkg/fzo_pkg.sv
 rtl/common/fzo_sync.sv
 rtl/common/fzo_rst_sync.sv
-rtl/common/fzo_pulse_sync.sv
 rtl/common/fzo_ram_sp.sv
 rtl/common/fzo_ram_1r1w.sv
 rtl/common/fzo_lane_mem.sv

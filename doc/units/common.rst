@@ -13,7 +13,7 @@ and to the reset initialization sweep. The count table (``fzo_cnt_table``)
 holds every per-channel one-second count. The RAM wrappers (``fzo_ram_sp``,
 ``fzo_ram_1r1w``) keep small arrays in flops and map larger ones to ASAP7
 macros. The synchronizer wrappers and the interrupt register complete the
-set. Every block runs on ``clk`` alone except the pulse synchronizer.
+set. Every block runs on ``clk`` alone.
 
 2 Lane memory
 =============
@@ -334,14 +334,7 @@ Module              Crossing                                  Rule
                                                               until it has been sampled
 ``fzo_rst_sync``    Reset, asserted at once and released      One per clock domain
                     after ``STAGES`` edges of ``clk``
-``fzo_pulse_sync``  One-cycle source pulse to one-cycle       Source pulses at least ``STAGES+1``
-                    destination pulse by a toggle, seen       destination cycles apart
-                    ``STAGES`` or ``STAGES+1`` destination
-                    cycles later
 ==================  ========================================  ==========================================
-
-Closer pulses on ``fzo_pulse_sync`` merge or cancel, so a request crossing
-uses a full handshake instead.
 
 5 Interrupt register
 ====================
