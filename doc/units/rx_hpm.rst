@@ -804,6 +804,9 @@ Test group                 Content
 ``hpm_clear_random``,      Random CLR_STS3, CLR_TUG3 and CLR_VTG clears under traffic
 ``hpm_sts192_clear``
 ``hpm_sts192_*``           Default build
+``hpm_*_12``               The groups, C2 and restructure tests in the 12-slot build,
+                           with STS-3c groups on STS-3 groups 1 and 3 (slots 1, 5, 9
+                           and 3, 7, 11) among STS-1s
 =========================  ============================================================
 
 A second bench (``tb_hpm_tu3``) runs the low-order pointer interpreter and

@@ -47,6 +47,9 @@ function automatic void make_structure(string kind);
     make_group(2, 1);
     make_group(3, 1);
     make_group(6, 1);
+  end else if (kind == "mix12") begin
+    make_group(1, 1);
+    make_group(3, 1);
   end else if (kind == "all") begin
     make_group(0, STS_NUM / 3);
   end
