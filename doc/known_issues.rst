@@ -417,12 +417,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
        a lane, against 24 and 48 in the 48-slot build, which is the
        suspected cause of the transmit failures (the transmit unit bench at
        12 slots, ``tx_pass`` with ``STS_NUM = 12``, marks J1 on the first
-       AIS-P frame of paths at pointer 0), but it was not traced. The
-       ``tx_loop`` tests name a far-end path 12, which the 12-slot line does
-       not have, and the path monitor's ``mix`` unit structure names
-       channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
-       ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
-       the 12-slot line.
+       AIS-P frame of paths at pointer 0), but it was not traced. The loop
+       phases of ``tx_loop`` fail at 12 slots (section 3), on the receive
+       side. ``top_es_drop_*`` and ``top_es_ppm_*`` stay at 24 slots because
+       their STS-12c would fill the 12-slot line.
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by
@@ -431,7 +429,24 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-No test is listed in ``dv/known_failing.txt``.
+The six 12-slot copies of the transmit loop phases
+(``top_tx_loop_{error,path,ais_l}_{sonet,sdh}_12``) are listed in
+``dv/known_failing.txt``. Each fails its clean loop. The far end finds the
+transmitted line clean (no B1, B2 or B3 error, every compared SPE matched,
+C2 02h on every path), but the receiver counts B3 on every path read, and
+in SDH mode path 0 also reports RDI-P. Every path of the add stream
+justifies once in four frames. A copy of the SONET error test built outside
+the suite read every path at the end and found no C2 accepted on any of
+them. With the justifications of that copy turned off, every path accepted
+C2 02h and the bit error was counted once on path 5, in B3 and in the
+section and line counts. Path 9 alone still counted 5 B3 errors in the
+clean second of that run, which was not examined. The receiver thus
+misreads the path overhead of a path that justifies at 12 slots, which
+points at the justification marks of the receive pointer interpreter, where
+H3 and the byte after it come 3 and 6 words of a lane after H2. The stage
+was not traced further. The path phase also finds UNEQ still declared on
+paths 8 and 9 at its last check, because no new C2 is accepted. The 24-slot
+loop tests stay in the CI list.
 
 The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close within its
 budget, so it is left out of ``make formal`` through

@@ -1005,7 +1005,9 @@ the run failed on two counts that were then mended. ``make coverage`` found
 the tiling functions of the RAM wrappers (evaluated at elaboration only), the
 structural top level and the unused pulse synchronizer without a line hit,
 and these four exclusions were added to ``dv/coverage_exclusions.txt``,
-after which ``make coverage`` passed on the same data (section 7.8). Of the
+after which ``make coverage`` passed on the same data (section 7.8). The
+pulse synchronizer was later removed from the RTL with its exclusion, and
+``make coverage`` was not run again after that. Of the
 mutants, which then ran at a low priority beside the tests, mutant 12 timed
 out while starved and mutant 27 had lost its line to an edit one line above
 it. The mutants now run after the tests on every core, with a time-out of
@@ -2073,48 +2075,56 @@ test first runs a clean loop, reading the receive counters at
 ``+clean_base`` (add frame 6) and checking at ``+clean_end`` (add frame 12)
 that the framer and section monitor see no defect and no B1, B2 or REI-L
 count, and that every 13th path is in NORM with no defect and no B3 count in
-the last second. The test then runs the phase given by ``+loop_phase`` from
+the last second. At 12 slots every third path is read, which covers every
+lane and leaves out slot 5 of the bit error. The test then runs the phase given by ``+loop_phase`` from
 the next add frame. The loop tests are listed in the following table.
 
-=========================  =====  ======  ==================================================================
-Test                       Build  Frames  Purpose
-=========================  =====  ======  ==================================================================
-top_tx_loop_sonet          192    12      Clean loop only, counts read at add frame 6 and checked at 11
-top_tx_loop_sdh            192    12      The same in SDH mode
-top_tx_loop_sonet_48       48     13      Clean loop only
-top_tx_loop_sdh_48         48     13      The same in SDH mode
-top_tx_loop_error_sonet    24     18      One bit error in slot 5 of one frame, counted once in B1, B2 and
-                                          the looped REI-L
-top_tx_loop_error_sdh      24     18      The same in SDH mode
-top_tx_loop_path_sonet     24     35      AIS-P from the add bus on path 7 and forced on path 11,
-                                          unequipped from the add bus on path 9 and forced on path 12, each
-                                          seen by the receiver and cleared after the release
-top_tx_loop_path_sdh       24     35      The same in SDH mode
-top_tx_loop_ais_l_sonet    24     27      Forced line AIS for six frames, AIS-L declared and cleared by the
-                                          receiver
-top_tx_loop_ais_l_sdh      24     27      The same in SDH mode
-top_tx_lo_loop_sonet       24     140     Every STS-1 with 28 VT1.5, every tributary justifying once in
-                                          four superframes, the even slots terminated: every sampled
-                                          tributary in NORM with its label and no defect, no far-end BIP-2
-                                          error, then one bit error in a VC of slot 2 counted as one errored
-                                          block and one REI-V, sent once, and no RFI after the RFI window
-top_tx_lo_loop_mixed_sdh   24     156     VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
-                                          clean loop, then forced AIS on a terminated and a passed
-                                          tributary and forced unequipped on two terminated ones, released
-                                          while the source justifies in the release superframe: AIS-V and
-                                          UNEQ seen and cleared, the pointer accepted again, the release
-                                          justification sent, RDI-V from the terminated tributary in one
-                                          run of 1 to 6 V5 bytes
-top_tx_lo_force_sonet      24     128     The same with 28 VT1.5 in SONET mode, where the RDI-V run must
-                                          still be open at the end
-top_tx_lo_reset_core       24     119     Mixed VT structure, core reset in mid-frame: no add request,
-                                          ``line_tx_valid`` or ``irq`` in reset, transmit read and write
-                                          answered with PSLVERR in reset and in the sweep, the write without
-                                          effect, a clean far end after reconfiguration
-top_tx_lo_reset_host       24     71      VT1.5, host reset over a transmit read in flight: the read is
-                                          aborted, PREADY stays low in reset, a read in the first pclk
-                                          cycle after it is answered, the far end stays clean
-=========================  =====  ======  ==================================================================
+===========================  =====  ======  ==================================================================
+Test                         Build  Frames  Purpose
+===========================  =====  ======  ==================================================================
+top_tx_loop_sonet            192    12      Clean loop only, counts read at add frame 6 and checked at 11
+top_tx_loop_sdh              192    12      The same in SDH mode
+top_tx_loop_sonet_48         48     13      Clean loop only
+top_tx_loop_sdh_48           48     13      The same in SDH mode
+top_tx_loop_error_sonet      24     18      One bit error in slot 5 of one frame, counted once in B1, B2 and
+                                            the looped REI-L
+top_tx_loop_error_sdh        24     18      The same in SDH mode
+top_tx_loop_path_sonet       24     35      AIS-P from the add bus on path 7 and forced on path 11,
+                                            unequipped from the add bus on path 9 and forced on path 12, each
+                                            seen by the receiver and cleared after the release
+top_tx_loop_path_sdh         24     35      The same in SDH mode
+top_tx_loop_ais_l_sonet      24     27      Forced line AIS for six frames, AIS-L declared and cleared by the
+                                            receiver
+top_tx_loop_ais_l_sdh        24     27      The same in SDH mode
+top_tx_loop_error_sonet_12   12     18      The error phase at 12 slots
+top_tx_loop_error_sdh_12     12     18      The same in SDH mode
+top_tx_loop_path_sonet_12    12     35      The path phase at 12 slots, with the forced unequipped path on
+                                            path 8
+top_tx_loop_path_sdh_12      12     35      The same in SDH mode
+top_tx_loop_ais_l_sonet_12   12     27      The line AIS phase at 12 slots
+top_tx_loop_ais_l_sdh_12     12     27      The same in SDH mode
+top_tx_lo_loop_sonet         24     140     Every STS-1 with 28 VT1.5, every tributary justifying once in
+                                            four superframes, the even slots terminated: every sampled
+                                            tributary in NORM with its label and no defect, no far-end BIP-2
+                                            error, then one bit error in a VC of slot 2 counted as one errored
+                                            block and one REI-V, sent once, and no RFI after the RFI window
+top_tx_lo_loop_mixed_sdh     24     156     VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
+                                            clean loop, then forced AIS on a terminated and a passed
+                                            tributary and forced unequipped on two terminated ones, released
+                                            while the source justifies in the release superframe: AIS-V and
+                                            UNEQ seen and cleared, the pointer accepted again, the release
+                                            justification sent, RDI-V from the terminated tributary in one
+                                            run of 1 to 6 V5 bytes
+top_tx_lo_force_sonet        24     128     The same with 28 VT1.5 in SONET mode, where the RDI-V run must
+                                            still be open at the end
+top_tx_lo_reset_core         24     119     Mixed VT structure, core reset in mid-frame: no add request,
+                                            ``line_tx_valid`` or ``irq`` in reset, transmit read and write
+                                            answered with PSLVERR in reset and in the sweep, the write without
+                                            effect, a clean far end after reconfiguration
+top_tx_lo_reset_host         24     71      VT1.5, host reset over a transmit read in flight: the read is
+                                            aborted, PREADY stays low in reset, a read in the first pclk
+                                            cycle after it is answered, the far end stays clean
+===========================  =====  ======  ==================================================================
 
 Every low-order loop test also checks that the low-order generator's
 ``MARK_COUNT`` stays 0, because the add source marks every V1.
@@ -2448,3 +2458,34 @@ top_tx_rdi_v_sdh           pass    99 s      One run of exactly 1 RDI-V bit, in 
 top_tx_rdi_v_long_sonet    pass    410 s     One run of exactly 25 RDI-V bits, in
                                              1,752,809 cycles
 =========================  ======  ========  ==============================================
+
+The loop phases were given 12-slot copies, which read every third path and
+force unequipped on path 8, and were run one at a time on this tree (seed 1),
+the first with ``scripts/run_tests.py`` and the others from its binary by
+hand, on two cores shared with a bench build. Each test ran to its end, so
+the cycles given are those a passing run would use, and the budgets of the
+test list are half the 24-slot budgets. The far end found every transmitted
+line clean. Every test failed on the receive side (known issues, section 3),
+so the 24-slot loop tests stay in the CI list. The results are given in the
+following table.
+
+===========================  ======  ========  ============================================
+Test                         Result  Run time  Note
+===========================  ======  ========  ============================================
+top_tx_loop_error_sonet_12   fail    30 s      B3 counted on paths 0, 3, 6 and 9 and no C2
+                                               accepted, 54,642 cycles. The bit error was
+                                               counted once in B1, B2 and REI-L
+top_tx_loop_error_sdh_12     fail    61 s      The same, and RDI-P received on path 0
+top_tx_loop_path_sonet_12    fail    119 s     B3 counted as above, 105,318 cycles. AIS-P
+                                               and UNEQ seen on paths 7, 11, 9 and 8 and
+                                               AIS-P cleared, but UNEQ not cleared on paths
+                                               8 and 9
+top_tx_loop_path_sdh_12      fail    122 s     The same, and RDI-P received on path 0
+top_tx_loop_ais_l_sonet_12   fail    57 s      B3 counted as above, 81,264 cycles. Line AIS
+                                               declared and cleared
+top_tx_loop_ais_l_sdh_12     fail    43 s      The same, and RDI-P received on path 0
+===========================  ======  ========  ============================================
+
+The four 12-slot tests of the path monitor bench (``hpm_*_12``), on the
+``mix12`` structure, were run with ``scripts/run_tests.py`` at one job and
+all passed, each in less than 3 s.

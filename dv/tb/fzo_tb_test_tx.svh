@@ -571,6 +571,13 @@
     int unsigned phase_start;
     string       loop_phase;
 
+    // Paths of the path phase, and the stride of the receiver reads
+    int unsigned add_ais_path;
+    int unsigned add_uneq_path;
+    int unsigned force_ais_path;
+    int unsigned force_uneq_path;
+    int unsigned read_stride;
+
     // The counts are read at clean_base and must not move until clean_end.
     // The default build checks at add frame 11, the first in which a path
     // that justifies in frame 5 has been accepted and read whole at the far
@@ -584,16 +591,27 @@
       void'($value$plusargs("clean_base=%d", clean_base));
       void'($value$plusargs("clean_end=%d", clean_end));
       phase_start = clean_end + 1;
+
+      // A 12-slot line has no path 12, so its forced unequipped path is 8,
+      // which justifies in the same frames. Its receiver reads one slot of
+      // each lane and leaves out slot 5, which takes the bit error.
+      add_ais_path    = 7;
+      add_uneq_path   = 9;
+      force_ais_path  = 11;
+      force_uneq_path = (env.sts_num > 12) ? 12 : 8;
+      read_stride     = (env.sts_num > 12) ? 13 : 3;
     endfunction
 
-    // AIS-P on path 7 for four frames and unequipped on path 9 for twelve,
-    // from the add bus, in the path phase only
+    // AIS-P for four frames and unequipped for twelve from the add bus, in
+    // the path phase only
     function void add_plan(fzo_tb_line_src src, int unsigned number);
-      bit path_phase = (loop_phase == "path");
+      bit         path_phase = (loop_phase == "path");
+      fzo_tb_path ais_path = src.path[add_ais_path];
+      fzo_tb_path uneq_path = src.path[add_uneq_path];
       justify_all(src, number, 4);
-      src.path[7].ais        = path_phase && number >= phase_start + 1 && number < phase_start + 5;
-      src.path[9].unequipped = path_phase && number >= phase_start + 1 && number < phase_start + 13;
-      src.path[9].c2         = src.path[9].unequipped ? 8'h00 : 8'h02;
+      ais_path.ais         = path_phase && number >= phase_start + 1 && number < phase_start + 5;
+      uneq_path.unequipped = path_phase && number >= phase_start + 1 && number < phase_start + 13;
+      uneq_path.c2         = uneq_path.unequipped ? 8'h00 : 8'h02;
     endfunction
 
     // Receive counters read back through the host port
@@ -625,7 +643,7 @@
                 count[i],
                 base[i] + added
                 ));
-      for (int unsigned s = 0; s < env.sts_num; s += 13) begin
+      for (int unsigned s = 0; s < env.sts_num; s += read_stride) begin
         env.apb.read(U_HPM, HPM_STATUS + s, value);
         if (value[31:16] != 0) check_fail($sformatf("%s: path %0d status %08h", where, s, value));
         env.apb.read(U_HPI, HPI_SLOT + s, value);
@@ -642,9 +660,9 @@
       if (!line_loop) env.fail("tx_loop needs +tx_loop=1");
       tx_bring_up(0);
       env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
-      far_end.path[11].compare_on = 0;
-      far_end.path[12].compare_on = 0;
-      far_end.path[9].compare_on  = 0;
+      far_end.path[force_ais_path].compare_on  = 0;
+      far_end.path[force_uneq_path].compare_on = 0;
+      far_end.path[add_uneq_path].compare_on   = 0;
       wait_add_frame(clean_base);
       read_counts(base);
       wait_add_frame(clean_end);
@@ -672,40 +690,47 @@
       check_receiver("one bit error", base, 1);
     endtask
 
-    // AIS-P and unequipped from the add bus on paths 7 and 9, and forced on
-    // paths 11 and 12, then released
+    // AIS-P and unequipped from the add bus, then forced on two more paths,
+    // then released
     task run_path();
       bit [31:0] value;
       wait_add_frame(phase_start);
-      tx_force(TX_FORCE_AIS, 11, 1);
-      tx_force(TX_FORCE_UNEQ, 12, 1);
+      tx_force(TX_FORCE_AIS, force_ais_path, 1);
+      tx_force(TX_FORCE_UNEQ, force_uneq_path, 1);
       wait_add_frame(phase_start + 4);
-      env.apb.read(U_HPI, HPI_SLOT + 7, value);
-      if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("add-side AIS: slot 7 record %08h", value));
+      env.apb.read(U_HPI, HPI_SLOT + add_ais_path, value);
+      if (value[12:10] != 3'(P_AIS))
+        check_fail($sformatf("add-side AIS: slot %0d record %08h", add_ais_path, value));
       wait_add_frame(phase_start + 11);
-      env.apb.read(U_HPI, HPI_SLOT + 11, value);
-      if (value[12:10] != 3'(P_AIS)) check_fail($sformatf("forced AIS: slot 11 record %08h", value));
-      env.apb.read(U_HPM, HPM_STATUS + 9, value);
-      if (!value[16]) check_fail($sformatf("add-side unequipped: path 9 status %08h", value));
-      env.apb.read(U_HPM, HPM_STATUS + 12, value);
-      if (!value[16]) check_fail($sformatf("forced unequipped: path 12 status %08h", value));
-      tx_force(TX_FORCE_AIS, 11, 0);
-      tx_force(TX_FORCE_UNEQ, 12, 0);
+      env.apb.read(U_HPI, HPI_SLOT + force_ais_path, value);
+      if (value[12:10] != 3'(P_AIS))
+        check_fail($sformatf("forced AIS: slot %0d record %08h", force_ais_path, value));
+      env.apb.read(U_HPM, HPM_STATUS + add_uneq_path, value);
+      if (!value[16])
+        check_fail($sformatf("add-side unequipped: path %0d status %08h", add_uneq_path, value));
+      env.apb.read(U_HPM, HPM_STATUS + force_uneq_path, value);
+      if (!value[16])
+        check_fail($sformatf("forced unequipped: path %0d status %08h", force_uneq_path, value));
+      tx_force(TX_FORCE_AIS, force_ais_path, 0);
+      tx_force(TX_FORCE_UNEQ, force_uneq_path, 0);
 
-      // Path 7 justifies three frames after its AIS-P ends, which restarts
-      // the receiver's count of equal pointers, so it is read late.
+      // The add-side AIS path justifies three frames after its AIS-P ends,
+      // which restarts the receiver's count of equal pointers, so it is read
+      // late.
       wait_add_frame(phase_start + 14);
-      env.apb.read(U_HPI, HPI_SLOT + 7, value);
+      env.apb.read(U_HPI, HPI_SLOT + add_ais_path, value);
       if (value[12:10] != 3'(P_NORM))
-        check_fail($sformatf("after add-side AIS: slot 7 record %08h", value));
+        check_fail($sformatf("after add-side AIS: slot %0d record %08h", add_ais_path, value));
       wait_add_frame(phase_start + 21);
-      env.apb.read(U_HPI, HPI_SLOT + 11, value);
+      env.apb.read(U_HPI, HPI_SLOT + force_ais_path, value);
       if (value[12:10] != 3'(P_NORM))
-        check_fail($sformatf("after forced AIS: slot 11 record %08h", value));
-      env.apb.read(U_HPM, HPM_STATUS + 9, value);
-      if (value[16]) check_fail($sformatf("after unequipped: path 9 status %08h", value));
-      env.apb.read(U_HPM, HPM_STATUS + 12, value);
-      if (value[16]) check_fail($sformatf("after unequipped: path 12 status %08h", value));
+        check_fail($sformatf("after forced AIS: slot %0d record %08h", force_ais_path, value));
+      env.apb.read(U_HPM, HPM_STATUS + add_uneq_path, value);
+      if (value[16])
+        check_fail($sformatf("after unequipped: path %0d status %08h", add_uneq_path, value));
+      env.apb.read(U_HPM, HPM_STATUS + force_uneq_path, value);
+      if (value[16])
+        check_fail($sformatf("after unequipped: path %0d status %08h", force_uneq_path, value));
     endtask
 
     // Line AIS for six frames

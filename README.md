@@ -170,7 +170,7 @@ targets are given beside them. Coverage and the proofs run in every CI run.
 | Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 2,394,174 tributary bytes lost or duplicated in 40 frames, 5,376 VT justifications, counted from the end of each tributary's AIS-V of acquisition | `make test` (`top_lo_fullline_noloss`) |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
 | Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make test` (`top_*`) |
-| Test suite | all pass | 514 tests passed in the last `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 2-7`), none listed as known failing | `make test` |
+| Test suite | all pass | 514 tests passed in the last `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 2-7`), none listed as known failing. The six 12-slot copies of the transmit loop phases added since fail on the receive side and are listed as known failing | `make test` |
 | Coverage of the RTL, from the simulations of `make test` | 90 % of lines and of branches in every unit, every cover point of the plan | 98.9 % of 7,122 lines and 98.1 % of 2,995 branches, every unit at 97 % or more, all 60 cover points reached (verification plan, section 7.8). Four exclusions of `dv/coverage_exclusions.txt` were added after that run, and `make coverage` passed on its data. One of them left with the unused pulse synchronizer, which was then removed | `make coverage` |
 | Proofs | every proof decided | 27 of 27 passed within their budget, 1,060 s of CPU in all, one proof left out of the target because it does not close (`dv/formal/left_out.txt`) | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 25 of 30 killed, 3 proved equivalent (6, 14, 15) and 2 waived (20, 21) in the six-core `.ci/run`. Mutant 12 (proved equivalent) timed out there while starved beside the tests, and mutant 27 had lost its line to an edit one line up. Both were run again alone after the line was followed (see verification plan, section 7) | `make mutants` |
