@@ -2489,3 +2489,8 @@ top_tx_loop_ais_l_sdh_12     fail    43 s      The same, and RDI-P received on p
 The four 12-slot tests of the path monitor bench (``hpm_*_12``), on the
 ``mix12`` structure, were run with ``scripts/run_tests.py`` at one job and
 all passed, each in less than 3 s.
+
+``top_tx_loop_error_sonet`` and ``top_tx_loop_path_sonet`` were run again in
+the 24-slot build on the changed test, two at once on two cores, and passed
+in 116 s (107,991 cycles) and 160 s (209,817 cycles). The other four 24-slot
+loop tests were not run again.
