@@ -729,125 +729,127 @@ of twice the size or a tenth over the cycles used, whichever is larger.
 ===========================  =====  ======  =======  ==================================================================
 Test                         Build  Frames  Tier     Purpose
 ===========================  =====  ======  =======  ==================================================================
-top_env_selfcheck            48     50      ci       Source, model and drop-bus sink agree: clean frames give no parity
+top_env_selfcheck            48     50      regress  Source, model and drop-bus sink agree: clean frames give no parity
                                                      error, errored frames give errors, pointers follow the source, the
                                                      line frames pass the sink's rules (no design check)
-top_reg_access               48     4       ci       ID, VERSION, BUILD, SEC_LEN reset, SCRATCH and MODE round trips,
+top_reg_access               48     4       regress  ID, VERSION, BUILD, SEC_LEN reset, SCRATCH and MODE round trips,
                                                      read-only write ignored, unmapped offset and unit 12 with PSLVERR,
                                                      ERR_STATUS and ERR_ADDR, framer and SOH register reset values
-top_reg_access_192           192    2       ci       The same in the default build (BUILD = 0x3C0)
-top_regs_header              48     -       ci       Every register of the register header with the line and system
+top_reg_access_192           192    2       regress  The same in the default build (BUILD = 0x3C0)
+top_regs_header              48     -       regress  Every register of the register header with the line and system
                                                      timing off: reset value, and two patterns written and read back
                                                      under the write mask of every read-write register
-top_regs_header_192          192    -       ci       The same in the default build
-top_frm_acquire_sonet        12     16      ci       In-frame in the predicted frame at a random bit offset, OFFSET and
+top_regs_header_192          192    -       regress  The same in the default build
+top_frm_acquire_sonet        12     16      regress  In-frame in the predicted frame at a random bit offset, OFFSET and
                                                      STATE fields, no OOF under bit errors
-top_frm_acquire_sdh          12     16      ci       The same in SDH mode
-top_frm_acquire_192          192    5       ci       Acquisition in the default build at offset 13
-top_frm_oof_sonet            12     36      ci       Errored pattern runs of 3, 4, 1 and 6 frames: OOF at the 4th
-top_frm_oof_sdh              12     36      ci       Runs of 4, 5, 1 and 7 frames: OOF at the 5th
-top_frm_lof_sonet            12     116     ci       LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
+top_frm_acquire_sdh          12     16      regress  The same in SDH mode
+top_frm_acquire_192          192    5       regress  Acquisition in the default build at offset 13
+top_frm_oof_sonet            12     36      regress  Errored pattern runs of 3, 4, 1 and 6 frames: OOF at the 4th
+top_frm_oof_sdh              12     36      regress  Runs of 4, 5, 1 and 7 frames: OOF at the 5th
+top_frm_lof_sonet            12     116     regress  LOF after 24 ticks of OOF, cleared after 24 in frame, intermittent
                                                      in-frame gaps restart the count
-top_frm_lof_sdh              12     116     ci       The same with SDH integration across short in-frame gaps
-top_frm_los_sonet            12     75      ci       LOS pin with an all-zero line: LOS, OOF, LOF and recovery
-top_frm_los_sdh              12     75      ci       The same in SDH mode
-top_frm_slip_sonet           12     24      ci       A bit slip: OOF after 4 frames, re-acquisition at the new offset
-top_frm_slip_sdh             12     24      ci       The same with 5 frames
-top_soh_bip_sonet            24     24      ci       B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
+top_frm_lof_sdh              12     116     regress  The same with SDH integration across short in-frame gaps
+top_frm_los_sonet            12     75      regress  LOS pin with an all-zero line: LOS, OOF, LOF and recovery
+top_frm_los_sdh              12     75      regress  The same in SDH mode
+top_frm_slip_sonet           12     24      regress  A bit slip: OOF after 4 frames, re-acquisition at the new offset
+top_frm_slip_sdh             12     24      regress  The same with 5 frames
+top_soh_bip_sonet            24     24      regress  B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
                                                      frame, DCC and order-wire bytes
-top_soh_bip_sdh              24     24      ci       The same at 3e-5 in SDH mode
-top_soh_bip_192              192    6       ci       B1 and B2 in the default build
-top_soh_rei_sonet            24     20      ci       M1 REI-L counts
-top_soh_rei_m0m1_192         192    6       ci       M0/M1 coding including values above 1536
-top_soh_kbytes_sonet         12     100     ci       AIS-L 4 and 5 frames, RDI-L 4 and 8 frames, K1/K2 acceptance,
+top_soh_bip_sdh              24     24      regress  The same at 3e-5 in SDH mode
+top_soh_bip_192              192    6       regress  B1 and B2 in the default build
+top_soh_rei_sonet            24     20      regress  M1 REI-L counts
+top_soh_rei_m0m1_192         192    6       regress  M0/M1 coding including values above 1536
+top_soh_kbytes_sonet         12     100     regress  AIS-L 4 and 5 frames, RDI-L 4 and 8 frames, K1/K2 acceptance,
                                                      inconsistent K1, invalid K1 code, mode mismatch, S1 7 and 8 frames,
                                                      APS port levels
-top_soh_kbytes_sdh           12     100     ci       The same with the SDH AIS-L persistence of 3
-top_soh_kbytes_ring          12     100     ci       Ring rules: invalid K2 status
-top_soh_j0_1byte_sdh         12     24      ci       1-byte J0 acceptance and TIM
-top_soh_j0_16byte_sdh        12     128     ci       16-byte J0 with CRC-7, a CRC error, TIM set and cleared by an
+top_soh_kbytes_sdh           12     100     regress  The same with the SDH AIS-L persistence of 3
+top_soh_kbytes_ring          12     100     regress  Ring rules: invalid K2 status
+top_soh_j0_1byte_sdh         12     24      regress  1-byte J0 acceptance and TIM
+top_soh_j0_16byte_sdh        12     128     regress  16-byte J0 with CRC-7, a CRC error, TIM set and cleared by an
                                                      expected-trace rewrite
-top_soh_j0_64byte_sonet      12     196     ci       64-byte J0 acceptance in SONET mode (no TIM)
+top_soh_j0_64byte_sonet      12     196     regress  64-byte J0 acceptance in SONET mode (no TIM)
 top_hpi_moves_sonet          12     40      ci       Increments, decrements and NDF on every STS-1, slot records
 top_hpi_moves_sdh            12     40      ci       The same in SDH mode
-top_hpi_states_sonet         12     36      ci       AIS for 2 and 5 frames, NDF recovery, 7 and 8 invalid pointers, three
+top_hpi_states_sonet         12     36      regress  AIS for 2 and 5 frames, NDF recovery, 7 and 8 invalid pointers, three
                                                      new pointers, NDF with offset 800 once and 8 times
-top_hpi_states_sdh           12     36      ci       The same in SDH mode
-top_hpi_alt_ais_sonet        12     30      ci       Alternating AIS and normal pointers: LOP at the 8th frame
-top_hpi_alt_ais_sdh          12     30      ci       The same in SDH mode: NORM kept
-top_hpi_vote_majority        12     36      ci       Two bit errors in increment and decrement words, three errors that
+top_hpi_states_sdh           12     36      regress  The same in SDH mode
+top_hpi_alt_ais_sonet        12     30      regress  Alternating AIS and normal pointers: LOP at the 8th frame
+top_hpi_alt_ais_sdh          12     30      regress  The same in SDH mode: NORM kept
+top_hpi_vote_majority        12     36      regress  Two bit errors in increment and decrement words, three errors that
                                                      only majority voting accepts
-top_hpi_vote_8of10           12     36      ci       The same with 8-of-10 voting
-top_hpi_ci_loss_48c          48     40      ci       STS-48c with one member's concatenation indicator replaced for 12
+top_hpi_vote_8of10           12     36      regress  The same with 8-of-10 voting
+top_hpi_ci_loss_48c          48     40      regress  STS-48c with one member's concatenation indicator replaced for 12
                                                      frames (LOPC after 8) and with AIS for 4 frames
-top_hpi_ci_loss_48c_sdh      48     40      ci       The same as AU-4-16c in SDH mode
-top_hpm_c2_sonet             12     78      ci       C2 UNEQ for 4 and 8 frames, mismatch, PDI code, all ones, 01h on a
+top_hpi_ci_loss_48c_sdh      48     40      regress  The same as AU-4-16c in SDH mode
+top_hpm_c2_sonet             12     78      regress  C2 UNEQ for 4 and 8 frames, mismatch, PDI code, all ones, 01h on a
                                                      path termination, a monitor and an unequipped path
-top_hpm_c2_sdh               12     78      ci       The same with the SDH label rules and the J1 zero check
-top_hpm_j1_16byte_sdh        12     60      ci       16-byte J1 acceptance, TIM, rewrite of the expected trace
-top_hpm_j1_64byte_sonet      12     204     ci       64-byte J1 acceptance and TIM
-top_hpm_g1_sonet             12     90      ci       RDI one frame short of and at the 10-frame persistence, ERDI codes
-top_hpm_g1_sdh               12     90      ci       The same with the 5-frame persistence
-top_es_drop_sonet            24     40      ci       STS-1, STS-3c and STS-12c paths justifying every 8 frames: drop-bus
+top_hpm_c2_sdh               12     78      regress  The same with the SDH label rules and the J1 zero check
+top_hpm_j1_16byte_sdh        12     60      regress  16-byte J1 acceptance, TIM, rewrite of the expected trace
+top_hpm_j1_64byte_sonet      12     204     regress  64-byte J1 acceptance and TIM
+top_hpm_g1_sonet             12     90      regress  RDI one frame short of and at the 10-frame persistence, ERDI codes
+top_hpm_g1_sdh               12     90      regress  The same with the 5-frame persistence
+top_es_drop_sonet            24     40      regress  STS-1, STS-3c and STS-12c paths justifying every 8 frames: drop-bus
                                                      invariants on every byte
-top_es_drop_sdh              24     40      ci       The same in SDH mode
-top_es_ppm_fast              24     40      ci       Line at +20 ppm with justifications every 16 frames
-top_es_ppm_slow              24     40      ci       Line at -20 ppm
-top_fullline_noloss          192    20      ci       All 192 STS-1s justifying once every four frames, line at the
+top_es_drop_sdh              24     40      regress  The same in SDH mode
+top_es_ppm_fast              24     40      regress  Line at +20 ppm with justifications every 16 frames
+top_es_ppm_slow              24     40      regress  Line at -20 ppm
+top_fullline_noloss          192    20      regress  All 192 STS-1s justifying once every four frames, line at the
                                                      system rate: no byte lost or duplicated
-top_pm_bip_sonet             48     22      ci       B1, B2, M1 and B3 errors against the correlator's one-second
+top_pm_bip_sonet             48     22      regress  B1, B2, M1 and B3 errors against the correlator's one-second
                                                      counters (4-frame seconds), second by second
-top_pm_bip_sdh               48     22      ci       The same as errored blocks in SDH mode
-top_latency_48               48     8       ci       Receive latency excluding the elastic-store fill (section 9.1)
-top_latency_192              192    8       ci       The same in the default build
+top_pm_bip_sdh               48     22      regress  The same as errored blocks in SDH mode
+top_latency_48               48     8       regress  Receive latency excluding the elastic-store fill (section 9.1)
+top_latency_192              192    8       regress  The same in the default build
 top_reset_core               12     10      ci       Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
                                                      request and irq, access in the first pclk cycle after the release,
                                                      reset values, re-acquisition
 top_reset_host               12     20      ci       Host reset alone during a transfer: abort, traffic and drop bus
                                                      undisturbed, the first access after the release is served
-top_reprov_sonet             24     130     ci       STS-3c of group 0 in TIM and UNEQ split into three STS-1s at frame
+top_reprov_sonet             24     130     regress  STS-3c of group 0 in TIM and UNEQ split into three STS-1s at frame
                                                      56 and joined again at frame 112 while every other slot carries
                                                      traffic: every new path starts from its initial state, a record
                                                      that left reads initial, AIS-P on the drop bus follows section 1.4
-top_reprov_sdh               24     130     ci       The same in SDH mode, where TIM and UNEQ give AIS-P
-top_los_lof_sonet            12     145     ci       LOS with an all-zero line for 35 frames (LOF), then a corrupted
+top_reprov_sdh               24     130     regress  The same in SDH mode, where TIM and UNEQ give AIS-P
+top_los_lof_sonet            12     145     regress  LOS with an all-zero line for 35 frames (LOF), then a corrupted
                                                      framing pattern for 32 frames (LOF alone): server fail on every
                                                      slot, AIS-P on every slot, pointers back after LOF clears
-top_los_lof_sdh              12     145     ci       The same in SDH mode
-top_hpm_trace_xyx_sdh        12     148     ci       16-byte J1 and J0 traces X, Y, X, three messages each: acceptance,
+top_los_lof_sdh              12     145     regress  The same in SDH mode
+top_hpm_trace_xyx_sdh        12     148     regress  16-byte J1 and J0 traces X, Y, X, three messages each: acceptance,
                                                      TIM and the accepted trace in the model's frame
-top_hpm_trace_xyx_sonet      12     582     ci       The same with a 64-byte J1 in SONET mode (no J0)
-top_hpm_trace_crc_sdh        12     212     ci       16-byte J1: X accepted, four X with a CRC-7 error (not accepted),
+top_hpm_trace_xyx_sonet      12     582     regress  The same with a 64-byte J1 in SONET mode (no J0)
+top_hpm_trace_crc_sdh        12     212     regress  16-byte J1: X accepted, four X with a CRC-7 error (not accepted),
                                                      Y with one errored message inside its run, per-path CRC error count
-top_prov_sdh                 12     82      ci       A path in TIM with no AIS-P on TIM goes from PT to NIM and back
+top_prov_sdh                 12     82      regress  A path in TIM with no AIS-P on TIM goes from PT to NIM and back
                                                      with no AIS-P and no NDF, and three paths in UNEQ, PLM and TIM step
                                                      through the AIS choices of the path configuration
-top_prov_sonet               12     82      ci       The same in SONET mode
-top_lo_fullline_48           48     44      ci       Every STS-1 with 28 VT1.5 justifying once every four frames, every
+top_prov_sonet               12     82      regress  The same in SONET mode
+top_lo_fullline_48           48     44      regress  Every STS-1 with 28 VT1.5 justifying once every four frames, every
                                                      VT pointer moving once in four multiframes from frame 24: V1 marks
                                                      and every tributary byte on the drop bus after the AIS-V of
                                                      acquisition, which may happen once per tributary
-top_lo_fullline_noloss       192    40      ci       The same on the full line (5,376 VT1.5): no tributary byte lost
+top_lo_fullline_24           24     44      ci       The same in the 24-slot build, whose lane memories have two parity
+                                                     banks as in the shipped sizes
+top_lo_fullline_noloss       192    40      regress  The same on the full line (5,376 VT1.5): no tributary byte lost
                                                      or duplicated
-top_lo_fullline_192          192            ci       The line of top_lo_fullline_noloss over
-                                                     @@FIG: frames of top_lo_fullline_192@@ frames: no tributary byte lost
+top_lo_fullline_192          192    28      ci       The line of top_lo_fullline_noloss over
+                                                     28 frames: no tributary byte lost
                                                      or duplicated, and the receive latency printed
 top_lo_sink_selfcheck        24     36      ci       Every STS-1 with 28 VT1.5, no VT moves, drop words changed between
                                                      the design and the sink from frame 28: a tributary delayed by one
                                                      byte for two frames, a byte put into the next member's place, V1
                                                      marks moved, removed and added. The sink reports each fault on
                                                      its own tributary or STS-1 and nothing else
-top_lo_ptr_sonet             12     100     ci       Three STS-1s of VT1.5, mixed groups and VT2: increments,
+top_lo_ptr_sonet             12     100     regress  Three STS-1s of VT1.5, mixed groups and VT2: increments,
                                                      decrements, NDF, a new pointer without NDF, AIS-V for 5
                                                      multiframes, invalid pointers for 9 multiframes (LOP-V), H4 held
                                                      at 0 for 12 frames (LOM) while VT pointers move, PATH and TRIB
                                                      against the model in every frame from frame 28
-top_lo_ptr_sdh               12     100     ci       The same in SDH mode
-top_lo_defects_sonet         12     140     ci       Two STS-1s (28 VT1.5, mixed groups) with random BIP-2 errors: UNEQ,
+top_lo_ptr_sdh               12     100     regress  The same in SDH mode
+top_lo_defects_sonet         12     140     regress  Two STS-1s (28 VT1.5, mixed groups) with random BIP-2 errors: UNEQ,
                                                      PLM, VC-AIS and 111 on a PT and a NIM, RDI-V, RFI-V and ERDI codes
                                                      set at frame 44 and cleared at frame 90, the monitor's status of 11
                                                      tributaries against its model in every frame from frame 40
-top_lo_defects_sdh           12     140     ci       The same in SDH mode
+top_lo_defects_sdh           12     140     regress  The same in SDH mode
 top_lo_ais_sonet             12     64      ci       Three STS-1s of VT1.5, mixed groups and VT2 with the drop-bus sink
                                                      strict: AIS-V at the source for 3 multiframes, invalid pointers
                                                      up to frame 40 (LOP-V from acquisition), H4 held for 12 frames
@@ -865,22 +867,22 @@ top_lo_ais_poh_sonet         12     236     ci       Two STS-1s (28 VT1.5, mixed
                                                      frame 28 against the action of the model's record before it, the
                                                      frame of every start and end of AIS-V against the model, the
                                                      monitor status of the 16 planned tributaries from frame 40
-top_lo_ais_poh_sdh           12     236     ci       The same in SDH mode, where TIM and UNEQ give AIS-V by default
-top_lo_pm_sonet              12     56      ci       Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
+top_lo_ais_poh_sdh           12     236     regress  The same in SDH mode, where TIM and UNEQ give AIS-V by default
+top_lo_pm_sonet              12     56      regress  Two STS-1s (28 VT1.5, mixed groups) with 30% of VCs sent with a
                                                      BIP-2 error and 15% with REI-V, VT justifications, RDI-V and
                                                      LOP-V on one tributary each throughout, then AIS-P of
                                                      STS-1 1 from frame 46: TRIB_PM0 to TRIB_PM2 of every tributary,
                                                      RS, MS and path counts in every second of 4 frames, monitor status
                                                      from frame 40 (seed 11)
-top_lo_pm_sdh                12     56      ci       The same in SDH mode (seed 12)
-top_lo_pm_sonet_2            12     56      ci       The same as top_lo_pm_sonet with seed 13
-top_lo_deg_sdh               12     56      ci       The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
+top_lo_pm_sdh                12     56      regress  The same in SDH mode (seed 12)
+top_lo_pm_sonet_2            12     56      regress  The same as top_lo_pm_sonet with seed 13
+top_lo_deg_sdh               12     56      regress  The plan of top_lo_pm_sdh with DEG_LP set to DEGTHR 1 and DEGM 2:
                                                      dDEG and SD of every tributary of STS-1 0 in TRIB_STATUS after
                                                      every second, against the model's bad seconds, once two equal
                                                      seconds have fixed the model's state (seed 12)
-top_lo_deg_sdh_2             12     56      ci       The same with seed 112
-top_lo_deg_sdh_3             12     56      ci       The same with seed 212
-top_lo_exc_sonet             12     248     ci       STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
+top_lo_deg_sdh_2             12     56      regress  The same with seed 112
+top_lo_deg_sdh_3             12     56      regress  The same with seed 212
+top_lo_exc_sonet             12     248     regress  STS-1 0 with VT1.5, VT2 and VT6 groups, BER_LP 93h (dEXC x = 3):
                                                      both BIP-2 bits wrong in every VC of a VT1.5, a VT2 and a VT6
                                                      until the open block takes the model's window sum past SET, one
                                                      or two bits in 60% of the VCs of three more up to frame 112, the
@@ -889,64 +891,64 @@ top_lo_exc_sonet             12     248     ci       STS-1 0 with VT1.5, VT2 and
                                                      under IRQ_MASK_LP with irq and TRIB_NEXT, and the last SF and SD
                                                      on the protection port, in every frame from frame 40 against
                                                      the window model (seed 31)
-top_lo_exc_sonet_2           12     248     ci       The same with BER_LP 39h (dDEG x = 3), seed 32
-top_lo_exc_sonet_3           12     248     ci       The same with BER_LP 33h (both x = 3), seed 33
-top_lo_exc_sdh               12     128     ci       The same tributaries in error from frame 48 to 96 in SDH mode with
+top_lo_exc_sonet_2           12     248     regress  The same with BER_LP 39h (dDEG x = 3), seed 32
+top_lo_exc_sonet_3           12     248     regress  The same with BER_LP 33h (both x = 3), seed 33
+top_lo_exc_sdh               12     128     regress  The same tributaries in error from frame 48 to 96 in SDH mode with
                                                      DEGTHR 1 and DEGM 3: SD and dDEG from the seconds, SF and dEXC
                                                      clear (seed 34)
-top_lo_exc_sdh_2             12     128     ci       The same with seed 134
-top_lo_exc_sdh_3             12     128     ci       The same with seed 234
-top_lo_reprov_sonet          12     64      ci       VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
+top_lo_exc_sdh_2             12     128     regress  The same with seed 134
+top_lo_exc_sdh_3             12     128     regress  The same with seed 234
+top_lo_reprov_sonet          12     64      regress  VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                                      member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                                      interpreter and the monitor and counts nothing, the VT2s come up
                                                      with the model, other tributaries undisturbed
-top_lo_reprov_sdh            12     64      ci       The same in SDH mode
-top_lo_ber_sonet             48     44      ci       Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
+top_lo_reprov_sdh            12     64      regress  The same in SDH mode
+top_lo_ber_sonet             48     44      regress  Every STS-1 with 28 VT1.5, all STS and VT pointers equal, bit errors
                                                      at 1e-3 from frame 24 (framing and STS pointers spared) and REI-V
                                                      in 15% of VCs: the counts of every tributary of two STS-1s, RS, MS
                                                      and path counts in every second, and the monitor status, against
                                                      the models fed with the bytes received (seed 21)
-top_lo_ber_sdh               48     44      ci       The same in SDH mode (seed 22)
-top_lo_ber_sonet_2           48     44      ci       The same as top_lo_ber_sonet with seed 23
-top_lo_irq_sdh               12     64      ci       Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
+top_lo_ber_sdh               48     44      regress  The same in SDH mode (seed 22)
+top_lo_ber_sonet_2           48     44      regress  The same as top_lo_ber_sonet with seed 23
+top_lo_irq_sdh               12     64      regress  Interrupt walk: IRQ_MASK_LP set and the changes of acquisition
                                                      walked off at frame 28, then tributary 13 to AIS-V and back by
                                                      NDF. irq rises in the frame of the model's change or the next,
                                                      each change is found in four reads (global IRQ_SUMMARY, correlator
                                                      IRQ_SUMMARY, TRIB_NEXT, TRIB_CHANGE) and irq falls after the
                                                      write-back
-top_lo_tu3_sonet             24     60      ci       Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
+top_lo_tu3_sonet             24     60      regress  Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
                                                      mixed): TU-3 increments, decrements, NDF and a new pointer without
                                                      NDF, TU-3 AIS for 8 frames left by NDF, invalid TU-3 pointers for
                                                      12 frames (LOP) and back, TUG-2 tributaries moving. The pointer
                                                      record of every TU-3 and of five TUG-2 tributaries and the H4
                                                      machines against the model in every frame from frame 28, every
                                                      VC-4 byte on the drop bus against the bytes sent
-top_lo_tu3_sdh               24     60      ci       The same with AU-4s in SDH mode
-top_lo_tu3_defects_sonet     24     60      ci       The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
+top_lo_tu3_sdh               24     60      regress  The same with AU-4s in SDH mode
+top_lo_tu3_defects_sonet     24     60      regress  The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
                                                      every frame in which the model has held its state for two frames,
                                                      the change bits, NDS in every second of 4 frames in which the
                                                      TU-3 was in one state throughout, and TU-3 AIS on the drop bus
                                                      while the model's action holds, at most three frames after its
                                                      change
-top_lo_tu3_defects_sdh       24     60      ci       The same in SDH mode
-top_lo_tu3_reprov_sonet      24     56      ci       TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
+top_lo_tu3_defects_sdh       24     60      regress  The same in SDH mode
+top_lo_tu3_reprov_sonet      24     56      regress  TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
                                                      from a TU-3 to seven TUG-2s of TU-12 at one multiframe boundary
                                                      in service: the new tributaries come up with the model, the
                                                      removed ones read as cleared, other tributaries undisturbed and
                                                      every VC-4 byte on the drop bus as sent
-top_lo_tu3_reprov_sdh        24     56      ci       The same in SDH mode
-top_lo_tu3_vc3_sonet         24     76      ci       The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
+top_lo_tu3_reprov_sdh        24     56      regress  The same in SDH mode
+top_lo_tu3_vc3_sonet         24     76      regress  The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
                                                      pointers justifying, B3 corrupted and REI sent in 30% of the VC-3s,
                                                      RDI for 20 frames on one VC-3 and C2 unequipped then 13h and back
                                                      on another: the path status of the member slot's record in every
                                                      frame from frame 28, its accepted J1 from the frame after its
                                                      acceptance, and its PATH_PM0 in every second of 4 frames against
                                                      a path model fed with the VC-3 bytes as sent (seed 41)
-top_lo_tu3_vc3_sonet_2       24     76      ci       The same as top_lo_tu3_vc3_sonet with seed 141
-top_lo_tu3_vc3_sonet_3       24     76      ci       The same with seed 241
-top_lo_tu3_vc3_sdh           24     76      ci       The same in SDH mode (seed 42)
-top_lo_tu3_vc3_sdh_2         24     76      ci       The same as top_lo_tu3_vc3_sdh with seed 142
-top_lo_tu3_vc3_sdh_3         24     76      ci       The same with seed 242
+top_lo_tu3_vc3_sonet_2       24     76      regress  The same as top_lo_tu3_vc3_sonet with seed 141
+top_lo_tu3_vc3_sonet_3       24     76      regress  The same with seed 241
+top_lo_tu3_vc3_sdh           24     76      regress  The same in SDH mode (seed 42)
+top_lo_tu3_vc3_sdh_2         24     76      regress  The same as top_lo_tu3_vc3_sdh with seed 142
+top_lo_tu3_vc3_sdh_3         24     76      regress  The same with seed 242
 top_lo_tu3_ais_sonet         24     80      ci       The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
                                                      VC-3 unequipped, then 13h and back, under UNEQ choices always,
                                                      never and default and PLM choices default, never and always, all
@@ -955,12 +957,12 @@ top_lo_tu3_ais_sonet         24     80      ci       The TU-3s of top_lo_tu3_vc3
                                                      word on the drop bus from frame 28 against the action of the VC-3
                                                      path model, the frame of every start and end of TU-3 AIS against
                                                      the model, and the path status and counts of top_lo_tu3_vc3_*
-top_lo_tu3_ais_sdh           24     80      ci       The same in SDH mode
-top_lo_tim_sonet             12     612     ci       J2 traces X, Y and X, three whole messages each, on a VT1.5, a
+top_lo_tu3_ais_sdh           24     80      regress  The same in SDH mode
+top_lo_tim_sonet             12     612     regress  J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                                      VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                                      status from frame 40 and accepted J2 words from frame 28 against
                                                      the monitor model in every frame, TIM set on Y and cleared on X
-top_lo_tim_sdh               12     612     ci       The same in SDH mode
+top_lo_tim_sdh               12     612     regress  The same in SDH mode
 ===========================  =====  ======  =======  ==================================================================
 
 4.1 Transmit tests
@@ -973,41 +975,42 @@ after bring-up.
 =========================  =====  ======  =======  ==================================================================
 Test                       Build  Frames  Tier     Purpose
 =========================  =====  ======  =======  ==================================================================
-top_tx_selfcheck_sonet     48     30      ci       Add source against the far end with no design: the scrambled
+top_tx_selfcheck_sonet     48     30      regress  Add source against the far end with no design: the scrambled
                                                    add frames pass every check, and one flipped payload byte fails
-top_tx_selfcheck_sdh       48     30      ci       The same in SDH mode
-top_tx_selfcheck_lo        48     30      ci       The same with mixed VT groups on every fourth STS-1: every
+top_tx_selfcheck_sdh       48     30      regress  The same in SDH mode
+top_tx_selfcheck_lo        48     30      regress  The same with mixed VT groups on every fourth STS-1: every
                                                    tributary read with no BIP-2, pointer or label fault, one V1 mark
                                                    per tributary and superframe, each on a V1 byte, and one flipped
                                                    VC byte seen as one BIP-2 error
-top_tx_model_sonet         48     54      ci       STS-1s, an STS-3c and an STS-12c, every path justifying once in
+top_tx_model_sonet         48     54      regress  STS-1s, an STS-3c and an STS-12c, every path justifying once in
                                                    four frames and one NDF, three paths terminated, overhead
                                                    registers set, two terminated STS-1s of VT1.5 and of mixed VT
                                                    groups with every other tributary terminated under its own
                                                    label, ERDI choice, extended label and J2 trace: every byte
                                                    against the model, V5, J2 and K4 included (seed 11)
-top_tx_model_sonet_2       48     54      ci       The same with seed 12
-top_tx_model_sdh           48     54      ci       The same in SDH mode with an AU-4 (seed 13)
-top_tx_just_sonet          24     32      ci       Drop bus looped to the add bus, every receive pointer justifying
+top_tx_model_sonet_2       48     54      regress  The same with seed 12
+top_tx_model_sdh           48     54      regress  The same in SDH mode with an AU-4 (seed 13)
+top_tx_just_sonet          24     32      regress  Drop bus looped to the add bus, every receive pointer justifying
                                                    once in four frames: legal pointers, no byte lost or repeated,
                                                    generated and received justification counts equal
-top_tx_just_sdh            24     32      ci       The same in SDH mode
-top_tx_release_sonet       24     30      ci       Forced AIS-P and forced unequipped released while the source
+top_tx_just_sdh            24     32      regress  The same in SDH mode
+top_tx_release_sonet       24     30      regress  Forced AIS-P and forced unequipped released while the source
                                                    justifies in the release frame: three equal pointers accepted,
                                                    no misaligned byte after acceptance, unequipped SPEs all zero
-top_tx_release_sdh         24     30      ci       The same in SDH mode
+top_tx_release_sdh         24     30      regress  The same in SDH mode
 top_tx_rei_fast_sonet      12     38      ci       Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
                                                    path's REI-P sum equal the received violations
 top_tx_rei_slow_sdh        12     38      ci       The same with the line 20 ppm slow in SDH mode
-top_tx_rdi_sonet           12     110     ci       AIS-L of six frames and AIS-P of four frames on the receive
+top_tx_rdi_sonet           12     110     regress  AIS-L of six frames and AIS-P of four frames on the receive
                                                    side: RDI-L and RDI-P sent for 20 frames
-top_tx_rdi_sdh             12     110     ci       The same in SDH mode, RDI sent for the length of the defect
-top_tx_reset               12     27      ci       Core reset in mid-frame with the transmitter running: no add
+top_tx_rdi_sdh             12     110     regress  The same in SDH mode, RDI sent for the length of the defect
+top_tx_reset               12     27      regress  Core reset in mid-frame with the transmitter running: no add
                                                    request or ``line_tx_valid`` in reset or sweep, an access in the
                                                    first cycle after reset, a clean line again after the sweep
-top_tx_add_silent          48     10      ci       Add bus silent: ADD_MISS saturates at 65,535 within eight frames,
+top_tx_add_silent          48     10      regress  Add bus silent: ADD_MISS saturates at 65,535 within eight frames,
                                                    and one frame after a write that clears it, it holds about that
                                                    frame's number of requested words
+top_tx_add_silent_12       12     29      ci       The same at 12 slots, where the count saturates within 28 frames
 =========================  =====  ======  =======  ==================================================================
 
 The loop tests feed ``line_tx`` back into ``line_rx`` (``+tx_loop=1``). Each
@@ -1018,45 +1021,51 @@ count, and that every 13th path is in NORM with no defect and no B3 count in
 the last second. The test then runs the phase given by ``+loop_phase`` from
 the next add frame. The loop tests are listed in the following table.
 
-=========================  =====  ======  =======  ==================================================================
-Test                       Build  Frames  Tier     Purpose
-=========================  =====  ======  =======  ==================================================================
-top_tx_loop_sonet          192    12      ci       Clean loop only, counts read at add frame 6 and checked at 11
-top_tx_loop_sdh            192    12      ci       The same in SDH mode
-top_tx_loop_sonet_48       48     13      ci       Clean loop only
-top_tx_loop_sdh_48         48     13      ci       The same in SDH mode
-top_tx_loop_error_sonet    24     18      ci       One bit error in slot 5 of one frame, counted once in B1, B2 and
-                                                   the looped REI-L
-top_tx_loop_error_sdh      24     18      ci       The same in SDH mode
-top_tx_loop_path_sonet     24     35      ci       AIS-P from the add bus on path 7 and forced on path 11,
-                                                   unequipped from the add bus on path 9 and forced on path 12, each
-                                                   seen by the receiver and cleared after the release
-top_tx_loop_path_sdh       24     35      ci       The same in SDH mode
-top_tx_loop_ais_l_sonet    24     27      ci       Forced line AIS for six frames, AIS-L declared and cleared by the
-                                                   receiver
-top_tx_loop_ais_l_sdh      24     27      ci       The same in SDH mode
-top_tx_lo_loop_sonet       24     140     ci       Every STS-1 with 28 VT1.5, every tributary justifying once in
-                                                   four superframes, the even slots terminated: every sampled
-                                                   tributary in NORM with its label and no defect, no far-end BIP-2
-                                                   error, then one bit error in a VC of slot 2 counted as one errored
-                                                   block and one REI-V, sent once, and no RFI after the RFI window
-top_tx_lo_loop_mixed_sdh   24     156     ci       VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
-                                                   clean loop, then forced AIS on a terminated and a passed
-                                                   tributary and forced unequipped on two terminated ones, released
-                                                   while the source justifies in the release superframe: AIS-V and
-                                                   UNEQ seen and cleared, the pointer accepted again, the release
-                                                   justification sent, RDI-V from the terminated tributary in one
-                                                   run of 1 to 6 V5 bytes
-top_tx_lo_force_sonet      24     128     ci       The same with 28 VT1.5 in SONET mode, where the RDI-V run must
-                                                   still be open at the end
-top_tx_lo_reset_core       24     119     ci       Mixed VT structure, core reset in mid-frame: no add request,
-                                                   ``line_tx_valid`` or ``irq`` in reset, transmit read and write
-                                                   answered with PSLVERR in reset and in the sweep, the write without
-                                                   effect, a clean far end after reconfiguration
-top_tx_lo_reset_host       24     71      ci       VT1.5, host reset over a transmit read in flight: the read is
-                                                   aborted, PREADY stays low in reset, a read in the first pclk
-                                                   cycle after it is answered, the far end stays clean
-=========================  =====  ======  =======  ==================================================================
+===========================  =====  ======  =======  ==================================================================
+Test                         Build  Frames  Tier     Purpose
+===========================  =====  ======  =======  ==================================================================
+top_tx_loop_sonet            192    12      regress  Clean loop only, counts read at add frame 6 and checked at 11
+top_tx_loop_sdh              192    12      regress  The same in SDH mode
+top_tx_loop_sonet_48         48     13      regress  Clean loop only
+top_tx_loop_sdh_48           48     13      regress  The same in SDH mode
+top_tx_loop_error_sonet      24     18      regress  One bit error in slot 5 of one frame, counted once in B1, B2 and
+                                                     the looped REI-L
+top_tx_loop_error_sdh        24     18      regress  The same in SDH mode
+top_tx_loop_path_sonet       24     35      regress  AIS-P from the add bus on path 7 and forced on path 11,
+                                                     unequipped from the add bus on path 9 and forced on path 12, each
+                                                     seen by the receiver and cleared after the release
+top_tx_loop_path_sdh         24     35      regress  The same in SDH mode
+top_tx_loop_ais_l_sonet      24     27      regress  Forced line AIS for six frames, AIS-L declared and cleared by the
+                                                     receiver
+top_tx_loop_ais_l_sdh        24     27      regress  The same in SDH mode
+top_tx_loop_error_sonet_12   12     18      regress  Error phase at 12 slots (known failing)
+top_tx_loop_error_sdh_12     12     18      regress  Error phase in SDH mode at 12 slots (known failing)
+top_tx_loop_path_sonet_12    12     35      regress  Path phase, the forced unequipped path 8 at 12 slots (known failing)
+top_tx_loop_path_sdh_12      12     35      regress  Path phase in SDH mode, the forced unequipped path 8 at 12 slots (known failing)
+top_tx_loop_ais_l_sonet_12   12     27      regress  Line AIS phase at 12 slots (known failing)
+top_tx_loop_ais_l_sdh_12     12     27      regress  Line AIS phase in SDH mode at 12 slots (known failing)
+top_tx_lo_loop_sonet         24     140     regress  Every STS-1 with 28 VT1.5, every tributary justifying once in
+                                                     four superframes, the even slots terminated: every sampled
+                                                     tributary in NORM with its label and no defect, no far-end BIP-2
+                                                     error, then one bit error in a VC of slot 2 counted as one errored
+                                                     block and one REI-V, sent once, and no RFI after the RFI window
+top_tx_lo_loop_mixed_sdh     24     156     regress  VT1.5, VT2 (TU-12) and VT6 (TU-2) groups mixed in every STS-1,
+                                                     clean loop, then forced AIS on a terminated and a passed
+                                                     tributary and forced unequipped on two terminated ones, released
+                                                     while the source justifies in the release superframe: AIS-V and
+                                                     UNEQ seen and cleared, the pointer accepted again, the release
+                                                     justification sent, RDI-V from the terminated tributary in one
+                                                     run of 1 to 6 V5 bytes
+top_tx_lo_force_sonet        24     128     regress  The same with 28 VT1.5 in SONET mode, where the RDI-V run must
+                                                     still be open at the end
+top_tx_lo_reset_core         24     119     regress  Mixed VT structure, core reset in mid-frame: no add request,
+                                                     ``line_tx_valid`` or ``irq`` in reset, transmit read and write
+                                                     answered with PSLVERR in reset and in the sweep, the write without
+                                                     effect, a clean far end after reconfiguration
+top_tx_lo_reset_host         24     71      regress  VT1.5, host reset over a transmit read in flight: the read is
+                                                     aborted, PREADY stays low in reset, a read in the first pclk
+                                                     cycle after it is answered, the far end stays clean
+===========================  =====  ======  =======  ==================================================================
 
 Every low-order loop test also checks that the low-order generator's
 ``MARK_COUNT`` stays 0, because the add source marks every V1.
@@ -1135,36 +1144,36 @@ counts add frames.
 =========================  =====  ======  =======  ==================================================================
 Test                       Build  Frames  Tier     Purpose
 =========================  =====  ======  =======  ==================================================================
-top_tx_tu3_sdh             24     40      ci       Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
+top_tx_tu3_sdh             24     40      regress  Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
                                                    justifying once in four frames and one NDF, and a TUG-3 of
                                                    TUG-2s of VT1.5, VT2 and VT6 groups at rest: every VC-3 in order
                                                    with no B3 error and every TUG-2 tributary read with no fault
-top_tx_tu3_loop_sdh        24     40      ci       The same with ``line_tx`` looped to ``line_rx`` and the receiver
+top_tx_tu3_loop_sdh        24     40      regress  The same with ``line_tx`` looped to ``line_rx`` and the receiver
                                                    provisioned alike: every TU-3 and TUG-2 tributary in NORM at the
                                                    receiver, every VC-3 with no defect and no B3 count in the last
                                                    second
-top_tx_tu3_ais_sdh         24     32      ci       The same structure, with forced AIS on a TU-3 whose VC-3 is
+top_tx_tu3_ais_sdh         24     32      regress  The same structure, with forced AIS on a TU-3 whose VC-3 is
                                                    terminated (add frames 14 to 22). The source decrements in frame
                                                    17 and increments in the release frame: every AIS frame all ones,
                                                    the pointer accepted again and every VC-3 in place after
                                                    acceptance. The TUG-2s are not checked
-top_tx_tu3_uneq_sdh        24     32      ci       The same with forced unequipped: VC-3s inside the window zero
+top_tx_tu3_uneq_sdh        24     32      regress  The same with forced unequipped: VC-3s inside the window zero
                                                    except B3, the source pointer kept and the release decrement
                                                    followed, every VC-3 in place afterwards
-top_tx_rei_v_fast_sonet    24     72      ci       Receive line 20 ppm fast, two STS-1s of 28 VT1.5 on both sides,
+top_tx_rei_v_fast_sonet    24     72      regress  Receive line 20 ppm fast, two STS-1s of 28 VT1.5 on both sides,
                                                    every tributary terminated. For six superframes every block of
                                                    one slot and about half of the other's carry a wrong BIP-2: the
                                                    REI-V bits at the far end equal the errored blocks tributary by
                                                    tributary, and none follows in the last eight frames
-top_tx_rei_v_slow_sdh      24     72      ci       The same with the line 20 ppm slow in SDH mode
-top_tx_rdi_v_sonet         24     125     ci       The same structure, tributaries terminated at add frame 20. One
+top_tx_rei_v_slow_sdh      24     72      regress  The same with the line 20 ppm slow in SDH mode
+top_tx_rdi_v_sonet         24     125     regress  The same structure, tributaries terminated at add frame 20. One
                                                    AIS pointer on receive tributary 117 (one superframe of server
                                                    failure in SONET): exactly one run of 20 RDI-V bits on the
                                                    transmitted tributary 117 and none on any other
-top_tx_rdi_v_sdh           24     57      ci       The same in SDH mode with three AIS pointers ended by an NDF
+top_tx_rdi_v_sdh           24     57      regress  The same in SDH mode with three AIS pointers ended by an NDF
                                                    pointer (``+lo_ais=3``, ``+lo_ndf=1``), so the receiver is in
                                                    AIS-V for one superframe: exactly one RDI-V bit
-top_tx_rdi_v_long_sonet    24     145     ci       The same as top_tx_rdi_v_sonet with four AIS pointers
+top_tx_rdi_v_long_sonet    24     145     regress  The same as top_tx_rdi_v_sonet with four AIS pointers
                                                    (``+lo_ais=4``) followed by normal pointers, six superframes of
                                                    server failure: exactly one run of 25 RDI-V bits
 =========================  =====  ======  =======  ==================================================================
@@ -1232,36 +1241,36 @@ the following table with their frame budget and tier.
 =========================  ======  =======  =========================================================
 Test                       Frames  Tier     Case
 =========================  ======  =======  =========================================================
-lpm_basic_sonet            40      ci       Four STS-1s of VT1.5, one mixed, one of VT2, random BIP-2
+lpm_basic_sonet            40      regress  Four STS-1s of VT1.5, one mixed, one of VT2, random BIP-2
                                             errors and REI, every record
-lpm_basic_sdh              40      ci       The same in SDH mode with every cycle valid
+lpm_basic_sdh              40      regress  The same in SDH mode with every cycle valid
 lpm_label_sonet            110     ci       UNEQ, PLM, VC-AIS, 001 against 100, PT and NIM, RDI-V and
                                             RFI-V set and cleared, a label changed in service
-lpm_label_sdh              110     ci       The same in SDH mode
+lpm_label_sdh              110     regress  The same in SDH mode
 lpm_j2_sonet               280     ci       J2 acceptance with CRC-7, TIM, CRC errors counted
-lpm_j2_sdh                 280     ci       The same in SDH mode
-lpm_erdi_sonet             110     ci       ERDI codes 101, 110 and 010 from Z7, V5 bit 8 ignored
-lpm_ext_sdh                800     ci       Extended label frame in K4 bit 1, accepted and mismatched
-lpm_ptr_sonet              52      ci       VT justifications and NDF, AIS-V, LOP-V, tributary and
+lpm_j2_sdh                 280     regress  The same in SDH mode
+lpm_erdi_sonet             110     regress  ERDI codes 101, 110 and 010 from Z7, V5 bit 8 ignored
+lpm_ext_sdh                800     regress  Extended label frame in K4 bit 1, accepted and mismatched
+lpm_ptr_sonet              52      regress  VT justifications and NDF, AIS-V, LOP-V, tributary and
                                             path server fail (V5 not applied)
-lpm_ptr_sdh                52      ci       The same in SDH mode
-lpm_ais                    20      ci       AIS-V replacement of the looked-up tributaries
-lpm_clear                  32      ci       CLR_VTG of a group: its records read the initial state
-lpm_clear_both             32      ci       CLR_VTG of one group and CLR_STS3 of another in the same
+lpm_ptr_sdh                52      regress  The same in SDH mode
+lpm_ais                    20      regress  AIS-V replacement of the looked-up tributaries
+lpm_clear                  32      regress  CLR_VTG of a group: its records read the initial state
+lpm_clear_both             32      regress  CLR_VTG of one group and CLR_STS3 of another in the same
                                             lane in one cycle: the other groups keep their records
 lpm_first_jump_sdh         48      ci       First V5, J2 and K4 after a VT pointer jump
-lpm_first_struct_sonet     48      ci       First V5, J2 and K4 after a VT group changes type
-lpm_first_v5_sonet         28      ci       Tributaries whose V5 lies between V1 and V2 from the first
+lpm_first_struct_sonet     48      regress  First V5, J2 and K4 after a VT group changes type
+lpm_first_v5_sonet         28      regress  Tributaries whose V5 lies between V1 and V2 from the first
                                             frame, every V5 with REI: the first record carries it
-lpm_first_v5_sdh           28      ci       The same in SDH mode with every cycle valid
-lpm_full_lane              16      ci       Every STS-1 of 28 VT1.5 with equal pointers, random BIP-2
+lpm_first_v5_sdh           28      regress  The same in SDH mode with every cycle valid
+lpm_full_lane              16      regress  Every STS-1 of 28 VT1.5 with equal pointers, random BIP-2
                                             errors, status reads of random tributaries running
-lpm_full_lane_full_rate    16      ci       The same with every cycle valid
-lpm_full_lane_seed2        16      ci       The same on seed 2
-lpm_full_lane_seed3        16      ci       The same on seed 3
-lpm_tu3_ptr_sonet          40      ci       Two TU-3s among the VT slots: AIS, LOP, justifications,
+lpm_full_lane_full_rate    16      regress  The same with every cycle valid
+lpm_full_lane_seed2        16      regress  The same on seed 2
+lpm_full_lane_seed3        16      regress  The same on seed 3
+lpm_tu3_ptr_sonet          40      regress  Two TU-3s among the VT slots: AIS, LOP, justifications,
                                             server fail and TU-3 AIS, one record a frame at each H3
-lpm_tu3_ptr_sdh            40      ci       The same in SDH mode
+lpm_tu3_ptr_sdh            40      regress  The same in SDH mode
 =========================  ======  =======  =========================================================
 
 4.4 Unit benches
@@ -1274,23 +1283,23 @@ tier.
 ========================  ===============================================  ====  =======
 Bench                     Unit specification                               ci    regress
 ========================  ===============================================  ====  =======
-``dv/unit/common``        Common memory, synchronizer and interrupt        30    0
+``dv/unit/common``        Common memory, synchronizer and interrupt        8     22
                           blocks
-``dv/unit/dcpm``          Defect correlator and performance monitor        34    0
-``dv/unit/es``            Elastic store and pointer generator              27    0
-``dv/unit/frm``           Receive framer                                   20    0
-``dv/unit/host``          Host block                                       28    0
-``dv/unit/hpi``           High-order pointer interpreter                   30    0
-``dv/unit/hpm``           High-order path monitor                          34    0
-``dv/unit/lpi``           Low-order pointer interpreter                    33    0
-``dv/unit/lpi/smoke``     Low-order pointer interpreter                    11    0
-``dv/unit/lpm``           Low-order path monitor (section 4.3)             23    0
-``dv/unit/lpm/smoke``     Low-order path monitor                           13    0
-``dv/unit/soh``           Section and line monitor                         21    0
-``dv/unit/tx``            Transmit overhead generator                      9     0
-``dv/unit/tx_hpoh``       Transmit overhead generator                      26    0
-``dv/unit/tx_lpg``        Transmit overhead generator                      10    0
-``dv/unit/tx_toh``        Transmit overhead generator                      21    0
+``dv/unit/dcpm``          Defect correlator and performance monitor        8     26
+``dv/unit/es``            Elastic store and pointer generator              3     24
+``dv/unit/frm``           Receive framer                                   4     16
+``dv/unit/host``          Host block                                       2     26
+``dv/unit/hpi``           High-order pointer interpreter                   6     24
+``dv/unit/hpm``           High-order path monitor                          6     32
+``dv/unit/lpi``           Low-order pointer interpreter                    5     28
+``dv/unit/lpi/smoke``     Low-order pointer interpreter                    0     11
+``dv/unit/lpm``           Low-order path monitor (section 4.3)             3     20
+``dv/unit/lpm/smoke``     Low-order path monitor                           3     10
+``dv/unit/soh``           Section and line monitor                         5     16
+``dv/unit/tx``            Transmit overhead generator                      3     6
+``dv/unit/tx_hpoh``       Transmit overhead generator                      2     24
+``dv/unit/tx_lpg``        Transmit overhead generator                      3     7
+``dv/unit/tx_toh``        Transmit overhead generator                      4     17
 ========================  ===============================================  ====  =======
 
 5 Cover points
