@@ -441,8 +441,11 @@ table.
      - ``make ci`` also runs top-level tests of the 24- or 48-slot build with
        dense V2 runs and the scrub and host reads going, and the lane memory
        proofs at the two-bank size.
-     - @@FIG: tests@@ of the CI list run dense V2 runs through the two-bank
-       lane memories with the scrub and host reads going. The two-bank lane
+     - ``top_lo_fullline_24`` (ci) runs 28 VT1.5 in every STS-1 of the
+       24-slot build, whose lane memories have two parity banks, with equal
+       VT pointers in each STS-1, so every lane carries dense V2 runs while
+       the scrub runs and the test reads the framer and high-order pointer
+       state through the host port in every frame. The two-bank lane
        memory proofs ``lane_mem`` (ci) and ``lane_mem_k6`` (ci) are unbounded
        at eight records of four bits with quiet windows of 4 and 6 cycles, and
        ``lane_mem_dense`` (ci) is bounded at 70 cycles at eight records on a
@@ -456,7 +459,6 @@ table.
        VT1.5 in every STS-1 and every pointer justifying once every four
        frames, over fewer frames, reporting the receive latency. Lint and
        elab of every shipped build stay in ``make ci``.
-     - ``top_lo_fullline_192`` (ci) runs that line over
-       @@FIG: frames of top_lo_fullline_192@@ frames, counts the tributary
-       bytes lost or duplicated and prints the receive latency. Its figures are
+     - ``top_lo_fullline_192`` (ci) runs that line over 28 frames, counts the
+       tributary bytes lost or duplicated and measures the receive latency. Its figures are
        given in the README.
