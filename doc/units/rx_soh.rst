@@ -261,7 +261,9 @@ column (``word_idx`` = N/4 - 1).
 The REI-L count of a frame is decoded from M1, or from M0 and M1, as listed in
 the following table. The M0/M1 option is selected by CFG.M0M1_EN and applies to
 the N = 192 build only. The smaller builds always use the M1-only coding, and
-the 12-slot build takes the STS-12 and STM-4 range of 0 to 96. The
+the 12-slot build takes the STS-12 and STM-4 range of 0 to 96. Neither
+standard has a 24-slot rate, so the 24-slot build takes the 0 to 255 range of
+the 48-slot build as a rule of this block only. The
 SONET STS-192 coding of GR-253-CORE and the SDH STM-64 M1-only coding of G.707
 are the same, so the table does not depend on ``cfg_glob_i.sdh``.
 
@@ -681,10 +683,12 @@ twice.
 ----------
 
 A record pair starts in the cycle after the trigger word, the word of row 8,
-column 2, ``word_idx`` 0 with ``valid`` set, was on ``frm_soh_word_i``. Because
-it follows M1 by at least one column, every byte of the frame that the records
-describe has been processed. If the trigger word was on the input in cycle T,
-the RS record is valid in cycle T+2 and the MS record in cycle T+3. The
+column 2, ``word_idx`` ``STS_NUM/4 - 1`` with ``valid`` set, was on
+``frm_soh_word_i``. The REI-L of M1 enters the counts in the third cycle after
+its word was on the input, and the trigger word follows M1 by at least three
+words (exactly three in the 12-slot build), so every byte of the frame that
+the records describe has been counted. If the trigger word was on the input in
+cycle T, the RS record is valid in cycle T+2 and the MS record in cycle T+3. The
 defects carried are the states after the frame's own K2 (declared or cleared
 in that frame) and ``frm_soh_sts_i`` of cycle T. The trigger is used in and out
 of frame.
@@ -947,7 +951,7 @@ from this specification predicts every record with its cycle, every APS pulse,
 every drop strobe, the delayed stream word and, at checkpoints, every register
 and table entry. The bound checker ``fzo_rx_soh_chk`` adds the window, record,
 stream-delay and APS assertions. The tests are listed in the following table.
-All run in both the 48-slot build and, where marked, the 192-slot build.
+All run in the 48-slot build and, where marked, in the other builds.
 
 .. list-table::
    :header-rows: 1
@@ -963,8 +967,10 @@ All run in both the 48-slot build and, where marked, the 192-slot build.
      - 48, 192
      - B1 and B2 errors at a set rate, per-slot and line counts
    * - ``soh_rei``
-     - 48, 192
-     - M1-only and M0/M1 coding, including 1536, 1537 and 65535
+     - 12, 24, 48, 192
+     - M1-only and M0/M1 coding, including 1536, 1537 and 65535, and M1 in
+       the records of its own frame when the trigger word follows it by three
+       words (12 slots) or seven (24 slots) with no idle cycle between
    * - ``soh_ais_sdh``, ``soh_ais_sonet``
      - 48
      - AIS-L and RDI-L with persistence - 1 runs that must not change the

@@ -127,7 +127,12 @@ module fzo_rx_soh #(
   assign pos_s1 = oh_in_frame && (word_q1.row == ROW_S1) && (word_q1.col == COL_0);
   assign pos_m1      = word_q1.valid && sts_q1.in_frame && (word_q1.row == ROW_S1) &&
                        (word_q1.col == COL_1) && (word_q1.word_idx == fzo_word_idx_t'(M1_WORD));
-  assign pos_trigger = slot0 && (word_q1.row == ROW_S1) && (word_q1.col == COL_2);
+  // Records start at the last word of row 8, column 2. M1 enters the counts
+  // two cycles after its own word, so the trigger must follow it by three
+  // words or more, which the first word of the column does not at 12 and 24
+  // slots.
+  assign pos_trigger = word_q1.valid && (word_q1.word_idx == fzo_word_idx_t'(LANE_DEPTH - 1)) &&
+                       (word_q1.row == ROW_S1) && (word_q1.col == COL_2);
   assign pos_frame0 = slot0 && (word_q1.row == ROW_J0) && (word_q1.col == COL_0);
   assign pos_restart = (word_q1.row == ROW_J0) && (word_q1.col == COL_0);
   assign pos_include = (word_q1.row >= 4'd3) || (word_q1.col >= COL_TOH);

@@ -517,7 +517,9 @@ module tb_soh #(
       value = int'({m0, m1}) & 'hFFFF;
       return (value <= 1536) ? value : 0;
     end
-    return int'(m1) & 'hFF;
+    value = int'(m1) & 'hFF;
+    if (STS_NUM == 12 && value > 96) return 0;
+    return value;
   endfunction
 
   // ===========================================================================
@@ -568,7 +570,7 @@ module tb_soh #(
     int  v;
     int  r;
     bit  in_frame = s.in_frame;
-    bit  trigger = w.valid && w.word_idx == 0 && w.row == 8 && w.col == 2;
+    bit  trigger = w.valid && w.word_idx == WPC - 1 && w.row == 8 && w.col == 2;
 
     // tim and irq bit 2 follow the record start
     if (trigger) begin
