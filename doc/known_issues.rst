@@ -241,9 +241,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        build, and neither cause was examined.
    * - Top level
      - Tests that pass in the 24-slot build fail in the 12-slot build and
-       stay at 24 slots. ``top_soh_bip_sonet`` and ``top_soh_bip_sdh`` read
-       B2_SLOT of slot 11 one below the model (frame 14 in SONET, frame 7 in
-       SDH) while the line counters agree. ``top_reprov_*`` finds no
+       stay at 24 slots. ``top_reprov_*`` finds no
        accepted C2 on path 5 in frame 6, where the model has accepted 02h.
        Every receive TU-3 test (``top_lo_tu3_*``) stops in the first frame
        on the lane memory checker of the high-order path monitor (lane 0,

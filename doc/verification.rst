@@ -41,6 +41,7 @@ File                               Contents
 ``dv/tb/fzo_tb_cov.sv``            Cover points on the stimulus, the ports and testbench results, with
                                    their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
 ``dv/tb/tests.list``               Test list for ``scripts/run_tests.py``
+``dv/tb/regress.list``             Test lines that run in the full regression only
 =================================  ===================================================================
 
 1.1 Line source
@@ -443,11 +444,15 @@ store tests, which place an STS-12c beside an STS-3c and STS-1s, run in the
 there too, because their checks name paths 9, 11 and 12, and so does
 ``top_soh_rei_sonet``, because M1 values above 96 count zero at 12 slots and
 the test would no longer check the 0 to 255 coding of the larger builds. The
-section BIP tests, the reprovisioning tests, the TU-3 tests of both
-directions, the transmit justification and release tests, the low-order loop
-tests, the low-order back-reporting tests and the drop-bus sink self-check
-fail in the 12-slot build (known issues) and keep the 24-slot build until the
-cause is found. The 48-slot build keeps the tests of an STS-48c, the low-order
+reprovisioning tests, the TU-3 tests of both directions, the transmit
+justification and release tests, the low-order loop tests, the low-order
+back-reporting tests and the drop-bus sink self-check fail in the 12-slot
+build (known issues) and keep the 24-slot build until the cause is found. The
+section BIP tests read fourteen registers per frame, which at the default
+``pclk`` take longer than the 270 cycles between the poll point of a
+3,000-cycle frame and the next frame's check word. They run in the 12-slot
+build with ``pclk`` at the core clock rate (``+pclk_half_ps=1300``), and
+their 24-slot lines are in the full regression (``dv/tb/regress.list``). The 48-slot build keeps the tests of an STS-48c, the low-order
 full line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
@@ -483,9 +488,12 @@ top_frm_los_sonet            12     75      LOS pin with an all-zero line: LOS, 
 top_frm_los_sdh              12     75      The same in SDH mode
 top_frm_slip_sonet           12     24      A bit slip: OOF after 4 frames, re-acquisition at the new offset
 top_frm_slip_sdh             12     24      The same with 5 frames
-top_soh_bip_sonet            24     24      B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
-                                            frame, DCC and order-wire bytes
-top_soh_bip_sdh              24     24      The same at 3e-5 in SDH mode
+top_soh_bip_sonet_12         12     24      B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
+                                            frame, DCC and order-wire bytes, ``pclk`` at the core clock rate
+top_soh_bip_sdh_12           12     24      The same at 3e-5 in SDH mode
+top_soh_bip_sonet            24     24      The same as ``top_soh_bip_sonet_12`` at the default ``pclk``
+                                            (full regression)
+top_soh_bip_sdh              24     24      The same in SDH mode (full regression)
 top_soh_bip_192              192    6       B1 and B2 in the default build
 top_soh_rei_sonet            24     20      M1 REI-L counts
 top_soh_rei_m0m1_192         192    6       M0/M1 coding including values above 1536

@@ -1538,10 +1538,24 @@ package fzo_tb_env_pkg;
                ));
     endtask
 
+    // The model takes a whole frame at its check word, B2 included, while the
+    // design counts B2 in row 4. A read that ends after the next check word
+    // would compare the next frame's model count with this frame's, so it
+    // fails as a read that came too late.
     task automatic check_b2_slot(int unsigned slot, string where);
-      bit [31:0] value;
+      bit          [31:0] value;
+      int unsigned        frame_before;
+      advance(vif.cycle);
+      frame_before = frm.frames_seen;
       apb.read(U_SOH, SOH_B2_SLOT + slot, value);
       advance(vif.cycle);
+      if (frm.frames_seen != frame_before)
+        fail($sformatf(
+             "%s: B2_SLOT %0d read ended in cycle %0d, after the check word of the next frame",
+             where,
+             slot,
+             vif.cycle
+             ));
       if (value != soh.b2_slot[slot])
         fail($sformatf("%s: B2_SLOT %0d reads %0d, model %0d", where, slot, value, soh.b2_slot[slot]
              ));
