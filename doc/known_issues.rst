@@ -233,16 +233,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
        carries fewer paths and tributaries beside the ones under test than
        the 24-slot build did. The self-checks, the transmit model tests and
        ``top_tx_add_silent`` fail on layouts and figures drawn for 48 slots,
-       so these stay in the 48-slot build. In the 24-slot build
-       ``top_pm_bip_sonet`` reads a far-end (M1) count that differs from the
-       model's. In the 12-slot build the section and line counts of the
-       first second agree, but path 0 reads a near-end B3 count of 5 where
-       the model has 0 (1 and 0 in SDH). The test stays in the 48-slot
-       build, and neither cause was examined.
+       so these stay in the 48-slot build. ``top_pm_bip_*`` stay there as
+       well, because they fail in the 12-slot build on the pointer-frame
+       start of the HO pointer entry below.
    * - Top level
      - Tests that pass in the 24-slot build fail in the 12-slot build and
-       stay at 24 slots. ``top_reprov_*`` finds no
-       accepted C2 on path 5 in frame 6, where the model has accepted 02h.
+       stay at 24 slots. ``top_reprov_*`` and ``top_lo_sink_selfcheck``
+       fail on the pointer-frame start of the HO pointer entry below.
        Every receive TU-3 test (``top_lo_tu3_*``) stops in the first frame
        on the lane memory checker of the high-order path monitor (lane 0,
        rule ``rule_real_read_not_in_flight``), and every transmit TU-3 test
@@ -250,16 +247,29 @@ the design against its specification, or by reasoning, and are not fixed yet.
        low-order generator's record memory. ``top_tx_just_*`` finds a
        far-end REI-P of 15 on path 1 in far-end frame 9, and
        ``top_tx_release_*`` a C2 of 02h on path 2 in far-end frame 16
-       where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
-       start of tributary 307 (STS-1 10) that matches none sent. The
-       low-order loop tests (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``)
+       where 01h is expected. The low-order loop tests (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``)
        find tributaries out of NORM in the clean loop and a far-end REI-P of
        15 on path 2.
        The low-order back-reporting tests (``top_tx_rei_v_*``,
        ``top_tx_rdi_v_*``) find no REI-V or RDI-V on the tributaries of slot
        4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
-       where 00h is expected. The causes were not examined, so the design
-       is not yet shown correct at 12 slots for these structures.
+       where 00h is expected. The causes of these were not examined, so the
+       design is not yet shown correct at 12 slots for these structures.
+   * - HO pointer
+     - At 12 slots a lane carries three slots, so the H3 of a slot reaches
+       the first stage three words after its H2, while the pointer-frame
+       start that the H2 decides is written into the slot's start table in
+       the fifth stage. The H3 reads the start of the frame before, and the
+       pointer frame in which a pointer is first accepted, justifies or
+       takes a new offset is laid out from the old start. In the 12-slot
+       build ``top_reprov_sonet`` then accepts the C2 of path 5 one frame
+       after the model (frame 6), ``top_pm_bip_*`` count the first VC after
+       acceptance as checked over the wrong bytes (a B3 count of 5 on path
+       0 in the first second, 1 in SDH, where the model has 0), and
+       ``top_lo_sink_selfcheck`` finds a VT SPE start of tributary 307 that
+       matches none sent. With the start write forwarded to that read in a
+       trial copy of the design, ``top_reprov_*``,
+       ``top_lo_sink_selfcheck`` and ``top_pm_bip_*`` passed at 12 slots.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not

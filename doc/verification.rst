@@ -456,8 +456,8 @@ their 24-slot lines are in the full regression (``dv/tb/regress.list``). The 48-
 full line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
-drawn for 48 slots, and the one-second BIP test, which fails in the 24-slot
-and 12-slot builds (known issues). The default build runs the full-line
+drawn for 48 slots, and the one-second BIP test, which fails in the 12-slot
+build (known issues) and runs at 24 slots in the full regression. The default build runs the full-line
 targets and the register and framer checks of its own size.
 
 The cycle budget of a test in a reduced build is half its budget in the build
@@ -536,6 +536,9 @@ top_fullline_noloss          192    20      All 192 STS-1s justifying once every
 top_pm_bip_sonet             48     22      B1, B2, M1 and B3 errors against the correlator's one-second
                                             counters (4-frame seconds), second by second
 top_pm_bip_sdh               48     22      The same as errored blocks in SDH mode
+top_pm_bip_sonet_24          24     22      The same as ``top_pm_bip_sonet`` with M1 two words ahead of the
+                                            first word of the trigger column (full regression)
+top_pm_bip_sdh_24            24     22      The same in SDH mode (full regression)
 top_latency_48               48     8       Receive latency excluding the elastic-store fill (section 5.1)
 top_latency_192              192    8       The same in the default build
 top_reset_core               12     10      Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
@@ -1556,6 +1559,51 @@ than the record gives it, ``top_lo_ais_poh_sdh`` failed in frame 54 on the
 first AIS-V word of tributary 0. With PLM giving AIS-P by default in SDH
 only, ``top_lo_tu3_ais_sonet`` failed in frame 56 on the first TU-3 AIS word
 from PLM.
+
+7.10 Receive failures of the 12-slot build
+------------------------------------------
+
+Four receive tests failed in the 12-slot build with no known cause, and
+``top_pm_bip_sonet`` also failed on its far-end count in the 24-slot build.
+Their causes are given in the following table.
+
+============================  ==========  ==============================================================
+Test                          Side        Cause and result
+============================  ==========  ==============================================================
+top_soh_bip_* (12)            Testbench   The fourteen reads of a poll at the default ``pclk`` ended
+                                          after the next frame's check word, so the last B2_SLOT read
+                                          (slot 11) met a model count that held the next frame's B2.
+                                          ``check_b2_slot`` now fails such a read, and it does so at
+                                          frame 0 (cycle 3,429) at the default ``pclk``. The 12-slot
+                                          lines run with ``pclk`` at the core clock rate and pass.
+top_pm_bip_sonet (24)         Design      The MS record started at the first word of row 8, column 2,
+                                          two words after M1 at 24 slots and one at 12, while M1
+                                          reaches the record counts in the third cycle after its word.
+                                          The frame's REI-L then went into the next record and could
+                                          land in the next second (second 3, far-end count 7 where the
+                                          model has 16). The trigger is now the last word of that
+                                          column. ``soh_rei_12`` and ``soh_rei_24`` fail on the old
+                                          trigger in frame 1, and every ``soh_*`` bench test passes on
+                                          the new one.
+top_pm_bip_* (12)             Design      The H3 of a slot reads its pointer-frame start before the
+                                          H2 three words earlier has written it (HO pointer entry of
+                                          the known issues). Not fixed here.
+top_reprov_* (12)             Design      The same cause as ``top_pm_bip_*`` at 12 slots.
+top_lo_sink_selfcheck (12)    Design      The same cause as ``top_pm_bip_*`` at 12 slots.
+============================  ==========  ==============================================================
+
+The runs were made with ``scripts/run_tests.py`` (seed 1) on a machine
+shared with other runs. ``top_soh_bip_sonet_12``, ``top_soh_bip_sdh_12``,
+``top_pm_bip_sonet_24``, ``top_pm_bip_sdh_24``, ``top_soh_kbytes_sonet``,
+``top_frm_lof_sdh`` and ``top_soh_j0_1byte_sdh`` passed after the changes,
+and so did the 24-slot ``top_soh_bip_sonet``, run from its bench with the
+arguments of its line. ``top_pm_bip_*`` still fail at 12 slots on path 0 in
+the first second. A trial copy of the design, with the start write of the
+pointer interpreter forwarded to the read of the H3 and built without
+coverage, passed ``top_reprov_sonet``, ``top_reprov_sdh``,
+``top_lo_sink_selfcheck``, ``top_pm_bip_sonet`` and ``top_pm_bip_sdh`` at 12
+slots. Before the record trigger moved, the same trial build still failed
+``top_pm_bip_*`` at 12 slots in second 3 on the far-end count.
 
 8 Unit benches, proofs and mutants
 ==================================
