@@ -1595,9 +1595,12 @@ top_lo_sink_selfcheck (12)    Design      The same cause as ``top_pm_bip_*`` at 
 The runs were made with ``scripts/run_tests.py`` (seed 1) on a machine
 shared with other runs. ``top_soh_bip_sonet_12``, ``top_soh_bip_sdh_12``,
 ``top_pm_bip_sonet_24``, ``top_pm_bip_sdh_24``, ``top_soh_kbytes_sonet``,
-``top_frm_lof_sdh`` and ``top_soh_j0_1byte_sdh`` passed after the changes,
-and so did the 24-slot ``top_soh_bip_sonet``, run from its bench with the
-arguments of its line. ``top_pm_bip_*`` still fail at 12 slots on path 0 in
+``top_frm_lof_sdh``, ``top_soh_j0_1byte_sdh``, ``top_soh_rei_sonet`` (24
+slots) and ``top_pm_bip_sonet`` and ``top_pm_bip_sdh`` (48 slots) passed
+after the changes, and so did the 24-slot ``top_soh_bip_sonet``, run from its
+bench with the arguments of its line. The mutant proofs under
+``dv/mutants/eqy/`` were run again with ``--record``, because the change of
+``fzo_rx_soh.sv`` moved the lines of mutants 13 and 15 by five. ``top_pm_bip_*`` still fail at 12 slots on path 0 in
 the first second. A trial copy of the design, with the start write of the
 pointer interpreter forwarded to the read of the H3 and built without
 coverage, passed ``top_reprov_sonet``, ``top_reprov_sdh``,

@@ -4,7 +4,7 @@
 
 # Mutant 15 resets k1_stb_q2 to 1. From the repository root:
 #   mkdir -p build/mutfix/m15
-#   sed -e "155s/k1_stb_q2  <= 1'b0;/k1_stb_q2  <= 1'b1;/" \
+#   sed -e "160s/k1_stb_q2  <= 1'b0;/k1_stb_q2  <= 1'b1;/" \
 #       -e 's/^module fzo_rx_soh #/module fzo_rx_soh_m15 #/' \
 #       rtl/soh/fzo_rx_soh.sv > build/mutfix/m15/fzo_rx_soh_m15.sv
 #   yosys -q dv/mutants/eqy/m15_soh.ys

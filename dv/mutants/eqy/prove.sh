@@ -95,7 +95,7 @@ miter 14 dv/mutants/eqy/m14_soh_j0.ys build/mutfix/m14.aig
 
 # ---- mutant 15: K1 strobe reset value ---------------------------------------
 mkdir -p build/mutfix/m15
-sed -e "155s/k1_stb_q2  <= 1'b0;/k1_stb_q2  <= 1'b1;/" \
+sed -e "160s/k1_stb_q2  <= 1'b0;/k1_stb_q2  <= 1'b1;/" \
   -e 's/^module fzo_rx_soh #/module fzo_rx_soh_m15 #/' \
   rtl/soh/fzo_rx_soh.sv >build/mutfix/m15/fzo_rx_soh_m15.sv
 miter 15 dv/mutants/eqy/m15_soh.ys build/mutfix/m15.aig
