@@ -756,6 +756,9 @@ top_frm_slip_sdh             12     24      regress  The same with 5 frames
 top_soh_bip_sonet            24     24      regress  B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
                                                      frame, DCC and order-wire bytes
 top_soh_bip_sdh              24     24      regress  The same at 3e-5 in SDH mode
+top_soh_bip_sonet_12         12     24      regress  The same at 12 slots, the host clock at the core clock rate so
+                                                     that a frame's reads end before the next check word
+top_soh_bip_sdh_12           12     24      regress  The same in SDH mode
 top_soh_bip_192              192    6       regress  B1 and B2 in the default build
 top_soh_rei_sonet            24     20      regress  M1 REI-L counts
 top_soh_rei_m0m1_192         192    6       regress  M0/M1 coding including values above 1536
@@ -798,6 +801,8 @@ top_fullline_noloss          192    20      regress  All 192 STS-1s justifying o
 top_pm_bip_sonet             48     22      regress  B1, B2, M1 and B3 errors against the correlator's one-second
                                                      counters (4-frame seconds), second by second
 top_pm_bip_sdh               48     22      regress  The same as errored blocks in SDH mode
+top_pm_bip_sonet_24          24     22      regress  The same as top_pm_bip_sonet at 24 slots
+top_pm_bip_sdh_24            24     22      regress  The same in SDH mode
 top_latency_48               48     8       regress  Receive latency excluding the elastic-store fill (section 9.1)
 top_latency_192              192    8       regress  The same in the default build
 top_reset_core               12     10      ci       Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
