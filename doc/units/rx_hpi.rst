@@ -432,11 +432,20 @@ The latency from ``soh_hpi_word_i`` to ``hpi_lpi_word_o`` is 5 cycles for every
 word, valid or not. The unit works with a valid word in every cycle.
 
 A decision at H2 needs the slot's H1, so H1 is stored when it passes and used
-``STS_NUM/4`` valid words later. The head of an STS-192c (or STS-48c in the
-48-slot build) has its members in all four lanes. Its decision is written
-within 6 cycles into a head table that every lane reads at its own H3, at
-least ``STS_NUM/4`` valid words after the head's H2, so every member starts its
-pointer frame from the head's new offset. The server fail of a group is
+``STS_NUM/4`` valid words later. The start of the pointer frame that the
+decision gives is written into the slot's own entry, and for a head also into
+a head table, 4 cycles after the H2 was in stage 1. The H3 of the slot reads
+its own entry in stage 1, and the H3 of a member reads the head table in stage
+2. The head of an STS-192c (or STS-48c in the 48-slot build, STS-12c in the
+12-slot build) has its members in all four lanes, and every member starts its
+pointer frame from the head's new offset.
+
+A lane of the 12-slot build carries 3 slots, so an H3 can follow its H2 by 3
+valid words and reach stage 1 or 2 before the start is written. In that build
+the write is forwarded to an H3 in stage 1 or stage 2 of the same slot, and to
+a member of any lane that reads the head table in the cycle of the head's
+write. The larger builds have at least 6 valid words between H2 and H3, so
+they are built without the forward. The server fail of a group is
 collected from the H2 decisions into a table that is sampled when row 3,
 column 3, word 0 arrives, ``STS_NUM/4 + 1`` valid words after the last H2.
 The decision for an H2 that arrives in cycle ``c`` reads ``cfg_glob_i.sdh`` in

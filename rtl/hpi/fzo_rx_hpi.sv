@@ -188,8 +188,20 @@ module fzo_rx_hpi
     end
   end
 
+  // A member in another lane can read its head's start in the cycle in which
+  // the head writes it when a lane has fewer than 5 slots, so the write is
+  // forwarded there.
+  localparam bit HEAD_FWD = (SLOT_NUM < 5);
+
   always_comb begin
-    for (int l = 0; l < LANE_NUM; l++) head_rd_data[l] = head_q[head_rd_idx[l][GROUP_W-1:0]];
+    for (int l = 0; l < LANE_NUM; l++) begin
+      head_rd_data[l] = head_q[head_rd_idx[l][GROUP_W-1:0]];
+      for (int w = 0; w < LANE_NUM; w++) begin
+        if (HEAD_FWD && head_wr[w] && (head_wr_idx[w] == head_rd_idx[l])) begin
+          head_rd_data[l] = head_wr_data[w];
+        end
+      end
+    end
   end
 
   logic [GROUP_NUM-1:0] group_set;

@@ -65,6 +65,11 @@ module fzo_rx_hpi_lane
   localparam int unsigned IDX_W = $clog2(SLOT_NUM);
   localparam int unsigned GROUP_W = $clog2(GROUP_NUM);
 
+  // The start of a pointer frame is written 4 cycles after H2. With fewer
+  // than 5 slots in a lane the H3 of the slot can be read before that, so the
+  // write is forwarded to the H3 in stages 1 and 2.
+  localparam bit START_FWD = (SLOT_NUM < 5);
+
   typedef logic [IDX_W-1:0] idx_t;
 
   function automatic fzo_slot_t slot_of(idx_t idx);
@@ -165,6 +170,13 @@ module fzo_rx_hpi_lane
     end
   end
 
+  // Start written in this cycle
+  logic start_fwd_q1;
+  logic start_fwd_q2;
+
+  assign start_fwd_q1 = START_FWD && start_wr && (start_wr_idx == idx_q1);
+  assign start_fwd_q2 = START_FWD && start_wr && (start_wr_idx == idx_q2);
+
   always_ff @(posedge clk) begin
     idx_q2       <= idx_q1;
     slot_q2      <= slot_q1;
@@ -175,7 +187,7 @@ module fzo_rx_hpi_lane
     mark_role_q2 <= mark_role_q1;
     rec_q2       <= rec_q[idx_q1];
     pos_q2       <= pos_q[idx_q1];
-    own_start_q2 <= start_q[idx_q1];
+    own_start_q2 <= start_fwd_q1 ? start_wr_data : start_q[idx_q1];
     fail_q2      <= fail_q1;
   end
 
@@ -272,8 +284,14 @@ module fzo_rx_hpi_lane
     off_inc_q3    <= off_inc_q2;
     off_dec_q3    <= off_dec_q2;
     pos_q3        <= pos_q2;
-    start_q3      <= role_q2.member ? head_rd_data_i : own_start_q2;
-    fail_q3       <= fail_q2;
+    if (role_q2.member) begin
+      start_q3 <= head_rd_data_i;
+    end else if (start_fwd_q2) begin
+      start_q3 <= start_wr_data;
+    end else begin
+      start_q3 <= own_start_q2;
+    end
+    fail_q3 <= fail_q2;
   end
 
   // ===========================================================================

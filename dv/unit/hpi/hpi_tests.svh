@@ -26,7 +26,9 @@ bit hold_lof[int];
 function automatic void shape_levels();
   for (int g = 0; g < GROUPS; g++) src_level[g] = LV_1;
   if (k_shape == "whole") begin
-    for (int g = 0; g < GROUPS; g++) src_level[g] = (GROUPS == 64) ? LV_192C : LV_48C;
+    for (int g = 0; g < GROUPS; g++) begin
+      src_level[g] = (GROUPS == 64) ? LV_192C : (GROUPS == 4) ? LV_12C : LV_48C;
+    end
   end else if (k_shape == "mix") begin
     for (int g = 0; g < GROUPS; g++) begin
       if (GROUPS == 64) begin
