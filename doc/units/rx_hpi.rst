@@ -557,6 +557,21 @@ Test                     Build   Content
 ``hpi_random_hold``      48      Random traffic with one frame in ten held by LOS or LOF
 =======================  ======  ==============================================================
 
+The 12-slot build, whose H3 reaches the lane before its pointer-frame start
+is written (section 8), is run by the tests in the following table. Each
+fails without the start forward.
+
+=========================  ======  ============================================================
+Test                       Frames  Content
+=========================  ======  ============================================================
+``hpi_ndf_sts12``          16      NDF in and out of range on STS-1s
+``hpi_just_sts12``         12      Every pointer justifying every four frames, up to two bit
+                                   errors a pointer, majority vote
+``hpi_random_sts12``       200     Random traffic, the incoming server-fail mark on 1 % of bytes
+``hpi_conc_12c_sts12``     16      One fixed STS-12c spanning all four lanes, justifying
+``hpi_conc_auto_sts12``    16      The same STS-12c found in automatic mode
+=========================  ======  ============================================================
+
 The offset rule is proved for one slot with SymbiYosys (``dv/formal/hpi``,
 ``abc pdr``, unbounded): the accepted offset changes only by an increment or
 decrement that the selected vote accepts, to the received offset of an

@@ -1818,7 +1818,14 @@ Test               Frames  Content
 =================  ======  ================================================================
 
 Every test runs in the 48-slot build and SDH mode unless its row says
-otherwise. All nine tests pass. Two faults put in by hand (no bridge frames,
+otherwise. All nine tests pass. Each test except ``tx_pass_192`` also runs in
+the 12-slot build under the same name with the suffix ``_12``. There H3
+follows H2 by 3 valid words of a lane, and the add-side interpreter gets
+its pointer-frame start to H3 in time only through the forward of the
+high-order pointer interpreter specification (section 8). Without it the
+12-slot copies fail. In the frame in which the source pointer is first
+accepted, still sent as AIS-P, J1 is then marked at the offset 0 of the
+pointer frame before. Two faults put in by hand (no bridge frames,
 decrements counted as generated in AIS-P frames) are caught by ``tx_uneq``
 and ``tx_ais``. The mutants of the transmit direction are not drawn yet.
 
