@@ -1098,6 +1098,16 @@ package fzo_tb_far_pkg;
       words.push_back(data);
       word_cycle.push_back(cycle);
       if (words.size() == frame_bytes / 4) begin
+        int cut = have_prev ? 0 : restart_at();
+        // The first sys_fp after reset re-phases the system timing and cuts
+        // the frame in progress short (elastic store specification, section
+        // 3.2), so a first frame that holds a second frame start is dropped
+        // up to that start.
+        if (cut > 0) begin
+          words      = words[cut:$];
+          word_cycle = word_cycle[cut:$];
+          return;
+        end
         cur = new[frame_bytes];
         foreach (words[w]) for (int b = 0; b < 4; b++) cur[4*w+b] = data_byte(words[w], b);
         if (have_prev && word_cycle[0] - frame_cycle != frame_cycles)
@@ -1112,6 +1122,18 @@ package fzo_tb_far_pkg;
         frame();
         frame_number++;
       end
+    endfunction
+
+    // Word index of a frame start after word 0, or 0 if there is none
+    function int restart_at();
+      int unsigned quarter = sts_num / 4;
+      for (int k = 1; k + 2 * quarter <= words.size(); k++) begin
+        bit start = 1;
+        for (int unsigned i = 0; i < quarter && start; i++)
+        if (words[k+i] != 32'hF6F6F6F6 || words[k+quarter+i] != 32'h28282828) start = 0;
+        if (start) return k;
+      end
+      return 0;
     endfunction
 
     function void hunt_again();
