@@ -249,19 +249,16 @@ the design against its specification, or by reasoning, and are not fixed yet.
        on the lane memory checker of the high-order path monitor (lane 0,
        rule ``rule_real_read_not_in_flight``), and every transmit TU-3 test
        (``top_tx_tu3_*``) on the same rule in lane 2 of the transmit
-       low-order generator's record memory. ``top_tx_just_*`` finds a
-       far-end REI-P of 15 on path 1 in far-end frame 9, and
-       ``top_tx_release_*`` a C2 of 02h on path 2 in far-end frame 16
-       where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
-       start of tributary 307 (STS-1 10) that matches none sent. The
-       low-order loop tests (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``)
-       find tributaries out of NORM in the clean loop and a far-end REI-P of
-       15 on path 2.
-       The low-order back-reporting tests (``top_tx_rei_v_*``,
-       ``top_tx_rdi_v_*``) find no REI-V or RDI-V on the tributaries of slot
-       4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
-       where 00h is expected. The causes were not examined, so the design
-       is not yet shown correct at 12 slots for these structures.
+       low-order generator's record memory. ``top_lo_sink_selfcheck`` stops
+       on a VT SPE start of tributary 307 (STS-1 10) that matches none sent.
+       The 12-slot copies of the REI-V back-reporting tests
+       (``top_tx_rei_v_*_12``) send one REI-V too few by add frame 64 on
+       four or five tributaries (120 and 121 of slot 4, 203 to 206 of slot
+       7), and that REI-V follows between add frames 64 and 72, long after
+       the last errored block of receive frame 48. Every other tributary's
+       count is exact, and the RDI-V tests pass at 12 slots.
+       The causes were not examined, so the design is not yet shown correct
+       at 12 slots for these structures.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not
@@ -412,12 +409,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        a TU-3 the next byte of its slot comes 3 words later at 12 slots,
        inside the 4-cycle record update, so the high-order path monitor's
        deferred report and the transmit low-order stage's per-byte TU-3
-       record read meet their own writeback in flight. In the transmit
-       direction H3 and the first payload byte follow H2 by 3 and 6 words of
-       a lane, against 24 and 48 in the 48-slot build, which is the
-       suspected cause of the transmit failures (the transmit unit bench at
-       12 slots, ``tx_pass`` with ``STS_NUM = 12``, marks J1 on the first
-       AIS-P frame of paths at pointer 0), but it was not traced. The
+       record read meet their own writeback in flight. The
        ``tx_loop`` tests name a far-end path 12, which the 12-slot line does
        not have, and the path monitor's ``mix`` unit structure names
        channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
@@ -435,7 +427,10 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
-No test is listed in ``dv/known_failing.txt``.
+Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
+REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
+``top_tx_rei_v_slow_sdh_12``, section 2). Their 24-slot runs pass and stay
+in CI.
 
 The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close within its
 budget, so it is left out of ``make formal`` through
@@ -457,7 +452,9 @@ into the shared trace machine, where its variable is named ``at_o``, and
 mutant 17 follows its statement seven lines down in the elastic store's read
 stage. Mutant 27 follows its statement one line down in the low-order
 monitor's host block, where the 12-slot entry numbering added a line above
-it. Mutant 6 is proved by eqy.
+it. Mutants 8 and 9 follow their statements down in the high-order pointer
+interpreter, where the 12-slot start forward added lines above them.
+Mutant 6 is proved by eqy.
 Mutants 12, 14 and 15 change reset
 values or an OR of equal flags, which eqy's partitioning cannot match, so they
 are proved by a Yosys miter closed by ABC's ``dprove`` instead

@@ -444,10 +444,16 @@ there too, because their checks name paths 9, 11 and 12, and so does
 ``top_soh_rei_sonet``, because M1 values above 96 count zero at 12 slots and
 the test would no longer check the 0 to 255 coding of the larger builds. The
 section BIP tests, the reprovisioning tests, the TU-3 tests of both
-directions, the transmit justification and release tests, the low-order loop
-tests, the low-order back-reporting tests and the drop-bus sink self-check
-fail in the 12-slot build (known issues) and keep the 24-slot build until the
-cause is found. The 48-slot build keeps the tests of an STS-48c, the low-order
+directions and the drop-bus sink self-check fail in the 12-slot build (known
+issues) and keep the 24-slot build until the cause is found. The low-order
+loop reset tests (``top_tx_lo_reset_*``) have not been tried at 12 slots.
+The transmit justification and release tests, the low-order loop tests and
+the low-order back-reporting tests run in the 12-slot build under their
+24-slot names with the suffix ``_12`` (section 10.6). The 24-slot runs of
+those that pass at 12 slots are kept in ``dv/tb/regress.list``, which only
+the full regression (``make regress``) reads. The REI-V back-reporting tests
+fail at 12 slots (known issues) and keep their 24-slot runs in CI beside the
+12-slot copies. The 48-slot build keeps the tests of an STS-48c, the low-order
 full line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
@@ -1917,7 +1923,12 @@ Plusarg            Effect
 The far-end receiver (``dv/tb/fzo_tb_far_pkg.sv``) takes every valid
 ``line_tx`` word. It finds A1/A2 at a word boundary once and then holds the
 frame, so a frame that starts at the wrong cycle or a wrong A1/A2 is an
-error. Its checks are listed in the following table.
+error. The one exception is the first frame after the search (or after a
+transmitter reset). The first ``sys_fp`` after reset re-phases the system
+timing at once, and in the 12-slot build the transmitter can start a
+free-running frame before that pulse, so a first frame that holds a second
+A1/A2 start is dropped up to that start. Its checks are listed in the
+following table.
 
 =====================  =======================================================================
 Item                   Check
@@ -2448,3 +2459,41 @@ top_tx_rdi_v_sdh           pass    99 s      One run of exactly 1 RDI-V bit, in 
 top_tx_rdi_v_long_sonet    pass    410 s     One run of exactly 25 RDI-V bits, in
                                              1,752,809 cycles
 =========================  ======  ========  ==============================================
+
+10.6 Transmit tests in the 12-slot build
+----------------------------------------
+
+The transmit justification and release tests, the low-order loop tests and
+the low-order back-reporting tests were moved to the 12-slot build one at a
+time and run there (seed 1), on the tree with the start forward of the
+high-order pointer interpreter, with the simulator started by
+``scripts/run_tests.py`` or by hand on two cores shared with other runs.
+The back-reporting tests first failed on the far end, which had locked to a
+free-running frame cut short by the first ``sys_fp`` (section 10.2), and
+were run again after that change. Each budget is half the 24-slot budget or
+a tenth over the cycles used, whichever is larger. The results are given in
+the following table, with wall-clock run times.
+
+===========================  ======  ========  =========  ========================================
+Test                         Result  Run time  Cycles     Note
+===========================  ======  ========  =========  ========================================
+top_tx_just_sonet_12         pass    74 s      98,223     56 justifications out, 276 SPEs matched
+top_tx_just_sdh_12           pass    100 s     98,223     The same in SDH mode
+top_tx_release_sonet_12      pass    67 s      88,936     196 SPEs matched
+top_tx_release_sdh_12        pass    88 s      88,936     The same in SDH mode
+top_tx_lo_loop_sonet_12      pass    428 s     425,277    673 VCs checked clean, one error sent
+                                                          as one REI-V
+top_tx_lo_loop_mixed_sdh_12  pass    452 s     472,491    One RDI-V run of 3 V5 bytes
+top_tx_lo_force_sonet_12     pass    265 s     389,478    The RDI-V run still open at the end
+top_tx_rdi_v_sonet_12        pass    338 s     376,301    One run of exactly 20 RDI-V bits
+top_tx_rdi_v_sdh_12          pass    152 s     172,301    One run of exactly 1 RDI-V bit
+top_tx_rdi_v_long_sonet_12   pass    375 s     436,301    One run of exactly 25 RDI-V bits
+top_tx_rei_v_fast_sonet_12   fail    166 s     -          254 REI-V bits, one REI-V late on 5
+                                                          tributaries (known issues)
+top_tx_rei_v_slow_sdh_12     fail    224 s     -          254 REI-V bits, one REI-V late on 4
+                                                          tributaries (known issues)
+===========================  ======  ========  =========  ========================================
+
+The justification, release and low-order loop runs of the table were made
+before the far-end change. ``top_tx_release_sdh_12`` was run again after it,
+with the same figures.
