@@ -2495,5 +2495,5 @@ top_tx_rei_v_slow_sdh_12     fail    224 s     -          254 REI-V bits, one RE
 ===========================  ======  ========  =========  ========================================
 
 The justification, release and low-order loop runs of the table were made
-before the far-end change. ``top_tx_release_sdh_12`` was run again after it,
-with the same figures.
+before the far-end change. ``top_tx_release_sdh_12`` and
+``top_tx_lo_force_sonet_12`` were run again after it, with the same figures.
