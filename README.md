@@ -105,7 +105,7 @@ packages), and runs the test command:
 make ci
 ```
 
-It runs these targets:
+It runs these targets on the CI list:
 
 | Target          | What it does                                                                  |
 |-----------------|-------------------------------------------------------------------------------|
@@ -116,15 +116,27 @@ It runs these targets:
 | `make formal`   | SymbiYosys proofs in `dv/formal/`                                             |
 | `make mutants`  | Deliberate one-line RTL faults from `dv/mutants/mutants.tsv` against their tests |
 
+The suite has two tiers. The CI list is every `dv/**/tests.list`: the unit
+tests and top-level tests chosen for what they catch, among them every
+mutant's killing test, one SONET and one SDH top-level test of each layer in
+the 12-slot build, the VT1.5 full line of the 24-slot build (two-bank lane
+memories under dense V2 runs, scrub and host reads) and one run of the
+default build, `top_lo_fullline_192`, that measures the no-loss and latency
+targets. `make regress` runs the same targets on every list, the
+`dv/**/regress.list` files included, and the whole mutant table. It runs
+outside CI, on a copy of the tree, after RTL changes and for a release. The
+verification plan (section 3) gives the rules of each tier.
+
 `make ci` starts the tests at once and runs lint and elab, and the proofs,
 beside them at a lower priority. Coverage and then the mutants run when the
-tests end, the mutants on every core. The last lines give the return code of
-each target and the test count, and `make ci` fails when any target fails.
-Every script takes its parallelism from the cores the process may use
-(`nproc`, or the affinity mask in Python), so `taskset` or a smaller machine
-gets fewer jobs. Benches are compiled through ccache with the cache in
-`build/ccache`, so a mutant's copy of a bench recompiles only the C++ files
-its fault changes. An equivalence proof of a surviving mutant
+tests end. In the CI tier a mutant marked equivalent is decided by its proof
+alone and a waived mutant is not run. The last lines give the return code of
+each target and the plain `N passed, N failed` count, and `make ci` fails
+when any target fails. Every script takes its parallelism from the cores the
+process may use (`nproc`, or the affinity mask in Python), so `taskset` or a
+smaller machine gets fewer jobs. Benches are compiled through ccache with the
+cache in `build/ccache`, so a mutant's copy of a bench recompiles only the
+C++ files its fault changes. An equivalence proof of a surviving mutant
 (`dv/mutants/eqy/prove.sh`) is reused only when the SHA-256 hashes of every
 file it reads (the script, the proof script and each source on its read
 lines) equal those recorded in `dv/mutants/eqy/proved.sha256` when it last
@@ -140,7 +152,8 @@ writes its coverage file beside its bench build in `build/test/`, and
 `make coverage` writes the merged data, an lcov file and annotated sources
 to `build/coverage/`.
 
-`make test FILTER=regex` runs a subset. The shipped builds are `rtl/fzo.f`
+`make test FILTER=regex` runs a subset of the CI list, and
+`make test TIER=regress FILTER=regex` a subset of every list. The shipped builds are `rtl/fzo.f`
 (default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_sts12.f`,
 `rtl/fzo_lo0.f` and `rtl/fzo_dcc0.f`. The 12-slot build is a standard
 STS-12/STM-4 line, in which most top-level tests that need no full line run.
