@@ -29,6 +29,7 @@ module fzo_lane_mem_chk #(
     parameter  logic        [WIDTH-1:0] INIT_VALUE   = '0,
     parameter  int unsigned             QUIET_WINDOW = 4,
     parameter  int unsigned             BANKS        = 2,
+    parameter  bit                      FORWARD      = 1'b0,
     localparam int unsigned             AW           = $clog2(DEPTH),
     localparam int unsigned             BANK_W       = $clog2(BANKS),
     localparam int unsigned             IFW          = $clog2(INFLIGHT + 1),
@@ -108,12 +109,18 @@ module fzo_lane_mem_chk #(
   logic    [     IFW-1:0] mirror_count_q;
   logic                   mirror_hit_any;
   logic                   mirror_hit_real;
+  logic                   mirror_hit_next;
+  logic                   mirror_hit_far;
   logic                   mirror_scrub_any;
   logic                   mirror_push;
 
+  // A real update that a read hits retires in this cycle, in the next one
+  // (the entry after a writeback of this cycle) or later (far).
   always_comb begin
     mirror_hit_any   = 1'b0;
     mirror_hit_real  = 1'b0;
+    mirror_hit_next  = 1'b0;
+    mirror_hit_far   = 1'b0;
     mirror_scrub_any = 1'b0;
     for (int i = 0; i < INFLIGHT; i++) begin
       if (mirror_q[i].valid && mirror_q[i].scrub) begin
@@ -123,6 +130,11 @@ module fzo_lane_mem_chk #(
         mirror_hit_any = 1'b1;
         if (!mirror_q[i].scrub) begin
           mirror_hit_real = 1'b1;
+          if (i == (wb_valid_i ? 1 : 0)) begin
+            mirror_hit_next = 1'b1;
+          end else if (!(i == 0 && wb_valid_i)) begin
+            mirror_hit_far = 1'b1;
+          end
         end
       end
     end
@@ -194,6 +206,11 @@ module fzo_lane_mem_chk #(
   logic [ AGE_W-1:0] host_wait_q;
   logic              quiet;
   logic              quiet_q;
+  logic              forward_rule_q;
+  logic              forward_q;
+  logic              forward_rmw_q;
+  logic              forward_now;
+  logic              superseded;
 
   // An outstanding scrub holds its bank for the host, so it counts as busy
   assign quiet   = !rd_fire && !wb_valid_i && !mirror_scrub_any;
@@ -214,6 +231,9 @@ module fzo_lane_mem_chk #(
       init_busy_q    <= 1'b1;
       init_count_q   <= '0;
       quiet_q        <= 1'b0;
+      forward_rule_q <= 1'b0;
+      forward_q      <= 1'b0;
+      forward_rmw_q  <= 1'b0;
       busy_run_q     <= '0;
       calm_age_q     <= '0;
       host_wait_q    <= '0;
@@ -230,6 +250,9 @@ module fzo_lane_mem_chk #(
       host_ack_q     <= host_ack_o;
       init_busy_q    <= init_busy_o;
       quiet_q        <= quiet;
+      forward_rule_q <= FORWARD && rd_valid_i && !rd_scrub_i && mirror_hit_next;
+      forward_q      <= FORWARD && rd_fire && !rd_scrub_i && mirror_hit_next;
+      forward_rmw_q  <= rd_rmw_i;
       if (init_busy_o && init_count_q != '1) begin
         init_count_q <= init_count_q + (AW + 1)'(1);
       end
@@ -260,18 +283,25 @@ module fzo_lane_mem_chk #(
 
   // Expected value of a record after the writes accepted in this cycle. A
   // host write is accepted the cycle before its acknowledge, and a writeback
-  // in the acknowledge cycle is the younger of the two.
-  logic [WIDTH-1:0] shadow_q    [DEPTH];
+  // in the acknowledge cycle is the younger of the two. With FORWARD a read
+  // whose record has a real update retiring in the next cycle returns that
+  // writeback, which is then superseded and not written.
+  logic [WIDTH-1:0] shadow_q     [DEPTH];
   logic [WIDTH-1:0] expect_q;
   logic [WIDTH-1:0] read_now;
   logic [WIDTH-1:0] host_expect;
+  logic             shadow_write;
+
+  assign forward_now  = forward_q && wb_valid_i && !mirror_q[0].killed;
+  assign superseded   = forward_now && forward_rmw_q;
+  assign shadow_write = wb_take && !superseded;
 
   always_comb begin
     read_now = shadow_q[rd_addr_i];
     if (host_ack_o && host_write_i && host_addr_i == rd_addr_i) begin
       read_now = host_wdata_i;
     end
-    if (wb_take && wb_addr_i == rd_addr_i) begin
+    if (shadow_write && wb_addr_i == rd_addr_i) begin
       read_now = wb_data_i;
     end
   end
@@ -286,7 +316,7 @@ module fzo_lane_mem_chk #(
       if (host_ack_o && host_write_i) begin
         shadow_q[host_addr_i] <= host_wdata_i;
       end
-      if (wb_take) begin
+      if (shadow_write) begin
         shadow_q[wb_addr_i] <= wb_data_i;
       end
       if (rd_fire) begin
@@ -296,6 +326,48 @@ module fzo_lane_mem_chk #(
   end
 
   assign host_expect = shadow_q[host_addr_i];
+
+  // Newest write of every record, superseded writebacks included. Only a
+  // host read can see a record between a superseded writeback and the one
+  // that replaces it, so every real read must agree with this copy too.
+  // Without FORWARD it equals the shadow above and is left out.
+  if (FORWARD) begin : g_newest
+    logic [WIDTH-1:0] newest_q        [DEPTH];
+    logic [WIDTH-1:0] newest_expect_q;
+    logic [WIDTH-1:0] newest_now;
+
+    always_comb begin
+      newest_now = newest_q[rd_addr_i];
+      if (host_ack_o && host_write_i && host_addr_i == rd_addr_i) begin
+        newest_now = host_wdata_i;
+      end
+      if (wb_take && wb_addr_i == rd_addr_i) begin
+        newest_now = wb_data_i;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int a = 0; a < DEPTH; a++) begin
+          newest_q[a] <= INIT_VALUE;
+        end
+        newest_expect_q <= '0;
+      end else begin
+        if (host_ack_o && host_write_i) begin
+          newest_q[host_addr_i] <= host_wdata_i;
+        end
+        if (wb_take) begin
+          newest_q[wb_addr_i] <= wb_data_i;
+        end
+        if (rd_fire) begin
+          newest_expect_q <= newest_now;
+        end
+      end
+    end
+
+    `FZO_LM_CHECK(check_read_newest,
+                  !rst_n || !rd_fire_q || rd_data_o == (forward_now ? wb_data_i : newest_expect_q))
+  end
 
   // ===========================================================================
   // Buffer age
@@ -371,8 +443,10 @@ module fzo_lane_mem_chk #(
       rule_inflight_limit,
       !rst_n || !(rd_valid_i && rd_rmw_i && !wb_valid_i && mirror_count_q == IFW'(INFLIGHT)))
   `FZO_LM_RULE(rule_scrub_is_rmw, !rst_n || !(rd_valid_i && rd_scrub_i && !rd_rmw_i))
-  `FZO_LM_RULE(rule_real_read_not_in_flight,
-               !rst_n || !(rd_valid_i && !rd_scrub_i && mirror_hit_real))
+  `FZO_LM_RULE(
+      rule_real_read_not_in_flight,
+      !rst_n || !(rd_valid_i && !rd_scrub_i && (FORWARD ? mirror_hit_far : mirror_hit_real)))
+  `FZO_LM_RULE(rule_forward_writeback_next, !rst_n || !forward_rule_q || wb_valid_i)
   `FZO_LM_RULE(
       rule_host_held,
       !rst_n || !host_pending_q || (host_req_i && host_write_i == host_write_q && host_addr_i == host_addr_q && host_wdata_i == host_wdata_q))
@@ -387,7 +461,8 @@ module fzo_lane_mem_chk #(
   `FZO_LM_CHECK(check_scrub_not_in_flight,
                 !rst_n || !(rd_valid_i && rd_scrub_i && rd_ready_o && mirror_hit_any))
   `FZO_LM_CHECK(check_read_valid, !rst_n || rd_valid_o == rd_fire_q)
-  `FZO_LM_CHECK(check_read_data, !rst_n || !rd_fire_q || rd_data_o == expect_q)
+  `FZO_LM_CHECK(check_read_data,
+                !rst_n || !rd_fire_q || rd_data_o == (forward_now ? wb_data_i : expect_q))
   `FZO_LM_CHECK(check_host_data,
                 !rst_n || !host_ack_o || host_write_i || host_rdata_o == host_expect)
   `FZO_LM_CHECK(check_host_ack_held, !rst_n || !host_ack_o || (host_req_i && host_pending_q))
@@ -413,7 +488,8 @@ bind fzo_lane_mem fzo_lane_mem_chk #(
     .INFLIGHT    (INFLIGHT),
     .INIT_VALUE  (INIT_VALUE),
     .QUIET_WINDOW(`FZO_LM_QUIET_WINDOW),
-    .BANKS       (BANKS)
+    .BANKS       (BANKS),
+    .FORWARD     (FORWARD)
 ) u_fzo_lane_mem_chk (.*);
 
 `undef FZO_LM_RULE

@@ -8,12 +8,15 @@
 // the memory admits it only when its writeback has a buffer entry of its own.
 // Three banks serve a lane with three words per column, where two banks
 // cannot alternate from the last word of a column to the first of the next.
+// There a record can be read again while its update is in flight, so
+// FORWARD hands such a read the writeback presented in its data cycle.
 module fzo_lane_mem #(
     parameter  int unsigned             DEPTH      = 64,
     parameter  int unsigned             WIDTH      = 32,
     parameter  int unsigned             INFLIGHT   = 16,
     parameter  logic        [WIDTH-1:0] INIT_VALUE = '0,
     parameter  int unsigned             BANKS      = 2,
+    parameter  bit                      FORWARD    = 1'b0,
     localparam int unsigned             AW         = $clog2(DEPTH),
     localparam int unsigned             BANK_W     = $clog2(BANKS),
     localparam int unsigned             BANK_DEPTH = DEPTH >> BANK_W,
@@ -117,16 +120,21 @@ module fzo_lane_mem #(
   logic                   flight_pop;
   logic                   flight_addr_hit;
   logic    [INFLIGHT-1:0] flight_scrub_hit;
+  logic                   flight_real_later;
   logic                   rd_fire;
   logic                   rd_real_rmw;
 
   always_comb begin
-    flight_addr_hit  = 1'b0;
-    flight_scrub_hit = '0;
+    flight_addr_hit   = 1'b0;
+    flight_scrub_hit  = '0;
+    flight_real_later = 1'b0;
     for (int i = 0; i < INFLIGHT; i++) begin
       if (flight_q[i].valid && flight_q[i].addr == rd_addr_i) begin
         flight_addr_hit     = 1'b1;
         flight_scrub_hit[i] = flight_q[i].scrub;
+        if (!flight_q[i].scrub && !(i == 0 && wb_valid_i)) begin
+          flight_real_later = 1'b1;
+        end
       end
     end
   end
@@ -199,11 +207,14 @@ module fzo_lane_mem #(
     end
   end
 
+  logic wb_keep;
   logic wb_take;
+  logic wb_superseded;
 
   assign wb_drop_o      = wb_valid_i && flight_q[0].cancel;
   assign wb_drop_addr_o = wb_addr_i;
-  assign wb_take        = wb_valid_i && !flight_q[0].cancel;
+  assign wb_keep        = wb_valid_i && !flight_q[0].cancel;
+  assign wb_take        = wb_keep && !wb_superseded;
 
   // Scrubs of each bank between read and writeback, at most one each
   assign scrub_fire     = rd_fire && rd_scrub_i;
@@ -404,6 +415,7 @@ module fzo_lane_mem #(
   logic              rd_fire_q;
   logic [BANK_W-1:0] rd_bank_q;
   logic [    AW-1:0] rd_addr_q;
+  logic [ WIDTH-1:0] rd_buffered;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,13 +434,46 @@ module fzo_lane_mem #(
   // The buffer is compared in the cycle after the read, so a writeback that
   // arrived in the read cycle is already held. The younger entry wins.
   always_comb begin
-    rd_data_o = bank_rdata[rd_bank_q];
+    rd_buffered = bank_rdata[rd_bank_q];
     if (wbuf_q[rd_bank_q][0].valid && wbuf_q[rd_bank_q][0].addr == rd_addr_q) begin
-      rd_data_o = wbuf_q[rd_bank_q][0].data;
+      rd_buffered = wbuf_q[rd_bank_q][0].data;
     end
     if (wbuf_q[rd_bank_q][1].valid && wbuf_q[rd_bank_q][1].addr == rd_addr_q) begin
-      rd_data_o = wbuf_q[rd_bank_q][1].data;
+      rd_buffered = wbuf_q[rd_bank_q][1].data;
     end
+  end
+
+  // ===========================================================================
+  // Forward of an update in flight
+  // ===========================================================================
+
+  if (FORWARD) begin : g_forward
+    logic forward_q;
+    logic forward_rmw_q;
+    logic wb_forward;
+
+    // A real read of a record whose real update writes back in the next
+    // cycle takes that writeback as its data. The writeback is then not
+    // written, because the read's own writeback follows with a newer record.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_q     <= 1'b0;
+        forward_rmw_q <= 1'b0;
+      end else begin
+        forward_q     <= rd_fire && !rd_scrub_i && flight_real_later;
+        forward_rmw_q <= rd_rmw_i;
+      end
+    end
+
+    assign wb_forward    = forward_q && wb_keep && wb_addr_i == rd_addr_q;
+    assign wb_superseded = wb_forward && forward_rmw_q;
+    assign rd_data_o     = wb_forward ? wb_data_i : rd_buffered;
+  end else begin : g_no_forward
+    logic unused_forward;
+
+    assign wb_superseded  = 1'b0;
+    assign rd_data_o      = rd_buffered;
+    assign unused_forward = flight_real_later;
   end
 
   assign rd_valid_o   = rd_fire_q;

@@ -369,7 +369,8 @@ module fzo_rx_hpm_lane
       .WIDTH     (REC_W),
       .INFLIGHT  (8),
       .INIT_VALUE('0),
-      .BANKS     (BANKS)
+      .BANKS     (BANKS),
+      .FORWARD   (BANKS == 3)
   ) u_mem (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -526,7 +526,8 @@ module fzo_rx_lpm_lane
       .WIDTH     (REC_W),
       .INFLIGHT  (8),
       .INIT_VALUE('0),
-      .BANKS     (BANKS)
+      .BANKS     (BANKS),
+      .FORWARD   (BANKS == 3)
   ) u_mem (
       .clk           (clk),
       .rst_n         (rst_n),

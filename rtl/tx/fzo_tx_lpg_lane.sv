@@ -251,12 +251,14 @@ module fzo_tx_lpg_lane
   end
 
   // Every tributary byte reads its record and writes it back 4 cycles later.
-  // The next byte of the same tributary is at least WORDS cycles away.
+  // The next byte of the same tributary is at least WORDS cycles away, so
+  // with three words its read data is forwarded from that writeback.
   fzo_lane_mem #(
       .DEPTH   (BANK_DEPTH),
       .WIDTH   (REC_W),
       .INFLIGHT(REC_INFLIGHT),
-      .BANKS   (BANKS)
+      .BANKS   (BANKS),
+      .FORWARD (BANKS == 3)
   ) u_rec_mem (
       .clk           (clk),
       .rst_n         (rst_n),

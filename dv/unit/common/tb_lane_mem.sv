@@ -9,7 +9,8 @@ module tb_lane_mem #(
     parameter int unsigned WIDTH    = 32,
     parameter int unsigned INFLIGHT = 16,
     parameter int unsigned LATENCY  = 10,
-    parameter int unsigned BANKS    = 2
+    parameter int unsigned BANKS    = 2,
+    parameter bit          FORWARD  = 1'b0
 );
 
   localparam int unsigned AW = $clog2(DEPTH);
@@ -61,7 +62,8 @@ module tb_lane_mem #(
       .WIDTH     (WIDTH),
       .INFLIGHT  (INFLIGHT),
       .INIT_VALUE(INIT_VALUE),
-      .BANKS     (BANKS)
+      .BANKS     (BANKS),
+      .FORWARD   (FORWARD)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -91,10 +93,12 @@ module tb_lane_mem #(
   // ===========================================================================
 
   typedef struct {
-    logic [AW-1:0] addr;
-    bit            scrub;
-    bit            killed;
-    int unsigned   issue;
+    logic [AW-1:0]    addr;
+    bit               scrub;
+    bit               killed;
+    bit               superseded;
+    logic [WIDTH-1:0] data;
+    int unsigned      issue;
   } flight_t;
 
   typedef struct {
@@ -112,6 +116,7 @@ module tb_lane_mem #(
   logic        [    AW-1:0] read_addr;
   logic        [ WIDTH-1:0] read_expect;
   bit                       read_rmw;
+  bit                       read_due;
 
   string                    test_name;
   int unsigned              seed;
@@ -124,6 +129,8 @@ module tb_lane_mem #(
   bit                       saturate;
   bit                       adversarial;
   bit                       dense;
+  bit                       repeat_run;
+  int unsigned              rows;
   int unsigned              scrub_step;
   int unsigned              scrub_hits    [  DEPTH];
   bit                       traffic_on;
@@ -134,6 +141,7 @@ module tb_lane_mem #(
   int unsigned              scrubs;
   int unsigned              scrub_refused;
   int unsigned              drops;
+  int unsigned              forwards;
   int unsigned              host_done;
   int unsigned              host_wait;
   int unsigned              host_wait_max;
@@ -162,6 +170,7 @@ module tb_lane_mem #(
       pipe[i].valid = 1'b0;
     end
     read_pending = 1'b0;
+    read_due     = 1'b0;
   endfunction
 
   // With three banks the bank field value 3 names no record
@@ -191,6 +200,18 @@ module tb_lane_mem #(
     return 1'b0;
   endfunction
 
+  // Index of the newest real update of a record in flight, or -1
+  function automatic int newest_real(logic [AW-1:0] addr);
+    int found;
+    found = -1;
+    foreach (flight[i]) begin
+      if (flight[i].addr == addr && !flight[i].scrub) begin
+        found = i;
+      end
+    end
+    return found;
+  endfunction
+
   function automatic bit any_in_flight(logic [AW-1:0] addr);
     foreach (flight[i]) begin
       if (flight[i].addr == addr) begin
@@ -204,16 +225,25 @@ module tb_lane_mem #(
   // Cycle tasks
   // ===========================================================================
 
-  // Outputs registered at the last edge
+  task automatic check_read_data();
+    if (read_due && rd_data !== read_expect) begin
+      fail($sformatf("read of record %0d returned %h, expected %h", read_addr, rd_data, read_expect
+           ));
+    end
+    read_due = 1'b0;
+  endtask
+
+  // Outputs registered at the last edge. With FORWARD the read data can be
+  // the writeback of this cycle, so it is checked once the inputs are set.
   task automatic check_registered();
     if (rd_valid_out !== read_pending) begin
       fail($sformatf("rd_valid_o %0b, expected %0b", rd_valid_out, read_pending));
     end
-    if (read_pending && rd_data !== read_expect) begin
-      fail($sformatf("read of record %0d returned %h, expected %h", read_addr, rd_data, read_expect
-           ));
-    end
+    read_due     = read_pending;
     read_pending = 1'b0;
+    if (!FORWARD) begin
+      check_read_data();
+    end
 
     if (host_ack) begin
       if (!host_req) begin
@@ -291,6 +321,12 @@ module tb_lane_mem #(
         rd_rmw   = 1'b1;
         rd_addr  = addr;
       end
+    end else if (this_word && this_event && repeat_run) begin
+      // Records of the word's own bank from a few rows, so a record comes
+      // back after every BANKS valid words, while its update is in flight
+      rd_valid = 1'b1;
+      rd_rmw   = ($urandom_range(99) < 90);
+      rd_addr  = {AW'($urandom_range(rows - 1)), parity};
     end else if (this_word && this_event) begin
       logic [AW-1:0] addr;
       bit            found;
@@ -345,6 +381,7 @@ module tb_lane_mem #(
   task automatic settle_cycle();
     bit take;
 
+    check_read_data();
     if (rd_valid && init_busy) begin
       fail("read offered during the sweep");
     end
@@ -364,7 +401,7 @@ module tb_lane_mem #(
       if (wb_drop && wb_drop_addr !== wb_addr) begin
         fail("wb_drop_addr_o differs from the writeback address");
       end
-      take = !head.killed;
+      take = !head.killed && !head.superseded;
       if (head.killed) begin
         drops++;
       end
@@ -386,9 +423,21 @@ module tb_lane_mem #(
     end
     last_read = rd_valid && rd_ready;
     if (rd_valid && rd_ready) begin
+      int newest;
       read_pending = 1'b1;
       read_addr    = rd_addr;
       read_expect  = model[rd_addr];
+      // The newest real update in flight wins, and with a writeback of its
+      // own to follow the read supersedes it
+      newest       = rd_scrub ? -1 : newest_real(rd_addr);
+      if (newest >= 0) begin
+        if (!FORWARD) begin
+          fail($sformatf("real read of record %0d with its update in flight", rd_addr));
+        end
+        read_expect               = flight[newest].data;
+        flight[newest].superseded = rd_rmw;
+        forwards++;
+      end
       if (rd_scrub) begin
         scrubs++;
         scrub_hits[rd_addr]++;
@@ -408,7 +457,8 @@ module tb_lane_mem #(
         if (flight.size() >= INFLIGHT) begin
           fail("in-flight limit broken by the bench");
         end
-        flight.push_back('{addr: rd_addr, scrub: rd_scrub, killed: 1'b0, issue: cycle});
+        flight.push_back('{addr: rd_addr, scrub: rd_scrub, killed: 1'b0, superseded: 1'b0,
+                         data: read_expect + WIDTH'(1), issue: cycle});
         pipe[0].valid = 1'b1;
         pipe[0].addr  = rd_addr;
         pipe[0].data  = read_expect + WIDTH'(1);
@@ -700,11 +750,13 @@ module tb_lane_mem #(
     if (!$value$plusargs("event=%d", event_pct)) event_pct = 70;
     if (!$value$plusargs("host=%d", host_pct)) host_pct = 5;
     if (!$value$plusargs("scrub=%d", scrub_pct)) scrub_pct = 60;
+    if (!$value$plusargs("rows=%d", rows)) rows = BANK_DEPTH;
     void'($urandom(seed));
     watchdog_limit = 4 * cycles_total + 40 * DEPTH + 10000;
     saturate       = 1'b0;
     adversarial    = 1'b0;
     dense          = 1'b0;
+    repeat_run     = 1'b0;
     scrub_step     = 1;
     for (int a = 0; a < DEPTH; a++) scrub_hits[a] = 0;
     traffic_on    = 1'b0;
@@ -771,6 +823,24 @@ module tb_lane_mem #(
         end
         drain_and_compare();
       end
+      "repeat": begin
+        // Every valid word reads a record of its own bank and writes it back
+        // LATENCY cycles later, scrubs are offered in every idle cycle
+        repeat_run = 1'b1;
+        dense      = 1'b1;
+        traffic_on = 1'b1;
+        host_on    = 1'b1;
+        event_pct  = 100;
+        scrub_pct  = 100;
+        run_cycles(cycles_total);
+        if (forwards == 0) begin
+          fail("no read met an update of its record in flight");
+        end
+        if (scrubs == 0 || host_done == 0) begin
+          fail("no scrub or no host access during the run");
+        end
+        drain_and_compare();
+      end
       "races": begin
         test_scrub_after_event();
         test_scrub_cancel();
@@ -817,6 +887,7 @@ module tb_lane_mem #(
     $display("FIGURE common_lane_mem_scrubs %0d", scrubs);
     $display("FIGURE common_lane_mem_scrub_refused %0d", scrub_refused);
     $display("FIGURE common_lane_mem_drops %0d", drops);
+    $display("FIGURE common_lane_mem_forwards %0d", forwards);
     $display("FIGURE common_lane_mem_host_accesses %0d", host_done);
     $display("FIGURE common_lane_mem_host_wait_max %0d", host_wait_max);
     $display("TEST PASSED");
