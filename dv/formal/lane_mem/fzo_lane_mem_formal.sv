@@ -8,6 +8,7 @@ module fzo_lane_mem_formal #(
     parameter  int unsigned             INFLIGHT   = 4,
     parameter  logic        [WIDTH-1:0] INIT_VALUE = 4'hA,
     parameter  int unsigned             BANKS      = 2,
+    parameter  bit                      FORWARD    = 1'b0,
     localparam int unsigned             AW         = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -53,7 +54,8 @@ module fzo_lane_mem_formal #(
       .WIDTH     (WIDTH),
       .INFLIGHT  (INFLIGHT),
       .INIT_VALUE(INIT_VALUE),
-      .BANKS     (BANKS)
+      .BANKS     (BANKS),
+      .FORWARD   (FORWARD)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
