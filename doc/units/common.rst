@@ -31,6 +31,7 @@ Parameter       Default    Meaning
 ``INFLIGHT``    16         Read-modify-writes that may be outstanding at once
 ``INIT_VALUE``  0          Value written to every record by the sweep
 ``BANKS``       2          Banks, 2 or 3
+``FORWARD``     0          Forward of an update in flight to a real read (2.8)
 ==============  =========  =======================================================
 
 The ports are listed in the following table. ``AW`` is ``$clog2(DEPTH)`` and
@@ -48,7 +49,7 @@ Port                Dir  Width     Description
 ``rd_addr_i``       in   AW        Record address. The low ``BANK_W`` bits select the bank
 ``rd_ready_o``      out  1         The read is accepted in this cycle
 ``rd_valid_o``      out  1         Read data valid, one cycle after acceptance
-``rd_data_o``       out  WIDTH     Read data
+``rd_data_o``       out  WIDTH     Read data. With ``FORWARD`` combinational from ``wb_data_i``
 ``wb_valid_i``      in   1         Writeback of the oldest outstanding read-modify-write
 ``wb_addr_i``       in   AW        Writeback address
 ``wb_data_i``       in   WIDTH     Writeback data
@@ -84,7 +85,9 @@ The data rule is as follows. A read accepted in cycle ``t`` returns the value
 of the last write to its address accepted in a cycle ``<= t``. The writes are
 the sweep's ``INIT_VALUE``, every writeback that is not dropped, and every
 host write, which is accepted in the cycle before its ``host_ack_o``. Writes
-of one address are never accepted in the same cycle.
+of one address are never accepted in the same cycle. With ``FORWARD`` set a
+read of a record whose update is in flight returns that update instead
+(section 2.8).
 
 2.3 Bank rule
 -------------
@@ -163,7 +166,8 @@ A writeback whose entry carries the cancel flag is discarded. ``wb_drop_o``
 is high in that cycle and ``wb_drop_addr_o`` carries ``wb_addr_i``, so the
 unit can send the record through its scrub again. A real read without
 ``rd_rmw_i`` cancels nothing. The caller must never issue a real read of an
-address that has a real (not scrub) read-modify-write in flight.
+address that has a real (not scrub) read-modify-write in flight, except for
+the reads that the forward of section 2.8 serves.
 
 A scrub also costs its bank two cycles, one for the read and one for the
 writeback, and during a dense run of events (every valid word a read and a
@@ -196,6 +200,8 @@ Real update read in the cycle of the scrub's writeback     Read returns the scru
 Host write, read-modify-write of the record in flight      Host write first, then overwritten by the writeback
 Host read, read-modify-write of the record in flight       Returns the value before the update
 Host access, writeback of the record buffered or arriving  Host waits until the writeback is in the RAM
+Real read, real update of the record writing back in the   Read returns that writeback, which is not written
+next cycle (``FORWARD``)                                   if the read has ``rd_rmw_i`` set (section 2.8)
 =========================================================  ==========================================================
 
 2.6 Host port
@@ -247,6 +253,52 @@ one bank address per cycle, so ``init_busy_o`` is high for exactly
 ``DEPTH >> BANK_W`` cycles. During the sweep ``rd_ready_o`` is low and no host
 request is served. A read or a host request may be presented in the first
 cycle after ``init_busy_o`` falls.
+
+2.8 Forward of an update in flight
+----------------------------------
+
+In the 12-slot build a lane carries three slots, so a record indexed by
+slot, path or TU-3 can be read again three valid words after its last read.
+The users read a record in cycle ``t``, use its data from ``t+1`` and present
+its writeback in ``t+4``. A second read in ``t+3`` therefore finds the first
+update in flight, with its writeback presented in the second read's data
+cycle. With ``FORWARD`` set the memory serves such a read. The high-order and
+low-order path monitors and the transmit low-order path generator set it
+where their lane memory has three banks. The low-order pointer interpreter
+reads a record once per frame and leaves it clear. Every unit leaves it
+clear at the two-bank sizes, so the shipped builds keep the logic and the
+timing of sections 2.2 to 2.7.
+
+A real read accepted in cycle ``t`` is served by the forward when a real
+update of the same record is in flight and its writeback is presented in
+``t+1``. In ``t+1`` the read returns ``wb_data_i``, which wins over the RAM
+and both buffer entries. When the read has ``rd_rmw_i`` set, its own
+writeback will carry a newer record, so the superseded writeback is not
+written. It is not reported on ``wb_drop_o``, because the unit has nothing
+to redo. An update whose writeback is presented in cycle ``t`` itself
+reaches the read through the buffer bypass of section 2.4 and is written.
+
+The caller must keep two more rules, both checked by assertions:
+
+* Every real update of the record that is in flight when a real read is
+  offered presents its writeback in the read's cycle or the next. A read
+  that meets an update due later is not served, and it breaks
+  ``rule_real_read_not_in_flight`` as without ``FORWARD``.
+* A read that meets an update due in the next cycle is followed by a
+  writeback in that cycle (``rule_forward_writeback_next``).
+
+A host read between a superseded writeback and the writeback that replaces
+it returns the record as it was before the superseded update. A host write
+in that interval is overwritten, as in section 2.5.
+
+The forwarded data passes combinationally from ``wb_data_i`` to
+``rd_data_o``, in place of the RAM read, so every field that the next read
+uses must be final in the writeback. In both path monitors the writeback is
+a register. In the transmit low-order path generator it also takes the
+back-reporting answer and the BIP-2 of the byte sent in the writeback cycle.
+Those fields (``bip``, ``hold`` and ``code``) pass the next byte's first
+stage unchanged, except that ``code`` may replace three bits of a K4 or Z7
+byte on its way to a register.
 
 3 RAM wrappers
 ==============
@@ -375,13 +427,19 @@ Assertion                           Meaning
 ``rule_writeback_in_order``         A writeback carries the address of the oldest in-flight read
 ``rule_inflight_limit``             No read-modify-write beyond ``INFLIGHT`` outstanding
 ``rule_scrub_is_rmw``               A scrub read has ``rd_rmw_i`` set
-``rule_real_read_not_in_flight``    No real read of a record with a real update in flight
+``rule_real_read_not_in_flight``    No real read of a record with a real update in flight. With
+                                    ``FORWARD`` only one that writes back later than the next cycle
+``rule_forward_writeback_next``     With ``FORWARD`` a writeback follows a real read that met an update
+                                    due in the next cycle
 ``rule_host_held``                  The host request and command hold until the acknowledge
 ``check_sweep_length``              ``init_busy_o`` is high for exactly ``DEPTH >> BANK_W`` cycles
 ``check_real_ready``                ``rd_ready_o`` is high for every real read after the sweep
 ``check_scrub_not_in_flight``       No scrub is accepted while its record is in flight
 ``check_read_valid``                ``rd_valid_o`` follows every accepted read by one cycle
-``check_read_data``                 Read data obeys the data rule of section 2.2
+``check_read_data``                 Read data obeys the data rule of section 2.2 and the forward
+                                    of 2.8, against a shadow copy that skips superseded writebacks
+``check_read_newest``               With ``FORWARD`` read data is the newest write of the record,
+                                    superseded writebacks included (simulation only)
 ``check_host_data``                 Host read data obeys the data rule
 ``check_host_ack_held``             An acknowledge answers a request raised in an earlier cycle
 ``check_host_ack_single``           The acknowledge lasts exactly one cycle
@@ -416,6 +474,12 @@ Proof file                ``K``   Properties                          Engine and
                                   ``BANKS = 3``
 ``lane_mem_dense.sby``    -       Scrub and host progress in a dense  smtbmc bitwuzla, bounded,
                                   run (below), and two covers         70 cycles from reset
+``lane_mem_forward.sby``  4       Every ``check_*`` of the table but  abc pdr, unbounded
+                                  ``check_read_newest``, three banks
+                                  and ``FORWARD`` set
+``lane_mem_repeat.sby``   -       A read returns the newest update    smtbmc bitwuzla, bounded,
+                                  under the 12-slot rotation (below)  28 cycles from reset, and a
+                                                                      cover run of depth 16
 ========================  ======  ==================================  ==========================
 
 The dense-run harness (``fzo_lane_mem_dense_formal.sv``) drives a read and
@@ -431,6 +495,26 @@ stream the harness builds, so they are not part of the bound checker. An
 idle pattern that always follows a word of the same bank leaves a scrub of
 that bank waiting for the run to end, which the first assumption excludes.
 The safety properties of the dense run come from the two unbounded proofs.
+
+The rotation harness (``fzo_lane_mem_repeat_formal.sv``) builds the traffic
+of a 12-slot lane around a three-bank memory with ``FORWARD`` set. Valid
+words walk the three banks in turn, and a word with an event reads record
+``{row, word}`` with two free rows, so one record can be read in every third
+cycle. The update stages have the path monitors' latency (data one cycle
+after the read, writeback four cycles after it), and every real update
+either counts the record up or clears it to zero. Idle cycles may offer a
+scrub of any record, which writes the record back unchanged, and host reads
+of any record are free. A model outside the memory applies every real
+update in read order, and the proof asserts that each real or scrub read
+returns the model's record (``check_read_newest``), so a read returns the
+newest update whether it comes from the RAM, the buffer or the forward. The
+cover run reaches a read whose record's writeback is presented in its data
+cycle. The caller rules of the bound checker are not assumed there, because
+the harness builds its stream to keep them. The property is proved to 28
+cycles from reset, in which one record can be read about eight times. An
+unbounded run with abc pdr was still open at its budget, with four-bit and
+with two-bit records, so the unbounded guarantee of the forward comes from
+``lane_mem_forward``, whose checker shadow follows the same rule.
 
 The results on this machine, which was shared with other jobs, are given
 in the following table. Process time is the solver's own time.
