@@ -245,11 +245,7 @@ the design against its specification, or by reasoning, and are not fixed yet.
        B2_SLOT of slot 11 one below the model (frame 14 in SONET, frame 7 in
        SDH) while the line counters agree. ``top_reprov_*`` finds no
        accepted C2 on path 5 in frame 6, where the model has accepted 02h.
-       Every receive TU-3 test (``top_lo_tu3_*``) stops in the first frame
-       on the lane memory checker of the high-order path monitor (lane 0,
-       rule ``rule_real_read_not_in_flight``), and every transmit TU-3 test
-       (``top_tx_tu3_*``) on the same rule in lane 2 of the transmit
-       low-order generator's record memory. ``top_tx_just_*`` finds a
+       ``top_tx_just_*`` finds a
        far-end REI-P of 15 on path 1 in far-end frame 9, and
        ``top_tx_release_*`` a C2 of 02h on path 2 in far-end frame 16
        where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
@@ -262,6 +258,14 @@ the design against its specification, or by reasoning, and are not fixed yet.
        4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
        where 00h is expected. The causes were not examined, so the design
        is not yet shown correct at 12 slots for these structures.
+   * - Top level
+     - ``top_reprov_sec_sonet`` and ``top_reprov_sec_sdh`` (12 slots) stop in
+       frame 6 on the same mismatch as ``top_reprov_*`` at 12 slots. The
+       status of path 5 (lane 1, word 1, pointer 0 here and 25 there) reads
+       00000000h from frame 0, while path 12 (the STS-3c) agrees with the
+       model in every frame, so the split STS-1s at pointers 0, 1 and 2,
+       their clears and the one-second comparisons are not yet reached. The
+       cause was not examined.
    * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not

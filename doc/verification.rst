@@ -443,11 +443,12 @@ store tests, which place an STS-12c beside an STS-3c and STS-1s, run in the
 there too, because their checks name paths 9, 11 and 12, and so does
 ``top_soh_rei_sonet``, because M1 values above 96 count zero at 12 slots and
 the test would no longer check the 0 to 255 coding of the larger builds. The
-section BIP tests, the reprovisioning tests, the TU-3 tests of both
-directions, the transmit justification and release tests, the low-order loop
-tests, the low-order back-reporting tests and the drop-bus sink self-check
-fail in the 12-slot build (known issues) and keep the 24-slot build until the
-cause is found. The 48-slot build keeps the tests of an STS-48c, the low-order
+section BIP tests, the reprovisioning tests, the transmit justification and
+release tests, the low-order loop tests, the low-order back-reporting tests
+and the drop-bus sink self-check fail in the 12-slot build (known issues)
+and keep the 24-slot build until the cause is found. The TU-3 tests of both
+directions run in the 12-slot build, where a TU-3 record is read again three
+words after its last read and is served by the lane memory forward. The 48-slot build keeps the tests of an STS-48c, the low-order
 full line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
@@ -540,6 +541,12 @@ top_reprov_sonet             24     130     STS-3c of group 0 in TIM and UNEQ sp
                                             traffic: every new path starts from its initial state, a record
                                             that left reads initial, AIS-P on the drop bus follows section 1.4
 top_reprov_sdh               24     130     The same in SDH mode, where TIM and UNEQ give AIS-P
+top_reprov_sec_sonet         12     130     The plan of top_reprov_sonet with the split STS-1s at pointers 0,
+                                            1 and 2, the other slots at 0, 1, 2 and 88, seconds of four
+                                            frames and B3 errors at 3e-5: the near-end B3 count of every
+                                            other path in every second, and of the split STS-1s in the
+                                            seconds between split and join, against the model
+top_reprov_sec_sdh           12     130     The same in SDH mode
 top_los_lof_sonet            12     145     LOS with an all-zero line for 35 frames (LOF), then a corrupted
                                             framing pattern for 32 frames (LOF alone): server fail on every
                                             slot, AIS-P on every slot, pointers back after LOF clears
@@ -641,36 +648,36 @@ top_lo_irq_sdh               12     64      Interrupt walk: IRQ_MASK_LP set and 
                                             each change is found in four reads (global IRQ_SUMMARY, correlator
                                             IRQ_SUMMARY, TRIB_NEXT, TRIB_CHANGE) and irq falls after the
                                             write-back
-top_lo_tu3_sonet             24     60      Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
+top_lo_tu3_sonet             12     60      Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
                                             mixed): TU-3 increments, decrements, NDF and a new pointer without
                                             NDF, TU-3 AIS for 8 frames left by NDF, invalid TU-3 pointers for
                                             12 frames (LOP) and back, TUG-2 tributaries moving. The pointer
                                             record of every TU-3 and of five TUG-2 tributaries and the H4
                                             machines against the model in every frame from frame 28, every
                                             VC-4 byte on the drop bus against the bytes sent
-top_lo_tu3_sdh               24     60      The same with AU-4s in SDH mode
-top_lo_tu3_defects_sonet     24     60      The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
+top_lo_tu3_sdh               12     60      The same with AU-4s in SDH mode
+top_lo_tu3_defects_sonet     12     60      The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
                                             every frame in which the model has held its state for two frames,
                                             the change bits, NDS in every second of 4 frames in which the
                                             TU-3 was in one state throughout, and TU-3 AIS on the drop bus
                                             while the model's action holds, at most three frames after its
                                             change
-top_lo_tu3_defects_sdh       24     60      The same in SDH mode
-top_lo_tu3_reprov_sonet      24     56      TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
+top_lo_tu3_defects_sdh       12     60      The same in SDH mode
+top_lo_tu3_reprov_sonet      12     56      TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
                                             from a TU-3 to seven TUG-2s of TU-12 at one multiframe boundary
                                             in service: the new tributaries come up with the model, the
                                             removed ones read as cleared, other tributaries undisturbed and
                                             every VC-4 byte on the drop bus as sent
-top_lo_tu3_reprov_sdh        24     56      The same in SDH mode
-top_lo_tu3_vc3_sonet         24     76      The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
+top_lo_tu3_reprov_sdh        12     56      The same in SDH mode
+top_lo_tu3_vc3_sonet         12     76      The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
                                             pointers justifying, B3 corrupted and REI sent in 30% of the VC-3s,
                                             RDI for 20 frames on one VC-3 and C2 unequipped then 13h and back
                                             on another: the path status of the member slot's record in every
                                             frame from frame 28, its accepted J1 from the frame after its
                                             acceptance, and its PATH_PM0 in every second of 4 frames against
                                             a path model fed with the VC-3 bytes as sent (seed 41)
-top_lo_tu3_vc3_sdh           24     76      The same in SDH mode (seed 42)
-top_lo_tu3_ais_sonet         24     80      The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
+top_lo_tu3_vc3_sdh           12     76      The same in SDH mode (seed 42)
+top_lo_tu3_ais_sonet         12     80      The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
                                             VC-3 unequipped, then 13h and back, under UNEQ choices always,
                                             never and default and PLM choices default, never and always, all
                                             written in service, and TIM of another VC-3 under the choices
@@ -678,7 +685,7 @@ top_lo_tu3_ais_sonet         24     80      The TU-3s of top_lo_tu3_vc3_sonet wi
                                             word on the drop bus from frame 28 against the action of the VC-3
                                             path model, the frame of every start and end of TU-3 AIS against
                                             the model, and the path status and counts of top_lo_tu3_vc3_*
-top_lo_tu3_ais_sdh           24     80      The same in SDH mode
+top_lo_tu3_ais_sdh           12     80      The same in SDH mode
 top_lo_tim_sonet             12     612     J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                             VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                             status from frame 40 and accepted J2 words from frame 28 against
@@ -1549,6 +1556,83 @@ first AIS-V word of tributary 0. With PLM giving AIS-P by default in SDH
 only, ``top_lo_tu3_ais_sonet`` failed in frame 56 on the first TU-3 AIS word
 from PLM.
 
+7.10 Lane memory forward at 12 slots
+------------------------------------
+
+The lane memory forward of the common blocks specification (section 2.8)
+was added, and the TU-3 tests of both directions were moved to the 12-slot
+build, where they used to stop on ``rule_real_read_not_in_flight``. The
+tests were run one at a time from one 12-slot build (seed 1), most of them
+on cores shared with other runs, and the results are given in the following
+table. The CPU column is the simulation's own time. Every cycle budget is
+half the 24-slot budget, except that of ``top_lo_tu3_vc3_*`` and
+``top_lo_tu3_ais_*``, which is a tenth over the cycles used.
+
+=========================  ======  =======  =======  =======
+Test                       Result  CPU      Cycles   Budget
+=========================  ======  =======  =======  =======
+top_lo_tu3_sonet           pass     42.0 s  183,636  212,500
+top_lo_tu3_sdh             pass     42.2 s  183,636  212,500
+top_lo_tu3_defects_sonet   pass     43.0 s  183,840  212,500
+top_lo_tu3_defects_sdh     pass     42.2 s  183,840  212,500
+top_lo_tu3_reprov_sonet    pass     39.7 s  171,591  200,000
+top_lo_tu3_reprov_sdh      pass     38.8 s  171,591  200,000
+top_lo_tu3_vc3_sonet       pass     50.2 s  232,233  256,000
+top_lo_tu3_vc3_sonet_2     pass     52.2 s  232,239  256,000
+top_lo_tu3_vc3_sonet_3     pass     51.7 s  232,245  256,000
+top_lo_tu3_vc3_sdh         pass     50.4 s  232,242  256,000
+top_lo_tu3_vc3_sdh_2       pass     51.2 s  232,236  256,000
+top_lo_tu3_vc3_sdh_3       pass     56.4 s  232,239  256,000
+top_lo_tu3_ais_sonet       pass     55.9 s  244,332  269,000
+top_lo_tu3_ais_sdh         pass     57.1 s  244,332  269,000
+top_tx_tu3_sdh             pass     25.5 s  122,909  162,500
+top_tx_tu3_loop_sdh        pass     29.1 s  123,822  162,500
+top_tx_tu3_ais_sdh         pass     23.1 s   98,909  130,000
+top_tx_tu3_uneq_sdh        pass     23.6 s   98,909  130,000
+top_reprov_sec_sonet       fail      5.7 s       --  475,000
+top_reprov_sec_sdh         fail      5.5 s       --  475,000
+=========================  ======  =======  =======  =======
+
+``top_reprov_sec_*`` stop in frame 6 on path 5, as ``top_reprov_*`` do at
+12 slots (known issues).
+
+The lane memory unit tests (``dv/unit/common/tests.list``, 25 tests, among
+them ``common_lane_mem_repeat_three`` with 7,700 forwarded reads) all
+passed, and so did ``hpm_tu3_sdh``, ``hpm_tu3_g1_pos0``,
+``lpm_tu3_ptr_sdh``, ``tx_lpg_tu3_uneq`` and ``tx_lpg_pass`` of the units
+that use the lane memory, whose benches run at 48 slots without the forward.
+The other unit tests of those units and the rest of the top-level suite were
+not run.
+
+The lane memory proofs were run with ``scripts/formal.sh lane_mem``, first
+held to two heavily shared cores and later on six. The results are given in
+the following table. CPU time is that counted by the script against the
+budget of 600 s, and the depth is the last frame of abc pdr or the bound of
+a bounded run.
+
+=========================  ======  =========  ======  ==============
+Proof                      Result  Wall time  CPU     Depth
+=========================  ======  =========  ======  ==============
+``lane_mem``               pass    1,825 s    124 s   pdr frame 23
+``lane_mem_k6``            pass    2,812 s    357 s   pdr frame 40
+``lane_mem_three``         pass    601 s      115 s   pdr frame 28
+``lane_mem_forward``       pass    791 s      134 s   pdr frame 24
+``lane_mem_dense`` bmc     pass    678 s      49 s    70 cycles
+``lane_mem_dense`` cover   pass    18 s       1 s     both covers
+``lane_mem_repeat`` bmc    pass    390 s      390 s   28 cycles
+``lane_mem_repeat`` cover  pass    1 s        1 s     reached, step 7
+=========================  ======  =========  ======  ==============
+
+A bounded run of ``lane_mem_repeat`` to 36 cycles reached step 30 and was
+stopped at the budget.
+
+The first run of ``lane_mem_forward`` carried a second shadow copy of the
+records in the checker and was still open at frame 20 of abc pdr when the
+wall-clock limit stopped it. That copy now runs in simulation only. An
+unbounded run of ``lane_mem_repeat`` with abc pdr was undecided at its
+budget with four-bit records (frame 12) and with two-bit records (frame
+16), so that proof is bounded.
+
 8 Unit benches, proofs and mutants
 ==================================
 
@@ -1604,6 +1688,13 @@ Proof                       Property                                      Engine
 ``lane_mem_k6``             The same                                      abc pdr, unbounded, quiet
                                                                           window ``K = 6``
 ``lane_mem_dense``          Scrub and host progress in a dense run        smtbmc, bounded, 70 cycles
+``lane_mem_three``          The properties of ``lane_mem`` with three     abc pdr, unbounded, quiet
+                            banks                                         window ``K = 4``
+``lane_mem_forward``        The same with the forward of an update in     abc pdr, unbounded, quiet
+                            flight                                        window ``K = 4``
+``lane_mem_repeat``         Under the 12-slot word rotation, with scrub,  smtbmc, bounded, 28 cycles,
+                            host reads and clears, a read returns the     and a cover run of depth 16
+                            newest update
 ``frm``                     OOF and in-frame machine                      k-induction, depth 6
 ``soh_b2``                  B2 accumulator of one slot                    abc pdr, unbounded
 ``hpi``                     Accepted pointer changes only by a legal      abc pdr, unbounded, and a
@@ -2187,7 +2278,7 @@ completes the first SPE of such a path, which starts in frame 8, with frame
 add frame 6 found slot 0 in AIS, which the specification allows until frame
 7. The counts are read at add frame 6, as in the 48-slot build.
 
-The tests of the following table run in the 24-slot build with the receive
+The tests of the following table run in the 12-slot build with the receive
 line as its own source, except ``top_tx_tu3_loop_sdh``. The frame budget
 counts add frames.
 

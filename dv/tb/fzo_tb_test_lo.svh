@@ -859,7 +859,7 @@
         env.apb.write(U_LPI, LPI_SLOT + p.slot[1], word1);
         env.apb.write(U_LPI, LPI_SLOT + p.slot[2], word2);
         change_frame = number + 1;
-        watch = '{0, 476, TRIBS_PER_SLOT * p.slot[1], TRIBS_PER_SLOT * p.slot[2],
+        watch = '{0, tug(1, 2).index, TRIBS_PER_SLOT * p.slot[1], TRIBS_PER_SLOT * p.slot[2],
                   TRIBS_PER_SLOT * p.slot[2] + 1, TRIBS_PER_SLOT * p.slot[2] + 26,
                   TRIBS_PER_SLOT * p.slot[1] + 1, TRIBS_PER_SLOT * 1};
         $display("FIGURE top_%s_change_frame %0d", name, change_frame);

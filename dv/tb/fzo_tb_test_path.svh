@@ -160,11 +160,13 @@
     fzo_tb_restructure rejoin;
     int unsigned       gone       [$];
     int unsigned       gone_from;
+    int unsigned       split_ptr  [3];
 
     function new(fzo_tb_env env);
       super.new(env, "reprov");
-      split_at = 56;
-      join_at  = 112;
+      split_at  = 56;
+      join_at   = 112;
+      split_ptr = '{20, 60, 140};
     endfunction
 
     function void provision();
@@ -224,10 +226,10 @@
       // three STS-1s, the old head restarting by NDF
       if (number == split_at) begin
         src.remove_path(0);
-        p          = src.add_path(0, 1, 20);
-        p.ndf_next = 20;
-        void'(src.add_path(member_1, 1, 60));
-        void'(src.add_path(member_2, 1, 140));
+        p          = src.add_path(0, 1, split_ptr[0]);
+        p.ndf_next = split_ptr[0];
+        void'(src.add_path(member_1, 1, split_ptr[1]));
+        void'(src.add_path(member_2, 1, split_ptr[2]));
         src.path[0].set_trace(trace_own);
         src.path[member_1].set_trace(trace_own);
         src.path[member_2].set_trace(trace_own);
@@ -314,6 +316,88 @@
       if (env.ais_checked == 0) env.fail("no drop pointer compared with the model");
       $display("FIGURE top_reprov_drop_pointers_checked %0d", env.ais_checked);
       end_deferred();
+    endtask
+  endclass
+
+  // The reprovisioning plan at 12 slots with paths whose records come back
+  // three words after their last read: the split STS-1s at pointers 0, 1
+  // and 2, and the other slots at 0, 1, 2 and 88, whose POH byte or fixed
+  // read follows the other by one byte of the slot. Seconds of four frames
+  // run throughout, with B3 errors, and the near-end B3 counts of the paths
+  // outside the reprovisioned group are compared second by second.
+  class test_reprov_sec extends test_reprov;
+    int unsigned others[$];
+    int unsigned checked;
+    int unsigned total_b3;
+
+    function new(fzo_tb_env env);
+      super.new(env);
+      name      = "reprov_sec";
+      split_ptr = '{0, 1, 2};
+    endfunction
+
+    function void provision();
+      int unsigned ptr[4] = '{1, 2, 88, 0};
+      fzo_tb_path  p;
+      member_1 = env.sts_num / 3;
+      member_2 = 2 * env.sts_num / 3;
+      p        = env.src.add_path(0, 3, 100);
+      p.c2     = 8'h00;
+      others.delete();
+      for (int unsigned s = 1; s < env.sts_num; s++) begin
+        if (s == member_1 || s == member_2) continue;
+        void'(env.src.add_path(s, 1, ptr[others.size()%4]));
+        others.push_back(s);
+      end
+    endfunction
+
+    // The model's count of a record restarts with its path, so the split
+    // STS-1s are compared only in seconds that lie between split and join.
+    task check_seconds(int unsigned number);
+      bit          [31:0] value;
+      int unsigned        paths[$];
+      env.advance(env.vif.cycle);
+      if (env.seconds == checked) return;
+      checked = env.seconds;
+      paths   = others;
+      if (number >= split_at + 8 && number < join_at) begin
+        paths.push_back(0);
+        paths.push_back(member_1);
+        paths.push_back(member_2);
+      end
+      foreach (paths[i]) begin
+        int unsigned path = paths[i];
+        int unsigned done = env.sec_done.exists(path) ? env.sec_done[path] : 0;
+        env.apb.read(U_DCPM, DCPM_PATH_PM0 + 4 * path, value);
+        if (value[15:0] != 16'(done))
+          defer($sformatf(
+                "second %0d: path %0d PM0 NE %0d, model %0d", checked, path, value[15:0], done));
+        total_b3 += done;
+      end
+    endtask
+
+    task per_frame(int unsigned number);
+      super.per_frame(number);
+      foreach (others[i]) begin
+        if (others[i] inside {hpm_heads}) continue;
+        hpm_heads.push_back(others[i]);
+      end
+      if (number == 4) begin
+        env.src.ber = 3.0e-5;
+        env.apb.write(U_GLOB, G_SEC_LEN, 32'd4);
+        env.sec_start = env.vif.cycle;
+        env.sec_len   = 4;
+        checked       = env.seconds;
+      end
+      if (number > 4) check_seconds(number);
+    endtask
+
+    task run();
+      super.run();
+      if (env.seconds < 3) env.fail("fewer than three seconds compared");
+      if (total_b3 == 0) env.fail("no B3 error reached a compared second");
+      $display("FIGURE top_reprov_sec_seconds_compared %0d", env.seconds);
+      $display("FIGURE top_reprov_sec_b3_counted %0d", total_b3);
     endtask
   endclass
 

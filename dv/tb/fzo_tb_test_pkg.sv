@@ -412,6 +412,10 @@ package fzo_tb_test_pkg;
         test_reprov t = new(env);
         return t;
       end
+      "reprov_sec": begin
+        test_reprov_sec t = new(env);
+        return t;
+      end
       "los_lof": begin
         test_los_lof t = new(env);
         return t;
