@@ -431,6 +431,13 @@ the design against its specification, or by reasoning, and are not fixed yet.
 3. Failing tests and open mutants
 =================================
 
+Cover point C29 (latency fit) is reached in the CI list only by
+``top_lo_fullline_192``, whose bench is built without coverage
+(``nocov``), so ``make ci`` lists it as a known shortfall of tier ci in
+``dv/known_coverage.txt``. That test fails when the fit fails, and
+``make regress`` reaches C29 through ``top_latency_48`` and
+``top_latency_192``.
+
 Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
 REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
 ``top_tx_rei_v_slow_sdh_12``, section 2). Their 24-slot runs pass and stay

@@ -208,6 +208,9 @@ def main():
         if state != "pass":
             failures.append(f"test {name}: {state}")
             continue
+        if path == os.path.join(ROOT, "-"):
+            print(f"test {name}: bench built without coverage, no data")
+            continue
         if not os.path.exists(path):
             failures.append(f"test {name}: no coverage file")
             continue

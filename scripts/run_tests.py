@@ -5,15 +5,17 @@
 """Builds each bench once per parameter set and runs every test in the lists.
 
 A test list line holds: name, file list, top module, build options (comma
-separated, '-' for none), plusargs (comma separated, '-' for none). A test
+separated, '-' for none), plusargs (comma separated, '-' for none). The build
+option 'nocov' builds a bench without coverage. A test
 passes when the simulation exits 0 and prints 'TEST PASSED'. Tests named in
 dv/known_failing.txt are run and reported, but do not fail the run.
 
 The CI tier reads every tests.list under dv/, the regress tier also every
 regress.list beside them.
 
-Every bench is built with line and user coverage, and each test writes its
-own coverage file at exit, in cov/ beside its bench. build/test/results.tsv
+Every bench but those marked 'nocov' is built with line and user coverage,
+and each of its tests writes its own coverage file at exit, in cov/ beside
+its bench. build/test/results.tsv
 lists the tests of the last run with their results, coverage files, run
 times and the CPU time of their bench build.
 """
@@ -41,6 +43,8 @@ VERILATOR_FLAGS = [
     # alone compiles for many minutes
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+NO_COVERAGE = "nocov"
 RESULTS = os.path.join("build", "test", "results.tsv")
 TIERS = {
     "ci": ["dv/**/tests.list"],
@@ -112,13 +116,18 @@ def timed(cmd, log, timeout=None, env=None):
             usage.ru_utime + usage.ru_stime, stopped.is_set())
 
 
+def covered(test):
+    return NO_COVERAGE not in test["opts"]
+
+
 def build(test, jobs):
     key = build_key(test)
     out = os.path.join(ROOT, "build", "test", key)
     os.makedirs(out, exist_ok=True)
-    cmd = (["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "--Mdir", out,
+    flags = [f for f in VERILATOR_FLAGS if covered(test) or f not in COVERAGE_FLAGS]
+    cmd = (["verilator"] + flags + ["-j", str(jobs), "--Mdir", out,
            "--top-module", test["top"], "-f", test["flist"], "-o", "sim"]
-           + test["opts"])
+           + [o for o in test["opts"] if o != NO_COVERAGE])
     with open(os.path.join(out, "build.log"), "w") as log:
         rc, wall, cpu, _ = timed(cmd, log, env=build_env())
     return key, rc, os.path.join(out, "sim"), wall, cpu
@@ -170,8 +179,10 @@ def run(test, sim, timeout, seed):
     if os.path.exists(cov_path):
         os.remove(cov_path)
 
-    cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-           f"+seed={seed}", f"+verilator+coverage+file+{cov_path}"] + test["plus"]
+    cmd = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}"]
+    if covered(test):
+        cmd.append(f"+verilator+coverage+file+{cov_path}")
+    cmd += test["plus"]
     with open(log_path, "wb") as log:
         rc, wall, cpu, timed_out = timed(cmd, log, timeout=timeout)
     if timed_out:
@@ -296,7 +307,8 @@ def main():
             else:
                 t, sim = item[1], item[2]
                 try:
-                    covs[t["name"]] = os.path.relpath(cov_file(t, sim), ROOT)
+                    if covered(t):
+                        covs[t["name"]] = os.path.relpath(cov_file(t, sim), ROOT)
                     ok, secs, cpu, log, figures, timed_out = run(t, sim, args.timeout, args.seed)
                 except Exception as exc:  # noqa: BLE001
                     ok, secs, cpu, log, figures, timed_out = (
