@@ -32,12 +32,13 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - The stream and the FIFO carry the high-order J1 and the low-order start
        as separate marks. Only the high-order J1 drives the pointer generator,
        and ``drop_j1`` marks it alone.
-     - ``es_lo_marks`` (ci) in the elastic store bench, and
-       ``top_lo_fullline_noloss`` (ci) and ``top_lo_fullline_48`` (ci) with 28
-       VT1.5 in every STS-1: V1 marks on the V1 bytes only, no NDF after
-       settling, every tributary byte out equal to the byte in.
-       ``top_lo_tu3_sonet`` (ci) and ``top_lo_tu3_sdh`` (ci) carry TU-3s in
-       AU-4s and compare every VC-4 byte of the drop bus with the bytes sent.
+     - ``es_lo_marks`` (regress) in the elastic store bench, and
+       ``top_lo_fullline_noloss`` (regress) and ``top_lo_fullline_48``
+       (regress) with 28 VT1.5 in every STS-1: V1 marks on the V1 bytes only,
+       no NDF after settling, every tributary byte out equal to the byte in.
+       ``top_lo_tu3_sonet`` (regress) and ``top_lo_tu3_sdh`` (regress) carry
+       TU-3s in AU-4s and compare every VC-4 byte of the drop bus with the
+       bytes sent.
    * - R2
      - Transmit pointers taken from add-bus marks. A VT decrement shows on V3
        two frames after V1/V2 were sent, and an STS justification shows well
@@ -47,18 +48,19 @@ the CI list and ``regress`` for one of the full regression only. A proof of
        interpret them at H2 or V2, repeat the source's justifications in the
        same frame, and use their own pointer only for AIS, unequipped, an
        invalid source pointer and recovery, with NDF.
-     - ``top_tx_just_sonet`` (ci) and ``top_tx_just_sdh`` (ci) loop the drop
-       bus to the add bus with every STS pointer justifying once in four
-       frames: legal pointers, no byte lost or repeated, generated counts equal
-       to the add counts. ``top_tx_model_sonet`` (ci), ``top_tx_model_sonet_2``
-       (ci) and ``top_tx_model_sdh`` (ci) require every head pointer to equal
-       the add side's in the same frame, and at unit level ``tx_pass`` (ci),
-       ``tx_pass_192`` (ci) and ``tx_ais`` (ci) cover the same. The tributary
-       part is covered by the unit test ``tx_lpg_pass`` (ci) and at the top
-       level by ``top_tx_lo_loop_sonet`` (ci) and ``top_tx_lo_loop_mixed_sdh``
-       (ci), with every tributary justifying once in four superframes through
-       the transmitter, each justification legal at the far end, no BIP-2 error
-       and the looped receiver in NORM.
+     - ``top_tx_just_sonet`` (regress) and ``top_tx_just_sdh`` (regress) loop
+       the drop bus to the add bus with every STS pointer justifying once in
+       four frames: legal pointers, no byte lost or repeated, generated counts
+       equal to the add counts. ``top_tx_model_sonet`` (regress),
+       ``top_tx_model_sonet_2`` (regress) and ``top_tx_model_sdh`` (regress)
+       require every head pointer to equal the add side's in the same frame,
+       and at unit level ``tx_pass`` (regress), ``tx_pass_192`` (regress) and
+       ``tx_ais`` (regress) cover the same. The tributary part is covered by
+       the unit test ``tx_lpg_pass`` (regress) and at the top level by
+       ``top_tx_lo_loop_sonet`` (regress) and ``top_tx_lo_loop_mixed_sdh``
+       (regress), with every tributary justifying once in four superframes
+       through the transmitter, each justification legal at the far end, no
+       BIP-2 error and the looped receiver in NORM.
    * - R3
      - Transmitted B1 computed before scrambling. The scrambling sequence
        leaves a fixed BIP over the scrambled part, so the far end sees B1
@@ -66,14 +68,14 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - high
      - B1 is computed over the scrambler output and inserted in the next
        frame.
-     - ``top_tx_loop_sonet`` (ci), ``top_tx_loop_sdh`` (ci),
-       ``top_tx_loop_sonet_48`` (ci) and ``top_tx_loop_sdh_48`` (ci) loop
-       ``line_tx`` to ``line_rx`` with no B1, B2 or B3 count, and
-       ``top_tx_loop_error_sonet`` (ci) and ``top_tx_loop_error_sdh`` (ci)
-       count one bit error once. The far end checks B1 in every transmit test.
-       At unit level ``tx_toh_basic`` (ci), ``tx_toh_basic_192`` (ci) and
-       ``tx_toh_random`` (ci) loop the transport overhead stage into the
-       receive framer and section monitor.
+     - ``top_tx_loop_sonet`` (regress), ``top_tx_loop_sdh`` (regress),
+       ``top_tx_loop_sonet_48`` (regress) and ``top_tx_loop_sdh_48`` (regress)
+       loop ``line_tx`` to ``line_rx`` with no B1, B2 or B3 count, and
+       ``top_tx_loop_error_sonet`` (regress) and ``top_tx_loop_error_sdh``
+       (regress) count one bit error once. The far end checks B1 in every
+       transmit test. At unit level ``tx_toh_basic`` (regress),
+       ``tx_toh_basic_192`` (regress) and ``tx_toh_random`` (ci) loop the
+       transport overhead stage into the receive framer and section monitor.
    * - R4
      - Generated justification counts have no path into the one-second banks,
        because the elastic store sits after every monitor.
@@ -81,9 +83,9 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - The elastic store and the transmit generators keep their own per-path
        counters, which join the one-second swap. Event records carry the
        detected justifications.
-     - ``es_pjc`` (ci) for the generated counts and the swap, ``dcpm_pm_swap``
-       (ci), and ``top_pm_bip_sonet`` (ci) for the detected counts through the
-       records.
+     - ``es_pjc`` (regress) for the generated counts and the swap,
+       ``dcpm_pm_swap`` (regress), and ``top_pm_bip_sonet`` (regress) for the
+       detected counts through the records.
    * - R5
      - Posted channel commands wait for an event byte that never comes. A
        tributary removed by reprovisioning keeps its defect, SF and interrupt
@@ -92,17 +94,18 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - A scrub per lane sends every record through its pipeline as a
        pseudo-event at least once per superframe in idle cycles. Records
        outside the provisioned structure report nothing.
-     - ``common_lane_mem_dense`` (ci) requires every record to be scrubbed
-       during a dense run of events. ``top_reprov_sonet`` (ci) and
-       ``top_reprov_sdh`` (ci) split an STS-3c in TIM and UNEQ into STS-1s and
-       back, and check that every record left behind reads its initial state.
-       ``lpm_clear`` (ci) clears a VT group in the low-order path monitor and
-       reads the initial state of its records. ``top_lo_reprov_sonet`` (ci) and
-       ``top_lo_reprov_sdh`` (ci) change a VT group of four VT1.5 into three
-       VT2 while member 3 is in LOP-V, and the member reads as cleared and
-       counts nothing. ``top_lo_pm_sonet`` (ci), ``top_lo_pm_sdh`` (ci) and
-       ``top_lo_pm_sonet_2`` (ci) count the near-end defect seconds of every
-       tributary of an STS-1 in AIS-P.
+     - ``common_lane_mem_dense`` (regress) requires every record to be scrubbed
+       during a dense run of events. ``top_reprov_sonet`` (regress) and
+       ``top_reprov_sdh`` (regress) split an STS-3c in TIM and UNEQ into STS-1s
+       and back, and check that every record left behind reads its initial
+       state. ``lpm_clear`` (regress) clears a VT group in the low-order path
+       monitor and reads the initial state of its records.
+       ``top_lo_reprov_sonet`` (regress) and ``top_lo_reprov_sdh`` (regress)
+       change a VT group of four VT1.5 into three VT2 while member 3 is in
+       LOP-V, and the member reads as cleared and counts nothing.
+       ``top_lo_pm_sonet`` (regress), ``top_lo_pm_sdh`` (regress) and
+       ``top_lo_pm_sonet_2`` (regress) count the near-end defect seconds of
+       every tributary of an STS-1 in AIS-P.
    * - R6
      - FIFOs of a concatenated group never aligned. Turning three STS-1s with
        different fills into an STS-3c leaves members behind the head for good,
@@ -112,8 +115,8 @@ the CI list and ``regress`` for one of the full regression only. A proof of
        structure change act on the whole group at one column boundary, with
        NDF on the head.
      - The elastic store unit tests ``es_conc_change`` (ci),
-       ``es_conc_change_192`` (ci), ``es_overflow`` (ci) and
-       ``es_overflow_192`` (ci).
+       ``es_conc_change_192`` (regress), ``es_overflow`` (regress) and
+       ``es_overflow_192`` (regress).
    * - R7
      - Every configuration change clears the channel. Rewriting the expected
        J1 of a path in TIM drops its accepted trace and lifts its AIS for at
@@ -121,17 +124,17 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - medium
      - Only structure changes clear a channel. Other changes keep accepted
        values and re-evaluate the affected defects at the next frame.
-     - ``hpm_j1_tim_rewrite`` (ci) in the high-order path monitor bench, and
-       ``top_prov_sdh`` (ci) and ``top_prov_sonet`` (ci), which take a path in
-       TIM from PT to NIM and back with no AIS-P and no NDF.
+     - ``hpm_j1_tim_rewrite`` (regress) in the high-order path monitor bench,
+       and ``top_prov_sdh`` (regress) and ``top_prov_sonet`` (regress), which
+       take a path in TIM from PT to NIM and back with no AIS-P and no NDF.
    * - R8
      - One misplaced ``sys_fp`` restarts the system frame, which cuts the
        transmitted frame and sends NDF on every path.
      - medium
      - The system timing free-runs, counts misplaced pulses and re-phases only
        after three consecutive pulses agree.
-     - The elastic store unit tests ``es_sysfp_spurious`` (ci),
-       ``es_sysfp_rephase`` (ci) and ``es_sysfp_missing`` (ci).
+     - The elastic store unit tests ``es_sysfp_spurious`` (regress),
+       ``es_sysfp_rephase`` (regress) and ``es_sysfp_missing`` (regress).
    * - R9
      - With 48,000 cycles a frame in every build, the long trace, label and
        persistence tests alone need about 92 million cycles.
@@ -149,11 +152,12 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - The elastic store specification gives the depth budget at the worst
        phase. The maximum justification rate is tested with the line at the
        system rate, and offsets only with lower incoming rates.
-     - ``es_full_mixed`` (ci), ``es_full_192c`` (ci), ``top_fullline_noloss``
-       (ci), ``top_lo_fullline_noloss`` (ci) and ``top_lo_fullline_192`` (ci)
-       at the system rate, and ``es_ppm_fast_48`` (ci), ``es_ppm_slow_48``
-       (ci), ``top_es_ppm_fast`` (ci) and ``top_es_ppm_slow`` (ci) with lower
-       justification rates.
+     - ``es_full_mixed`` (regress), ``es_full_192c`` (regress),
+       ``top_fullline_noloss`` (regress), ``top_lo_fullline_noloss`` (regress)
+       and ``top_lo_fullline_192`` (ci) at the system rate, and
+       ``es_ppm_fast_48`` (regress), ``es_ppm_slow_48`` (regress),
+       ``top_es_ppm_fast`` (regress) and ``top_es_ppm_slow`` (regress) with
+       lower justification rates.
    * - R11
      - Correlator inputs collide. With every STS pointer at 782, the B3 records
        of all paths arrive in one burst that overlaps the section monitor's
@@ -162,9 +166,9 @@ the CI list and ``regress`` for one of the full regression only. A proof of
      - The section and line monitor and each path monitor have their own
        correlator inputs. Generated justification counts live in their own
        tables.
-     - ``dcpm_burst`` (ci) and ``dcpm_burst_192`` (ci) load every correlator
-       input in every cycle of a frame, and an assertion checks that no record
-       is lost.
+     - ``dcpm_burst`` (ci) and ``dcpm_burst_192`` (regress) load every
+       correlator input in every cycle of a frame, and an assertion checks that
+       no record is lost.
 
 2. Second review
 ================
@@ -191,9 +195,10 @@ table says.
      - The lane memory tracks every read-modify-write in flight. A scrub of a
        record in flight is refused, and a real read of a record under scrub
        drops the scrub's writeback and has it retried.
-     - ``common_lane_mem_races`` (ci), ``common_lane_mem_races_small`` (ci) and
-       ``common_lane_mem_races_three`` (ci), and the lane memory proofs
-       ``lane_mem`` (ci), ``lane_mem_k6`` (ci) and ``lane_mem_three`` (ci).
+     - ``common_lane_mem_races`` (ci), ``common_lane_mem_races_small``
+       (regress) and ``common_lane_mem_races_three`` (ci), and the lane memory
+       proofs ``lane_mem`` (ci), ``lane_mem_k6`` (ci) and ``lane_mem_three``
+       (ci).
    * - S2
      - Loss of pointer reaches the correlator too late for the AIS limit. The
        path monitor reads a path's record only on its path overhead bytes,
@@ -203,12 +208,13 @@ table says.
        after H3, whatever the pointer state, so pointer defects are reported
        right after the H2 decision. The same rule applies to tributaries at
        V3.
-     - ``hpm_h3_pointer`` (ci) and ``dcpm_ais_timing`` (ci), and at the top
-       level ``top_reprov_sonet`` (ci), ``top_reprov_sdh`` (ci),
-       ``top_los_lof_sonet`` (ci) and ``top_los_lof_sdh`` (ci), which compare
-       AIS-P on the drop bus with the model's pointer states. For tributaries
-       ``top_lo_ais_sonet`` (ci) and ``top_lo_ais_sdh`` (ci) require the
-       drop-bus AIS-V of LOP-V within three frames of the record that sets it.
+     - ``hpm_h3_pointer`` (regress) and ``dcpm_ais_timing`` (regress), and at
+       the top level ``top_reprov_sonet`` (regress), ``top_reprov_sdh``
+       (regress), ``top_los_lof_sonet`` (regress) and ``top_los_lof_sdh``
+       (regress), which compare AIS-P on the drop bus with the model's pointer
+       states. For tributaries ``top_lo_ais_sonet`` (ci) and ``top_lo_ais_sdh``
+       (ci) require the drop-bus AIS-V of LOP-V within three frames of the
+       record that sets it.
    * - S3
      - A host reset turns a pending write into a corrupt core write. The
        request has passed the synchronizer when ``presetn`` is asserted, and
@@ -217,12 +223,12 @@ table says.
      - The request's address, data and control sit in host-side flops that
        ``presetn`` does not clear, and they are loaded only after the core has
        seen the request low and the acknowledge has returned low.
-     - The host unit tests ``host_host_reset`` (ci), ``host_host_reset_fast``
-       (ci) and ``host_host_reset_slow`` (ci) and the handshake proof
-       ``host_hs`` (ci). At the top level ``top_reset_host`` (ci), and
-       ``top_tx_lo_reset_host`` (ci) with the transmit and low-order paths
-       running: a transmit read aborted by the reset, a read in the first cycle
-       after it answered, no far-end error.
+     - The host unit tests ``host_host_reset`` (regress),
+       ``host_host_reset_fast`` (regress) and ``host_host_reset_slow``
+       (regress) and the handshake proof ``host_hs`` (ci). At the top level
+       ``top_reset_host`` (ci), and ``top_tx_lo_reset_host`` (regress) with the
+       transmit and low-order paths running: a transmit read aborted by the
+       reset, a read in the first cycle after it answered, no far-end error.
    * - S4
      - REI counts are lost or repeated when line and system rates differ,
        because the transmit generator reads a REI level once per transmitted
@@ -233,26 +239,26 @@ table says.
        any excess forward.
      - ``top_tx_rei_fast_sonet`` (ci) and ``top_tx_rei_slow_sdh`` (ci) for the
        line and the high-order paths. For tributaries ``top_tx_lo_loop_sonet``
-       (ci) sends one errored block round the loop and requires exactly one
-       REI-V sent and counted, and ``top_tx_rei_v_fast_sonet`` (ci) and
-       ``top_tx_rei_v_slow_sdh`` (ci) require one REI-V per errored block with
-       the line 20 ppm fast and slow.
+       (regress) sends one errored block round the loop and requires exactly
+       one REI-V sent and counted, and ``top_tx_rei_v_fast_sonet`` (regress)
+       and ``top_tx_rei_v_slow_sdh`` (regress) require one REI-V per errored
+       block with the line 20 ppm fast and slow.
    * - S5
      - Low-order RDI minimums counted in frames, while V5 is sent once every
        four frames. A short defect sends no RDI-V in SDH, and too few in SONET.
      - medium
      - Low-order RDI minimums count transmitted V5 bytes of the tributary (one
        in SDH, 20 in SONET). Line, high-order and TU-3 paths keep frame counts.
-     - The unit test ``tx_lpg_rdi`` (ci) requires RDI-V in exactly 20 V5 bytes
-       in SONET. ``top_tx_lo_loop_mixed_sdh`` (ci) requires a tributary back
-       from forced AIS to send RDI-V in at least one V5 for the receiver's
-       AIS-V, and ``top_tx_lo_force_sonet`` (ci) the same run still open after
-       6 V5 bytes, because the whole 20-byte run needs about 90 frames. At the
-       far end ``top_tx_rdi_v_sonet`` (ci) requires one run of exactly 20 RDI-V
-       bits for one superframe of server failure, ``top_tx_rdi_v_sdh`` (ci) a
-       run of exactly one bit for one superframe in AIS-V, and
-       ``top_tx_rdi_v_long_sonet`` (ci) a run of exactly 25 for six failed
-       superframes.
+     - The unit test ``tx_lpg_rdi`` (regress) requires RDI-V in exactly 20 V5
+       bytes in SONET. ``top_tx_lo_loop_mixed_sdh`` (regress) requires a
+       tributary back from forced AIS to send RDI-V in at least one V5 for the
+       receiver's AIS-V, and ``top_tx_lo_force_sonet`` (regress) the same run
+       still open after 6 V5 bytes, because the whole 20-byte run needs about
+       90 frames. At the far end ``top_tx_rdi_v_sonet`` (regress) requires one
+       run of exactly 20 RDI-V bits for one superframe of server failure,
+       ``top_tx_rdi_v_sdh`` (regress) a run of exactly one bit for one
+       superframe in AIS-V, and ``top_tx_rdi_v_long_sonet`` (regress) a run of
+       exactly 25 for six failed superframes.
 
 3. Review of the changes for traces, count tables and back-reporting
 ====================================================================
@@ -282,19 +288,20 @@ requirements in the same way. The findings are given in the following table.
      - The lane memory proofs ``lane_mem`` (ci) and ``lane_mem_k6`` (ci),
        unbounded with scrubs offered in any cycle, and ``lane_mem_dense`` (ci),
        bounded at 70 cycles on a run with a read and a writeback in every valid
-       word. ``common_lane_mem_dense`` (ci), ``common_lane_mem_dense_odd`` (ci)
-       and ``common_lane_mem_dense_small`` (ci). ``lpi_full_lane`` (ci),
-       ``lpi_full_lane_full_rate`` (ci) and ``lpi_full_lane_192`` (ci) carry 28
-       VT1.5 on every slot with equal pointers and host reads running, and lose
-       no pointer update. ``lpm_full_lane`` (ci), ``lpm_full_lane_full_rate``
-       (ci), ``lpm_full_lane_seed2`` (ci) and ``lpm_full_lane_seed3`` (ci) do
-       the same for the path monitor with status reads running.
-       ``top_lo_fullline_noloss`` (ci) carries 28 VT1.5 in every STS-1 with
-       every STS and VT pointer moving and loses no tributary byte.
-       ``top_lo_ber_sonet`` (ci), ``top_lo_ber_sdh`` (ci) and
-       ``top_lo_ber_sonet_2`` (ci) run the full line of the 48-slot build with
-       every STS and VT pointer equal, so that every lane carries a V byte in
-       every valid word of the run, read monitor status words in every frame
+       word. ``common_lane_mem_dense`` (regress), ``common_lane_mem_dense_odd``
+       (regress) and ``common_lane_mem_dense_small`` (regress).
+       ``lpi_full_lane`` (ci), ``lpi_full_lane_full_rate`` (regress) and
+       ``lpi_full_lane_192`` (regress) carry 28 VT1.5 on every slot with equal
+       pointers and host reads running, and lose no pointer update.
+       ``lpm_full_lane`` (regress), ``lpm_full_lane_full_rate`` (regress),
+       ``lpm_full_lane_seed2`` (regress) and ``lpm_full_lane_seed3`` (regress)
+       do the same for the path monitor with status reads running.
+       ``top_lo_fullline_noloss`` (regress) carries 28 VT1.5 in every STS-1
+       with every STS and VT pointer moving and loses no tributary byte.
+       ``top_lo_ber_sonet`` (regress), ``top_lo_ber_sdh`` (regress) and
+       ``top_lo_ber_sonet_2`` (regress) run the full line of the 48-slot build
+       with every STS and VT pointer equal, so that every lane carries a V byte
+       in every valid word of the run, read monitor status words in every frame
        and tributary counts in every second, and compare them with the models.
    * - T2
      - The correlator cannot take four records a cycle. With equal VT
@@ -304,18 +311,19 @@ requirements in the same way. The findings are given in the following table.
      - high
      - Per-channel correlator tables are split by lane and banked like the
        lane memories, one read-modify-write per lane per valid cycle.
-     - On the correlator side ``dcpm_trib_full`` (ci) and
-       ``dcpm_trib_full_192`` (ci) send four records a cycle for 1,344 cycles
-       and check every tributary's actions, REI and one-second counts against
-       the model. ``lpm_full_lane`` (ci), ``lpm_full_lane_full_rate`` (ci),
-       ``lpm_full_lane_seed2`` (ci) and ``lpm_full_lane_seed3`` (ci) show the
-       path monitor sending a record in every valid cycle of a full lane. At
-       the top level ``top_lo_ber_sonet`` (ci), ``top_lo_ber_sdh`` (ci) and
-       ``top_lo_ber_sonet_2`` (ci) run the full line of VT1.5 of the 48-slot
-       build with equal pointers at a BER of 1e-3 and compare the one-second
-       counts of every tributary of two STS-1s with the model, second by
-       second. The default build with equal pointers is not run at the top
-       level.
+     - On the correlator side ``dcpm_trib_full`` (regress) and
+       ``dcpm_trib_full_192`` (regress) send four records a cycle for 1,344
+       cycles and check every tributary's actions, REI and one-second counts
+       against the model. ``lpm_full_lane`` (regress),
+       ``lpm_full_lane_full_rate`` (regress), ``lpm_full_lane_seed2`` (regress)
+       and ``lpm_full_lane_seed3`` (regress) show the path monitor sending a
+       record in every valid cycle of a full lane. At the top level
+       ``top_lo_ber_sonet`` (regress), ``top_lo_ber_sdh`` (regress) and
+       ``top_lo_ber_sonet_2`` (regress) run the full line of VT1.5 of the
+       48-slot build with equal pointers at a BER of 1e-3 and compare the
+       one-second counts of every tributary of two STS-1s with the model,
+       second by second. The default build with equal pointers is not run at
+       the top level.
    * - T3
      - REI pending counts report errors that never happened. A VT1.5 block
        with both BIP-2 bits wrong adds two and sends REI-V twice. With M1-only
@@ -330,16 +338,16 @@ requirements in the same way. The findings are given in the following table.
        REI-L and REI-P summed at the far end to equal the received B2 and B3
        violations with the line 20 ppm fast and slow, and nothing left after
        the errors stop. At unit level ``tx_toh_rei`` (ci) and
-       ``tx_toh_rei_m0m1_192`` (ci) cover the line REI and ``tx_lpg_rei`` (ci)
-       one REI-V per errored block, and on the correlator side
-       ``dcpm_back_line`` (ci), ``dcpm_back_path`` (ci) and
-       ``dcpm_trib_actions`` (ci) cover increments, takes, a take meeting an
-       increment and saturation. At the top level ``top_tx_lo_loop_sonet`` (ci)
-       loops one errored VT1.5 block and requires one REI-V sent and one
-       counted, and ``top_tx_rei_v_fast_sonet`` (ci) and
-       ``top_tx_rei_v_slow_sdh`` (ci) make every block of 28 tributaries and
-       about half of another 28 errored for six superframes with the line 20
-       ppm fast and slow: one REI-V per errored block and none after.
+       ``tx_toh_rei_m0m1_192`` (regress) cover the line REI and ``tx_lpg_rei``
+       (regress) one REI-V per errored block, and on the correlator side
+       ``dcpm_back_line`` (ci), ``dcpm_back_path`` (regress) and
+       ``dcpm_trib_actions`` (regress) cover increments, takes, a take meeting
+       an increment and saturation. At the top level ``top_tx_lo_loop_sonet``
+       (regress) loops one errored VT1.5 block and requires one REI-V sent and
+       one counted, and ``top_tx_rei_v_fast_sonet`` (regress) and
+       ``top_tx_rei_v_slow_sdh`` (regress) make every block of 28 tributaries
+       and about half of another 28 errored for six superframes with the line
+       20 ppm fast and slow: one REI-V per errored block and none after.
    * - T4
      - The trace buffer swap leaves a stale candidate. With trace X accepted,
        Y arrives three times and is accepted and the buffers swap, so the
@@ -349,13 +357,14 @@ requirements in the same way. The findings are given in the following table.
      - medium
      - After a swap the next message is compared with the accepted buffer,
        which holds the message just received.
-     - ``top_hpm_trace_xyx_sdh`` (ci) with 16-byte J1 and J0 and
-       ``top_hpm_trace_xyx_sonet`` (ci) with 64-byte J1 require acceptance and
-       TIM in the model's frame. The bench of the low-order path monitor tests
-       J2 acceptance and TIM in ``lpm_j2_sonet`` (ci) and ``lpm_j2_sdh`` (ci).
-       ``top_lo_tim_sdh`` (ci) and ``top_lo_tim_sonet`` (ci) return J2 from Y
-       to X on a VT1.5, a VT2 and a VT6 over 612 frames: TIM-V set on Y,
-       cleared on X, and the accepted J2 words in the model's frame.
+     - ``top_hpm_trace_xyx_sdh`` (regress) with 16-byte J1 and J0 and
+       ``top_hpm_trace_xyx_sonet`` (regress) with 64-byte J1 require acceptance
+       and TIM in the model's frame. The bench of the low-order path monitor
+       tests J2 acceptance and TIM in ``lpm_j2_sonet`` (ci) and ``lpm_j2_sdh``
+       (regress). ``top_lo_tim_sdh`` (regress) and ``top_lo_tim_sonet``
+       (regress) return J2 from Y to X on a VT1.5, a VT2 and a VT6 over 612
+       frames: TIM-V set on Y, cleared on X, and the accepted J2 words in the
+       model's frame.
    * - T5
      - Transmit NDF on recovery needs V1 before V2 is known. A forced
        unequipped tributary released while the source increments in the same
@@ -369,19 +378,19 @@ requirements in the same way. The findings are given in the following table.
        through, and the far end accepts them as three equal new pointers. A
        return from the own pointer is bridged by three AIS-P frames, because a
        far end in NORM can read the new offset as a justification.
-     - ``top_tx_release_sonet`` (ci) and ``top_tx_release_sdh`` (ci) release
-       forced AIS-P and forced unequipped while the source justifies in the
-       release frame: the far end accepts three equal pointers and no byte is
-       misaligned after acceptance. ``top_tx_lo_loop_mixed_sdh`` (ci) and
-       ``top_tx_lo_force_sonet`` (ci) release forced AIS and forced unequipped
-       tributaries while the source justifies in the release superframe: the
-       pointer is accepted again with no BIP-2 error at the far end, and the
-       looped receiver is back in NORM. At unit level ``tx_ais`` (ci),
-       ``tx_uneq`` (ci), ``tx_lpg_ais`` (ci) and ``tx_lpg_uneq`` (ci) cover
-       tributary and TU-3 releases. ``top_tx_tu3_ais_sdh`` (ci) releases a
-       forced TU-3 AIS while the source increments, and the pointer is accepted
-       again with every VC-3 in place. ``top_tx_tu3_uneq_sdh`` (ci) releases a
-       forced unequipped TU-3.
+     - ``top_tx_release_sonet`` (regress) and ``top_tx_release_sdh`` (regress)
+       release forced AIS-P and forced unequipped while the source justifies in
+       the release frame: the far end accepts three equal pointers and no byte
+       is misaligned after acceptance. ``top_tx_lo_loop_mixed_sdh`` (regress)
+       and ``top_tx_lo_force_sonet`` (regress) release forced AIS and forced
+       unequipped tributaries while the source justifies in the release
+       superframe: the pointer is accepted again with no BIP-2 error at the far
+       end, and the looped receiver is back in NORM. At unit level ``tx_ais``
+       (regress), ``tx_uneq`` (ci), ``tx_lpg_ais`` (ci) and ``tx_lpg_uneq``
+       (regress) cover tributary and TU-3 releases. ``top_tx_tu3_ais_sdh``
+       (regress) releases a forced TU-3 AIS while the source increments, and
+       the pointer is accepted again with every VC-3 in place.
+       ``top_tx_tu3_uneq_sdh`` (regress) releases a forced unequipped TU-3.
 
 4. Review of the 12-slot build and the two test tiers
 =====================================================
@@ -441,15 +450,15 @@ table.
      - ``make ci`` also runs top-level tests of the 24- or 48-slot build with
        dense V2 runs and the scrub and host reads going, and the lane memory
        proofs at the two-bank size.
-     - ``top_lo_fullline_24`` (ci) runs 28 VT1.5 in every STS-1 of the
-       24-slot build, whose lane memories have two parity banks, with equal
-       VT pointers in each STS-1, so every lane carries dense V2 runs while
-       the scrub runs and the test reads the framer and high-order pointer
-       state through the host port in every frame. The two-bank lane
-       memory proofs ``lane_mem`` (ci) and ``lane_mem_k6`` (ci) are unbounded
-       at eight records of four bits with quiet windows of 4 and 6 cycles, and
-       ``lane_mem_dense`` (ci) is bounded at 70 cycles at eight records on a
-       run with a read and a writeback in every valid word.
+     - ``top_lo_fullline_24`` (ci) runs 28 VT1.5 in every STS-1 of the 24-slot
+       build, whose lane memories have two parity banks, with equal VT pointers
+       in each STS-1, so every lane carries dense V2 runs while the scrub runs
+       and the test reads the framer and high-order pointer state through the
+       host port in every frame. The two-bank lane memory proofs ``lane_mem``
+       (ci) and ``lane_mem_k6`` (ci) are unbounded at eight records of four
+       bits with quiet windows of 4 and 6 cycles, and ``lane_mem_dense`` (ci)
+       is bounded at 70 cycles at eight records on a run with a read and a
+       writeback in every valid word.
    * - U4
      - The CI run no longer measures the targets. With the full-line and
        latency tests in ``make regress`` only, ``make ci`` checks neither the
@@ -460,5 +469,5 @@ table.
        frames, over fewer frames, reporting the receive latency. Lint and
        elab of every shipped build stay in ``make ci``.
      - ``top_lo_fullline_192`` (ci) runs that line over 28 frames, counts the
-       tributary bytes lost or duplicated and measures the receive latency. Its figures are
-       given in the README.
+       tributary bytes lost or duplicated and measures the receive latency. Its
+       figures are given in the README.

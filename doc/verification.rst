@@ -756,9 +756,9 @@ top_frm_slip_sdh             12     24      regress  The same with 5 frames
 top_soh_bip_sonet            24     24      regress  B1 and B2 at a 1e-5 bit error rate, counters and B2_SLOT frame by
                                                      frame, DCC and order-wire bytes
 top_soh_bip_sdh              24     24      regress  The same at 3e-5 in SDH mode
-top_soh_bip_sonet_12         12     24      regress  The same at 12 slots, the host clock at the core clock rate so
+top_soh_bip_sonet_12         12     24      ci       The same at 12 slots, the host clock at the core clock rate so
                                                      that a frame's reads end before the next check word
-top_soh_bip_sdh_12           12     24      regress  The same in SDH mode
+top_soh_bip_sdh_12           12     24      ci       The same in SDH mode
 top_soh_bip_192              192    6       regress  B1 and B2 in the default build
 top_soh_rei_sonet            24     20      regress  M1 REI-L counts
 top_soh_rei_m0m1_192         192    6       regress  M0/M1 coding including values above 1536
@@ -803,6 +803,8 @@ top_pm_bip_sonet             48     22      regress  B1, B2, M1 and B3 errors ag
 top_pm_bip_sdh               48     22      regress  The same as errored blocks in SDH mode
 top_pm_bip_sonet_24          24     22      regress  The same as top_pm_bip_sonet at 24 slots
 top_pm_bip_sdh_24            24     22      regress  The same in SDH mode
+top_pm_bip_sonet_12          12     22      ci       The same as top_pm_bip_sonet at 12 slots
+top_pm_bip_sdh_12            12     22      ci       The same in SDH mode
 top_latency_48               48     8       regress  Receive latency excluding the elastic-store fill (section 9.1)
 top_latency_192              192    8       regress  The same in the default build
 top_reset_core               12     10      ci       Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
@@ -815,6 +817,12 @@ top_reprov_sonet             24     130     regress  STS-3c of group 0 in TIM an
                                                      traffic: every new path starts from its initial state, a record
                                                      that left reads initial, AIS-P on the drop bus follows section 1.4
 top_reprov_sdh               24     130     regress  The same in SDH mode, where TIM and UNEQ give AIS-P
+top_reprov_sonet_12          12     130     ci       The same as top_reprov_sonet at 12 slots
+top_reprov_sdh_12            12     130     regress  The same in SDH mode
+top_reprov_sec_sonet         12     130     regress  Split STS-1s at pointers 0, 1 and 2 beside paths at 0, 1, 2 and 88,
+                                                     with channel clears and seconds of four frames: one-second B3
+                                                     counts against the model
+top_reprov_sec_sdh           12     130     regress  The same in SDH mode
 top_los_lof_sonet            12     145     regress  LOS with an all-zero line for 35 frames (LOF), then a corrupted
                                                      framing pattern for 32 frames (LOF alone): server fail on every
                                                      slot, AIS-P on every slot, pointers back after LOF clears
@@ -839,11 +847,12 @@ top_lo_fullline_noloss       192    40      regress  The same on the full line (
 top_lo_fullline_192          192    28      ci       The line of top_lo_fullline_noloss over
                                                      28 frames: no tributary byte lost
                                                      or duplicated, and the receive latency printed
-top_lo_sink_selfcheck        24     36      ci       Every STS-1 with 28 VT1.5, no VT moves, drop words changed between
+top_lo_sink_selfcheck        24     36      regress  Every STS-1 with 28 VT1.5, no VT moves, drop words changed between
                                                      the design and the sink from frame 28: a tributary delayed by one
                                                      byte for two frames, a byte put into the next member's place, V1
                                                      marks moved, removed and added. The sink reports each fault on
                                                      its own tributary or STS-1 and nothing else
+top_lo_sink_selfcheck_12     12     36      ci       The same at 12 slots
 top_lo_ptr_sonet             12     100     regress  Three STS-1s of VT1.5, mixed groups and VT2: increments,
                                                      decrements, NDF, a new pointer without NDF, AIS-V for 5
                                                      multiframes, invalid pointers for 9 multiframes (LOP-V), H4 held
@@ -921,40 +930,40 @@ top_lo_irq_sdh               12     64      regress  Interrupt walk: IRQ_MASK_LP
                                                      each change is found in four reads (global IRQ_SUMMARY, correlator
                                                      IRQ_SUMMARY, TRIB_NEXT, TRIB_CHANGE) and irq falls after the
                                                      write-back
-top_lo_tu3_sonet             24     60      regress  Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
+top_lo_tu3_sonet             12     60      regress  Two STS-3c, TUG-3s of TU-3 and of TUG-2s (TU-11, TU-12, TU-2
                                                      mixed): TU-3 increments, decrements, NDF and a new pointer without
                                                      NDF, TU-3 AIS for 8 frames left by NDF, invalid TU-3 pointers for
                                                      12 frames (LOP) and back, TUG-2 tributaries moving. The pointer
                                                      record of every TU-3 and of five TUG-2 tributaries and the H4
                                                      machines against the model in every frame from frame 28, every
                                                      VC-4 byte on the drop bus against the bytes sent
-top_lo_tu3_sdh               24     60      regress  The same with AU-4s in SDH mode
-top_lo_tu3_defects_sonet     24     60      regress  The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
+top_lo_tu3_sdh               12     60      regress  The same with AU-4s in SDH mode
+top_lo_tu3_defects_sonet     12     60      regress  The same stimulus: AIS and LOP of each TU-3 in TRIB_STATUS in
                                                      every frame in which the model has held its state for two frames,
                                                      the change bits, NDS in every second of 4 frames in which the
                                                      TU-3 was in one state throughout, and TU-3 AIS on the drop bus
                                                      while the model's action holds, at most three frames after its
                                                      change
-top_lo_tu3_defects_sdh       24     60      regress  The same in SDH mode
-top_lo_tu3_reprov_sonet      24     56      regress  TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
+top_lo_tu3_defects_sdh       12     60      regress  The same in SDH mode
+top_lo_tu3_reprov_sonet      12     56      regress  TUG-3 1 of an STS-3c changed from TUG-2s to a TU-3 and TUG-3 2
                                                      from a TU-3 to seven TUG-2s of TU-12 at one multiframe boundary
                                                      in service: the new tributaries come up with the model, the
                                                      removed ones read as cleared, other tributaries undisturbed and
                                                      every VC-4 byte on the drop bus as sent
-top_lo_tu3_reprov_sdh        24     56      regress  The same in SDH mode
-top_lo_tu3_vc3_sonet         24     76      regress  The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
+top_lo_tu3_reprov_sdh        12     56      regress  The same in SDH mode
+top_lo_tu3_vc3_sonet         12     76      regress  The TU-3s of top_lo_tu3_sonet under AU-4 pointers of 435, the TU-3
                                                      pointers justifying, B3 corrupted and REI sent in 30% of the VC-3s,
                                                      RDI for 20 frames on one VC-3 and C2 unequipped then 13h and back
                                                      on another: the path status of the member slot's record in every
                                                      frame from frame 28, its accepted J1 from the frame after its
                                                      acceptance, and its PATH_PM0 in every second of 4 frames against
                                                      a path model fed with the VC-3 bytes as sent (seed 41)
-top_lo_tu3_vc3_sonet_2       24     76      regress  The same as top_lo_tu3_vc3_sonet with seed 141
-top_lo_tu3_vc3_sonet_3       24     76      regress  The same with seed 241
-top_lo_tu3_vc3_sdh           24     76      regress  The same in SDH mode (seed 42)
-top_lo_tu3_vc3_sdh_2         24     76      regress  The same as top_lo_tu3_vc3_sdh with seed 142
-top_lo_tu3_vc3_sdh_3         24     76      regress  The same with seed 242
-top_lo_tu3_ais_sonet         24     80      ci       The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
+top_lo_tu3_vc3_sonet_2       12     76      regress  The same as top_lo_tu3_vc3_sonet with seed 141
+top_lo_tu3_vc3_sonet_3       12     76      regress  The same with seed 241
+top_lo_tu3_vc3_sdh           12     76      regress  The same in SDH mode (seed 42)
+top_lo_tu3_vc3_sdh_2         12     76      regress  The same as top_lo_tu3_vc3_sdh with seed 142
+top_lo_tu3_vc3_sdh_3         12     76      regress  The same with seed 242
+top_lo_tu3_ais_sonet         12     80      ci       The TU-3s of top_lo_tu3_vc3_sonet with steady pointers: C2 of one
                                                      VC-3 unequipped, then 13h and back, under UNEQ choices always,
                                                      never and default and PLM choices default, never and always, all
                                                      written in service, and TIM of another VC-3 under the choices
@@ -962,7 +971,7 @@ top_lo_tu3_ais_sonet         24     80      ci       The TU-3s of top_lo_tu3_vc3
                                                      word on the drop bus from frame 28 against the action of the VC-3
                                                      path model, the frame of every start and end of TU-3 AIS against
                                                      the model, and the path status and counts of top_lo_tu3_vc3_*
-top_lo_tu3_ais_sdh           24     80      regress  The same in SDH mode
+top_lo_tu3_ais_sdh           12     80      regress  The same in SDH mode
 top_lo_tim_sonet             12     612     regress  J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                                      VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                                      status from frame 40 and accepted J2 words from frame 28 against
@@ -999,10 +1008,14 @@ top_tx_just_sonet          24     32      regress  Drop bus looped to the add bu
                                                    once in four frames: legal pointers, no byte lost or repeated,
                                                    generated and received justification counts equal
 top_tx_just_sdh            24     32      regress  The same in SDH mode
+top_tx_just_sonet_12       12     32      ci       The same as top_tx_just_sonet at 12 slots
+top_tx_just_sdh_12         12     32      regress  The same in SDH mode
 top_tx_release_sonet       24     30      regress  Forced AIS-P and forced unequipped released while the source
                                                    justifies in the release frame: three equal pointers accepted,
                                                    no misaligned byte after acceptance, unequipped SPEs all zero
 top_tx_release_sdh         24     30      regress  The same in SDH mode
+top_tx_release_sonet_12    12     30      regress  The same as top_tx_release_sonet at 12 slots
+top_tx_release_sdh_12      12     30      ci       The same in SDH mode
 top_tx_rei_fast_sonet      12     38      ci       Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
                                                    path's REI-P sum equal the received violations
 top_tx_rei_slow_sdh        12     38      ci       The same with the line 20 ppm slow in SDH mode
@@ -1043,8 +1056,8 @@ top_tx_loop_path_sdh         24     35      regress  The same in SDH mode
 top_tx_loop_ais_l_sonet      24     27      regress  Forced line AIS for six frames, AIS-L declared and cleared by the
                                                      receiver
 top_tx_loop_ais_l_sdh        24     27      regress  The same in SDH mode
-top_tx_loop_error_sonet_12   12     18      regress  Error phase at 12 slots (known failing)
-top_tx_loop_error_sdh_12     12     18      regress  Error phase in SDH mode at 12 slots (known failing)
+top_tx_loop_error_sonet_12   12     18      ci       Error phase at 12 slots (known failing)
+top_tx_loop_error_sdh_12     12     18      ci       Error phase in SDH mode at 12 slots (known failing)
 top_tx_loop_path_sonet_12    12     35      regress  Path phase, the forced unequipped path 8 at 12 slots (known failing)
 top_tx_loop_path_sdh_12      12     35      regress  Path phase in SDH mode, the forced unequipped path 8 at 12 slots (known failing)
 top_tx_loop_ais_l_sonet_12   12     27      regress  Line AIS phase at 12 slots (known failing)
@@ -1063,6 +1076,9 @@ top_tx_lo_loop_mixed_sdh     24     156     regress  VT1.5, VT2 (TU-12) and VT6 
                                                      run of 1 to 6 V5 bytes
 top_tx_lo_force_sonet        24     128     regress  The same with 28 VT1.5 in SONET mode, where the RDI-V run must
                                                      still be open at the end
+top_tx_lo_loop_sonet_12      12     128     regress  top_tx_lo_loop_sonet at 12 slots
+top_tx_lo_loop_mixed_sdh_12  12     128     regress  top_tx_lo_loop_mixed_sdh at 12 slots
+top_tx_lo_force_sonet_12     12     128     regress  top_tx_lo_force_sonet at 12 slots
 top_tx_lo_reset_core         24     119     regress  Mixed VT structure, core reset in mid-frame: no add request,
                                                      ``line_tx_valid`` or ``irq`` in reset, transmit read and write
                                                      answered with PSLVERR in reset and in the sweep, the write without
@@ -1142,46 +1158,51 @@ completes the first SPE of such a path, which starts in frame 8, with frame
 10, so its payload check can pass from add frame 11. The counts are read at
 add frame 6, as in the 48-slot build.
 
-The tests of the following table run in the 24-slot build with the receive
+The tests of the following table run with the receive
 line as its own source, except ``top_tx_tu3_loop_sdh``. The frame budget
 counts add frames.
 
-=========================  =====  ======  =======  ==================================================================
-Test                       Build  Frames  Tier     Purpose
-=========================  =====  ======  =======  ==================================================================
-top_tx_tu3_sdh             24     40      regress  Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
-                                                   justifying once in four frames and one NDF, and a TUG-3 of
-                                                   TUG-2s of VT1.5, VT2 and VT6 groups at rest: every VC-3 in order
-                                                   with no B3 error and every TUG-2 tributary read with no fault
-top_tx_tu3_loop_sdh        24     40      regress  The same with ``line_tx`` looped to ``line_rx`` and the receiver
-                                                   provisioned alike: every TU-3 and TUG-2 tributary in NORM at the
-                                                   receiver, every VC-3 with no defect and no B3 count in the last
-                                                   second
-top_tx_tu3_ais_sdh         24     32      regress  The same structure, with forced AIS on a TU-3 whose VC-3 is
-                                                   terminated (add frames 14 to 22). The source decrements in frame
-                                                   17 and increments in the release frame: every AIS frame all ones,
-                                                   the pointer accepted again and every VC-3 in place after
-                                                   acceptance. The TUG-2s are not checked
-top_tx_tu3_uneq_sdh        24     32      regress  The same with forced unequipped: VC-3s inside the window zero
-                                                   except B3, the source pointer kept and the release decrement
-                                                   followed, every VC-3 in place afterwards
-top_tx_rei_v_fast_sonet    24     72      regress  Receive line 20 ppm fast, two STS-1s of 28 VT1.5 on both sides,
-                                                   every tributary terminated. For six superframes every block of
-                                                   one slot and about half of the other's carry a wrong BIP-2: the
-                                                   REI-V bits at the far end equal the errored blocks tributary by
-                                                   tributary, and none follows in the last eight frames
-top_tx_rei_v_slow_sdh      24     72      regress  The same with the line 20 ppm slow in SDH mode
-top_tx_rdi_v_sonet         24     125     regress  The same structure, tributaries terminated at add frame 20. One
-                                                   AIS pointer on receive tributary 117 (one superframe of server
-                                                   failure in SONET): exactly one run of 20 RDI-V bits on the
-                                                   transmitted tributary 117 and none on any other
-top_tx_rdi_v_sdh           24     57      regress  The same in SDH mode with three AIS pointers ended by an NDF
-                                                   pointer (``+lo_ais=3``, ``+lo_ndf=1``), so the receiver is in
-                                                   AIS-V for one superframe: exactly one RDI-V bit
-top_tx_rdi_v_long_sonet    24     145     regress  The same as top_tx_rdi_v_sonet with four AIS pointers
-                                                   (``+lo_ais=4``) followed by normal pointers, six superframes of
-                                                   server failure: exactly one run of 25 RDI-V bits
-=========================  =====  ======  =======  ==================================================================
+===========================  =====  ======  =======  ==================================================================
+Test                         Build  Frames  Tier     Purpose
+===========================  =====  ======  =======  ==================================================================
+top_tx_tu3_sdh               12     40      ci       Two AU-4s of TUG-3s: five TU-3s (two with their VC-3 terminated)
+                                                     justifying once in four frames and one NDF, and a TUG-3 of
+                                                     TUG-2s of VT1.5, VT2 and VT6 groups at rest: every VC-3 in order
+                                                     with no B3 error and every TUG-2 tributary read with no fault
+top_tx_tu3_loop_sdh          12     40      regress  The same with ``line_tx`` looped to ``line_rx`` and the receiver
+                                                     provisioned alike: every TU-3 and TUG-2 tributary in NORM at the
+                                                     receiver, every VC-3 with no defect and no B3 count in the last
+                                                     second
+top_tx_tu3_ais_sdh           12     32      regress  The same structure, with forced AIS on a TU-3 whose VC-3 is
+                                                     terminated (add frames 14 to 22). The source decrements in frame
+                                                     17 and increments in the release frame: every AIS frame all ones,
+                                                     the pointer accepted again and every VC-3 in place after
+                                                     acceptance. The TUG-2s are not checked
+top_tx_tu3_uneq_sdh          12     32      regress  The same with forced unequipped: VC-3s inside the window zero
+                                                     except B3, the source pointer kept and the release decrement
+                                                     followed, every VC-3 in place afterwards
+top_tx_rei_v_fast_sonet      24     72      regress  Receive line 20 ppm fast, two STS-1s of 28 VT1.5 on both sides,
+                                                     every tributary terminated. For six superframes every block of
+                                                     one slot and about half of the other's carry a wrong BIP-2: the
+                                                     REI-V bits at the far end equal the errored blocks tributary by
+                                                     tributary, and none follows in the last eight frames
+top_tx_rei_v_fast_sonet_12   12     72      regress  The same at 12 slots (known failing)
+top_tx_rei_v_slow_sdh        24     72      regress  The same with the line 20 ppm slow in SDH mode
+top_tx_rei_v_slow_sdh_12     12     72      regress  The same at 12 slots (known failing)
+top_tx_rdi_v_sonet           24     125     regress  The same structure, tributaries terminated at add frame 20. One
+                                                     AIS pointer on receive tributary 117 (one superframe of server
+                                                     failure in SONET): exactly one run of 20 RDI-V bits on the
+                                                     transmitted tributary 117 and none on any other
+top_tx_rdi_v_sonet_12        12     125     regress  The same at 12 slots
+top_tx_rdi_v_sdh             24     57      regress  The same in SDH mode with three AIS pointers ended by an NDF
+                                                     pointer (``+lo_ais=3``, ``+lo_ndf=1``), so the receiver is in
+                                                     AIS-V for one superframe: exactly one RDI-V bit
+top_tx_rdi_v_sdh_12          12     57      regress  The same at 12 slots
+top_tx_rdi_v_long_sonet      24     145     regress  The same as top_tx_rdi_v_sonet with four AIS pointers
+                                                     (``+lo_ais=4``) followed by normal pointers, six superframes of
+                                                     server failure: exactly one run of 25 RDI-V bits
+top_tx_rdi_v_long_sonet_12   12     145     regress  The same at 12 slots
+===========================  =====  ======  =======  ==================================================================
 
 The TUG-2 tributaries do not justify, because the transmit interpreter
 instance and then the far end each need three equal pointers, one a
@@ -1288,20 +1309,20 @@ tier.
 ========================  ===============================================  ====  =======
 Bench                     Unit specification                               ci    regress
 ========================  ===============================================  ====  =======
-``dv/unit/common``        Common memory, synchronizer and interrupt        8     22
+``dv/unit/common``        Common memory, synchronizer and interrupt        9     23
                           blocks
 ``dv/unit/dcpm``          Defect correlator and performance monitor        8     26
 ``dv/unit/es``            Elastic store and pointer generator              3     24
 ``dv/unit/frm``           Receive framer                                   4     16
 ``dv/unit/host``          Host block                                       2     26
-``dv/unit/hpi``           High-order pointer interpreter                   6     24
+``dv/unit/hpi``           High-order pointer interpreter                   6     29
 ``dv/unit/hpm``           High-order path monitor                          6     32
 ``dv/unit/lpi``           Low-order pointer interpreter                    5     28
 ``dv/unit/lpi/smoke``     Low-order pointer interpreter                    0     11
 ``dv/unit/lpm``           Low-order path monitor (section 4.3)             3     20
 ``dv/unit/lpm/smoke``     Low-order path monitor                           3     10
-``dv/unit/soh``           Section and line monitor                         5     16
-``dv/unit/tx``            Transmit overhead generator                      3     6
+``dv/unit/soh``           Section and line monitor                         5     18
+``dv/unit/tx``            Transmit overhead generator                      3     14
 ``dv/unit/tx_hpoh``       Transmit overhead generator                      2     24
 ``dv/unit/tx_lpg``        Transmit overhead generator                      3     7
 ``dv/unit/tx_toh``        Transmit overhead generator                      4     17
