@@ -229,32 +229,23 @@ the design against its specification, or by reasoning, and are not fixed yet.
        seeds, and the count, error-rate and transmit model tests on three
        seeds across the two standards.
    * - Top level
-     - Most top-level tests run in the 12-slot simulation build, which
-       carries fewer paths and tributaries beside the ones under test than
-       the 24-slot build did. The self-checks, the transmit model tests and
-       ``top_tx_add_silent`` fail on layouts and figures drawn for 48 slots,
-       so these stay in the 48-slot build. ``top_pm_bip_*`` stay there as
-       well, because they fail in the 12-slot build on the pointer-frame
-       start of the HO pointer entry below.
+     - Most top-level tests run in the 12-slot build, which carries fewer
+       paths and tributaries beside the ones under test than the larger
+       builds. The self-checks, the transmit model tests and
+       ``top_tx_add_silent`` keep layouts and figures drawn for 48 slots
+       (``top_tx_add_silent_12`` runs the same check at 12 slots with a
+       longer wait), and ``top_es_drop_*`` and ``top_es_ppm_*`` stay at 24
+       slots because their STS-12c would fill the 12-slot line.
    * - Top level
-     - Tests that pass in the 24-slot build fail in the 12-slot build and
-       stay at 24 slots. ``top_soh_bip_sonet`` and ``top_soh_bip_sdh`` read
-       B2_SLOT of slot 11 one below the model (frame 14 in SONET, frame 7 in
-       SDH) while the line counters agree. ``top_reprov_*`` finds no
-       accepted C2 on path 5 in frame 6, where the model has accepted 02h.
-       ``top_tx_just_*`` finds a
-       far-end REI-P of 15 on path 1 in far-end frame 9, and
-       ``top_tx_release_*`` a C2 of 02h on path 2 in far-end frame 16
-       where 01h is expected. ``top_lo_sink_selfcheck`` stops on a VT SPE
-       start of tributary 307 (STS-1 10) that matches none sent. The
-       low-order loop tests (``top_tx_lo_loop_*``, ``top_tx_lo_force_sonet``)
-       find tributaries out of NORM in the clean loop and a far-end REI-P of
-       15 on path 2.
-       The low-order back-reporting tests (``top_tx_rei_v_*``,
-       ``top_tx_rdi_v_*``) find no REI-V or RDI-V on the tributaries of slot
-       4 and C9h in row 1, column 0, slot 1 of the first far-end frame,
-       where 00h is expected. The causes were not examined, so the design
-       is not yet shown correct at 12 slots for these structures.
+     - The 12-slot copies of the REI-V back-reporting tests
+       (``top_tx_rei_v_fast_sonet_12`` and ``top_tx_rei_v_slow_sdh_12``)
+       find one REI-V too few by add frame 64 on four or five tributaries
+       (120 and 121 of slot 4, 203 to 206 of slot 7). That REI-V follows
+       between add frames 64 and 72, long after the last errored block of
+       receive frame 48, and every other tributary's count is exact. The
+       cause was not found, so the REI-V back-reporting is not yet shown
+       correct at 12 slots. The same tests pass at 24 slots, and the RDI-V
+       tests pass at 12.
    * - Top level
      - ``top_reprov_sec_sonet`` and ``top_reprov_sec_sdh`` (12 slots) stop in
        frame 6 on the same mismatch as ``top_reprov_*`` at 12 slots. The
@@ -409,20 +400,12 @@ the design against its specification, or by reasoning, and are not fixed yet.
        (432 adjustments were seen). ``top_lo_fullline_*`` require some VT pointer
        adjustment on the drop bus, not one on every tributary.
    * - 12-slot build
-     - Of the 12-slot failures listed above, the TU-3 one is understood. With
-       a TU-3 the next byte of its slot comes 3 words later at 12 slots,
-       inside the 4-cycle record update, so the high-order path monitor's
-       deferred report and the transmit low-order stage's per-byte TU-3
-       record read meet their own writeback in flight. The
-       ``tx_loop`` tests name a far-end path 12, which the 12-slot line does
-       not have, and the path monitor's ``mix`` unit structure names
-       channels above 15, so neither runs at 12 slots. ``top_es_drop_*`` and
-       ``top_es_ppm_*`` stay at 24 slots because their STS-12c would fill
-       the 12-slot line.
-   * - Common blocks
-     - ``fzo_pulse_sync`` is in the file lists and the common specification,
-       but no unit instantiates it and no bench compiles it, so it is
-       excluded from coverage. It should be tested or removed.
+     - The rotation proof of the 12-slot lane memory (``lane_mem_repeat``)
+       is bounded at 28 cycles, because unbounded runs with abc pdr were
+       undecided at the CPU budget with records of 4 and of 2 bits. The
+       unbounded guarantee that a read served by the forward returns the
+       newest update comes from ``lane_mem_forward`` at eight records. The
+       12-slot build with the forward has not been synthesized.
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by
