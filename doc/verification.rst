@@ -1525,59 +1525,66 @@ induction step passes. A ``bmc`` task is bounded at its depth, and a
 ``cover`` task must reach every cover property of its harness within its
 depth.
 
-=======================  ===========  ===============  =====  =====  ============================================
-Proof file               Task         Engine           Mode   Depth  Property
-=======================  ===========  ===============  =====  =====  ============================================
-lane_mem/lane_mem        -            abc pdr          prove  -      Every guarantee of the lane memory checker,
-                                                                     two banks, quiet window ``K = 4``
-lane_mem/lane_mem_k6     -            abc pdr          prove  -      The same with ``K = 6``
-lane_mem/lane_mem_three  -            abc pdr          prove  -      The same with three banks, ``K = 4``
-lane_mem/lane_mem_dense  bmc          smtbmc bitwuzla  bmc    70     Scrub and host progress in a dense run of
-                                                                     two banks
-lane_mem/lane_mem_dense  cover        smtbmc bitwuzla  cover  24     Covers of the dense-run harness
-cnt/cnt                  prove        abc pdr          prove  -      Count table of two lanes and four entries:
-                                                                     a read returns its completed second
-                                                                     exactly, an idle entry reads zero
-cnt/cnt                  cover        smtbmc yices     cover  24     Covers of the count table harness
-frm/frm                  -            smtbmc yices     prove  6      OOF and in-frame machine
-soh/soh_b2               -            abc pdr          prove  -      B2 accumulator of one slot
-hpi/hpi                  prove        abc pdr          prove  -      Accepted pointer changes only by a legal
-                                                                     increment, decrement or new pointer
-hpi/hpi                  cover_bmc    smtbmc yices     cover  24     Covers of the pointer slot harness
-lpi/lpi                  prove        abc pdr          prove  -      Accepted tributary pointer changes only by
-                                                                     a legal increment, decrement or new pointer
-lpi/lpi                  cover_bmc    smtbmc yices     cover  24     Covers of the tributary harness
-hpm/hpm_filt             prove_sonet  abc pdr          prove  -      C2 acceptance and RDI filter of one path,
-                                                                     SONET persistence
-hpm/hpm_filt             prove_sdh    abc pdr          prove  -      The same with SDH persistence
-es/es                    -            abc pdr          prove  -      System timing phase and re-phase rule, four
-                                                                     slots
-es_fifo/fifo             prove        smtbmc yices     prove  12     One FIFO of the 12-slot build at a depth of
-                                                                     4: bytes out equal bytes in, in order,
-                                                                     shifted only at H3 and the byte after it,
-                                                                     through the packed memory
-es_fifo/fifo             cover        smtbmc yices     cover  24     Covers of the FIFO harness
-host/host_hs             prove        abc pdr          prove  -      APB request handshake across both resets,
-                                                                     both clocks free
-host/host_hs             cover        smtbmc yices     cover  40     Covers of the handshake harness
-lpm/lpm_record           -            smtbmc yices     prove  6      Low-order record update of every read
-                                                                     (section 7.3)
-lpm/lpm_lane             -            smtbmc yices     prove  6      Channel clear of one low-order record
-                                                                     (section 7.4)
-dcpm/dcpm_trib           -            smtbmc yices     prove  5      One entry of the correlator's tributary
-                                                                     table (section 7.5)
-lpg_j2/lpg_j2            bmc          smtbmc yices     bmc    72     J2 swap and select bits of 40 tributaries:
-                                                                     a read returns what a flop array written in
-                                                                     the cycle of each write would hold
-lpg_j2/lpg_j2            cover        smtbmc yices     cover  60     Covers of the J2 state harness
-tx_hptr/tx_hptr          prove        smtbmc yices     prove  20     Sent AU/STS pointer of one slot changes only
-                                                                     by a legal increment, decrement, NDF or a
-                                                                     move into or out of AIS (section 7.2)
-tx_hptr/tx_hptr          cover_bmc    smtbmc yices     cover  60     Covers of the slot harness
-tx_lpg/tx_lpg            -            smtbmc yices     prove  75     Sent VT1.5 pointer of one tributary, the
-                                                                     same rules per superframe (section 7.2),
-                                                                     left out
-=======================  ===========  ===============  =====  =====  ============================================
+=========================  ===========  ===============  =====  =====  ============================================
+Proof file                 Task         Engine           Mode   Depth  Property
+=========================  ===========  ===============  =====  =====  ============================================
+lane_mem/lane_mem          -            abc pdr          prove  -      Every guarantee of the lane memory checker,
+                                                                       two banks, quiet window ``K = 4``
+lane_mem/lane_mem_k6       -            abc pdr          prove  -      The same with ``K = 6``
+lane_mem/lane_mem_three    -            abc pdr          prove  -      The same with three banks, ``K = 4``
+lane_mem/lane_mem_forward  -            abc pdr          prove  -      The same with three banks and the forward
+                                                                       of the 12-slot build
+lane_mem/lane_mem_repeat   bmc          smtbmc bitwuzla  bmc    28     12-slot rotation: one record read every
+                                                                       third cycle with scrubs, host accesses and
+                                                                       clears, every read returning the newest
+                                                                       update of a model applied in read order
+lane_mem/lane_mem_repeat   cover        smtbmc yices     cover  16     Covers of the rotation harness
+lane_mem/lane_mem_dense    bmc          smtbmc bitwuzla  bmc    70     Scrub and host progress in a dense run of
+                                                                       two banks
+lane_mem/lane_mem_dense    cover        smtbmc bitwuzla  cover  24     Covers of the dense-run harness
+cnt/cnt                    prove        abc pdr          prove  -      Count table of two lanes and four entries:
+                                                                       a read returns its completed second
+                                                                       exactly, an idle entry reads zero
+cnt/cnt                    cover        smtbmc yices     cover  24     Covers of the count table harness
+frm/frm                    -            smtbmc yices     prove  6      OOF and in-frame machine
+soh/soh_b2                 -            abc pdr          prove  -      B2 accumulator of one slot
+hpi/hpi                    prove        abc pdr          prove  -      Accepted pointer changes only by a legal
+                                                                       increment, decrement or new pointer
+hpi/hpi                    cover_bmc    smtbmc yices     cover  24     Covers of the pointer slot harness
+lpi/lpi                    prove        abc pdr          prove  -      Accepted tributary pointer changes only by
+                                                                       a legal increment, decrement or new pointer
+lpi/lpi                    cover_bmc    smtbmc yices     cover  24     Covers of the tributary harness
+hpm/hpm_filt               prove_sonet  abc pdr          prove  -      C2 acceptance and RDI filter of one path,
+                                                                       SONET persistence
+hpm/hpm_filt               prove_sdh    abc pdr          prove  -      The same with SDH persistence
+es/es                      -            abc pdr          prove  -      System timing phase and re-phase rule, four
+                                                                       slots
+es_fifo/fifo               prove        smtbmc yices     prove  12     One FIFO of the 12-slot build at a depth of
+                                                                       4: bytes out equal bytes in, in order,
+                                                                       shifted only at H3 and the byte after it,
+                                                                       through the packed memory
+es_fifo/fifo               cover        smtbmc yices     cover  24     Covers of the FIFO harness
+host/host_hs               prove        abc pdr          prove  -      APB request handshake across both resets,
+                                                                       both clocks free
+host/host_hs               cover        smtbmc yices     cover  40     Covers of the handshake harness
+lpm/lpm_record             -            smtbmc yices     prove  6      Low-order record update of every read
+                                                                       (section 7.3)
+lpm/lpm_lane               -            smtbmc yices     prove  6      Channel clear of one low-order record
+                                                                       (section 7.4)
+dcpm/dcpm_trib             -            smtbmc yices     prove  5      One entry of the correlator's tributary
+                                                                       table (section 7.5)
+lpg_j2/lpg_j2              bmc          smtbmc yices     bmc    72     J2 swap and select bits of 40 tributaries:
+                                                                       a read returns what a flop array written in
+                                                                       the cycle of each write would hold
+lpg_j2/lpg_j2              cover        smtbmc yices     cover  60     Covers of the J2 state harness
+tx_hptr/tx_hptr            prove        smtbmc yices     prove  20     Sent AU/STS pointer of one slot changes only
+                                                                       by a legal increment, decrement, NDF or a
+                                                                       move into or out of AIS (section 7.2)
+tx_hptr/tx_hptr            cover_bmc    smtbmc yices     cover  60     Covers of the slot harness
+tx_lpg/tx_lpg              -            smtbmc yices     prove  75     Sent VT1.5 pointer of one tributary, the
+                                                                       same rules per superframe (section 7.2),
+                                                                       left out
+=========================  ===========  ===============  =====  =====  ============================================
 
 A proof that does not close within its budget is named in
 ``dv/formal/left_out.txt`` with its reason and in the known issues. It is
@@ -1609,8 +1616,11 @@ caller rules as assumptions, at eight records of four bits and four reads
 in flight. Scrubs may be offered in any cycle on any bank, and host accesses
 and resets are free, so every dense run of events with scrubs and host
 accesses in its idle cycles is among the traces covered. ``lane_mem`` and
-``lane_mem_k6`` prove the two-bank memory of the shipped builds, and
-``lane_mem_three`` the three-bank memory of the 12-slot build.
+``lane_mem_k6`` prove the two-bank memory of the shipped builds,
+``lane_mem_three`` the three-bank memory without the forward, and
+``lane_mem_forward`` the three-bank memory with the forward of the 12-slot
+build, in which a real read of a record whose writeback is in flight takes
+that writeback as its data.
 ``lane_mem_dense`` drives a two-bank memory of eight records with a read
 and a writeback of the next bank in every valid word, at the writeback
 latency of 4 cycles of the path monitor, and checks that a scrub is
@@ -1618,11 +1628,13 @@ admitted and a host request acknowledged within 30 cycles. Its harness
 assumes that within every 10 cycles an idle cycle follows a word of each
 bank.
 
-The 12-slot build needs a forward of the newest update in flight to a new
-read of its record (design review, section 4). The forward is not built, so
-no proof covers it. The caller rule ``rule_real_read_not_in_flight``
-excludes such a read from every lane memory proof and fails every
-simulation that makes one.
+``lane_mem_repeat`` drives the word rotation of the 12-slot build, a read
+of one record every third cycle with scrubs, host accesses and clears
+between, and checks that every read returns the newest update of a model
+that applies the updates in read order. It is bounded at 28 cycles,
+because its unbounded runs were undecided at the budget (known issues).
+The caller rule ``rule_real_read_not_in_flight`` stays on for every read
+that the forward does not serve.
 
 7.2 Transmit pointer proofs
 ---------------------------
