@@ -663,17 +663,25 @@ of the test tables of section 4 names the list of each test.
 
 The CI list is made of the following tests:
 
-* every unit-bench test
-* the top-level tests of the 12-slot build
-* top-level tests of the 24- or 48-slot build that run dense V2 runs with
-  the scrub and host reads going, because the lane memories of the 12-slot
-  build have three banks and those of the shipped sizes two parity banks,
-  so the two-bank admission of scrubs and host accesses is exercised only in
-  those builds
+* unit-bench tests of one build of each bench, among them the lane memory
+  tests of two and of three banks and the forward
+* top-level tests of the 12-slot build, with one SONET and one SDH test of
+  each layer among them, and the 12-slot runs of tests whose larger-build
+  lines are in ``make regress``
+* ``top_lo_fullline_24``, the VT1.5 full line of the 24-slot build, which
+  runs dense V2 runs with the scrub and host reads going, because the lane
+  memories of the 12-slot build have three banks and those of the shipped
+  sizes two parity banks, so the two-bank admission of scrubs and host
+  accesses is exercised only in the larger builds
 * one test of the default build, ``top_lo_fullline_192``, which runs the full
   line with 28 VT1.5 in every STS-1 and every pointer justifying once every
-  four frames over fewer frames than ``top_lo_fullline_noloss``, and reports
-  the receive latency
+  four frames over 28 frames, and measures the receive latency. Every
+  tributary leaves its AIS-V of acquisition by frame 23, the VT pointers
+  start to move in frame 24, and the tributaries that move in frame 24
+  show their justifications on the drop bus within the run. Its bench is
+  built without coverage (build option ``nocov``), because coverage would
+  add two thirds to the longest run of the list and its data adds nothing
+  that the other tests of the list do not reach but cover point C29
 * the killing test of every mutant row
 * further tests, taken in the order of the coverage points that each adds
   per CPU second of its run, while the list keeps to the budget below
