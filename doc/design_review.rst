@@ -423,12 +423,17 @@ table.
        deliver the fields that the next read needs within that distance. The
        same holds for the slot-rotating files and the correlator's path
        tables.
-     - Not covered yet. The forward and its proof are not built (known issues,
-       section 2, 12-slot build). The lane memory still refuses a real read of
-       a record whose update is in flight, and the caller rule
-       ``rule_real_read_not_in_flight`` of its checker stops every simulation
-       that makes one. The receive and transmit TU-3 tests stop on it at 12
-       slots and run in the 24-slot build.
+     - ``top_reprov_sec_sonet`` (regress) and ``top_reprov_sec_sdh`` (regress)
+       split an STS-3c into STS-1s at pointers 0, 1 and 2 beside paths at 0, 1,
+       2 and 88 of the 12-slot build, with channel clears and seconds of four
+       frames, and compare the one-second B3 counts with the model. Every
+       receive and transmit TU-3 test runs at 12 slots, among them
+       ``top_lo_tu3_ais_sonet`` (ci) and ``top_tx_tu3_sdh`` (ci), and
+       ``common_lane_mem_repeat_three`` (ci) reads one record every third cycle
+       through the forward. The checker rule ``rule_real_read_not_in_flight``
+       stays on for every read that the forward does not serve. The
+       correlator's defect table is updated in one cycle and the count table
+       passes its last write on, so neither has the repeat.
    * - U2
      - No proof covers the forward. A record read at cycles t, t+3 and t+6
        while the writeback of the read at t waits in the bank buffer gets a
@@ -437,10 +442,11 @@ table.
      - The lane memory proof covers the forward at the 12-slot size, with a
        read of one record every three cycles, scrubs, host accesses and
        clears, and shows that every read returns the newest update.
-     - Not covered yet. The forward and its proof are not built (known issues,
-       section 2, 12-slot build). ``lane_mem_three`` (ci) proves the three-bank
-       lane memory of the 12-slot build without the forward, at eight records,
-       with a real read of a record in flight excluded by the caller rules.
+     - ``lane_mem_forward`` (ci) proves every guarantee of the lane memory
+       checker with three banks and the forward, unbounded, at eight records.
+       ``lane_mem_repeat`` (ci) reads one record every third cycle with scrubs,
+       host accesses and clears and checks that every read returns the newest
+       update, bounded at 28 cycles (known issues, section 2, 12-slot build).
    * - U3
      - The CI run tests lane memories that do not ship. The 12-slot build
        has three banks and the forward, the shipped sizes two banks by

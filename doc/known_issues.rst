@@ -247,14 +247,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        correct at 12 slots. The same tests pass at 24 slots, and the RDI-V
        tests pass at 12.
    * - Top level
-     - ``top_reprov_sec_sonet`` and ``top_reprov_sec_sdh`` (12 slots) stop in
-       frame 6 on the same mismatch as ``top_reprov_*`` at 12 slots. The
-       status of path 5 (lane 1, word 1, pointer 0 here and 25 there) reads
-       00000000h from frame 0, while path 12 (the STS-3c) agrees with the
-       model in every frame, so the split STS-1s at pointers 0, 1 and 2,
-       their clears and the one-second comparisons are not yet reached. The
-       cause was not examined.
-   * - Top level
      - ``top_lo_tu3_defects_*`` place the TU-3 record of each frame at 69 %
        of the line frame, a figure read from a run of the design and not
        derived from the AU-4 pointer and the pipeline latency. The seconds
