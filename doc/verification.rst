@@ -715,21 +715,24 @@ A test runs in the smallest build that holds its stimulus. The 12-slot build
 structures beside them, and most tests run there at about half their cost in
 the 24-slot build. An STS-12c fills the whole 12-slot line, so the elastic-
 store tests, which place an STS-12c beside an STS-3c and STS-1s, run in the
-24-slot build. The transmit loop tests with a phase after the clean loop stay
-there too, because their checks name paths 9, 11 and 12, and so does
-``top_soh_rei_sonet``, because M1 values above 96 count zero at 12 slots and
-the test would no longer check the 0 to 255 coding of the larger builds. The
-section BIP tests, the reprovisioning tests, the TU-3 tests of both
-directions, the transmit justification and release tests, the low-order loop
-tests, the low-order back-reporting tests and the drop-bus sink self-check
-fail in the 12-slot build (known issues) and keep the 24-slot build until the
-cause is found. The 48-slot build keeps the tests of an STS-48c, the low-order
-full line and error-rate tests of 48 STS-1s, the latency and add-side miss
+24-slot build. The transmit loop tests name paths 9, 11 and 12 at 24 slots
+and run at 12 slots as copies with the suffix ``_12`` whose forced
+unequipped path is 8, and ``top_soh_rei_sonet`` stays at 24 slots because M1
+values above 96 count zero at 12 slots and the test would no longer check
+the 0 to 255 coding of the larger builds. The TU-3 tests of both directions
+and ``top_reprov_sec_*`` run at 12 slots, where a record can be read again
+three words after its last read. The section BIP, one-second BIP,
+reprovisioning, transmit justification and release, low-order loop and
+back-reporting tests and the drop-bus sink self-check keep their larger
+builds in ``make regress`` and run at 12 slots as copies with the suffix
+``_12``, those of the section BIP tests with the host clock at the core
+clock rate so that the reads of a frame end before the next frame's check
+word. The 48-slot build keeps the tests of an STS-48c, the low-order full
+line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
-drawn for 48 slots, and the one-second BIP test, which fails in the 24-slot
-and 12-slot builds (known issues). The default build runs the full-line
-targets and the register and framer checks of its own size.
+drawn for 48 slots. The default build runs the full-line targets and the
+register and framer checks of its own size.
 
 The cycle budget of a test in a reduced build is half its budget in the build
 of twice the size or a tenth over the cycles used, whichever is larger.
