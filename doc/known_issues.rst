@@ -415,8 +415,8 @@ Cover point C29 (latency fit) is reached in the CI list only by
 
 Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
 REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
-``top_tx_rei_v_slow_sdh_12``, section 2). Their 24-slot runs pass and stay
-in CI.
+``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
+and their 24-slot lines pass there.
 
 The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close within its
 budget, so it is left out of ``make formal`` through
@@ -426,30 +426,17 @@ counterexamples that start in unreachable record and lane-memory states,
 and abc pdr was undecided after 10 minutes. The same properties pass as
 assertions in ``fzo_tx_lpg_chk`` in the low-order unit and top-level tests.
 
-The tests of the receive-path rework (reprovisioning,
-LOS and LOF, trace X-Y-X and CRC-7, one provisioning register) pass against
-the design with its clears, hold, CRC-7 and single provisioning register.
-
 Of the 30 deliberate one-line faults in ``dv/mutants/mutants.tsv``, 24 are
-caught by a test and 4 are proved equivalent. Mutant 7 left the table when
-its line went into the shared pointer classifier, and mutant 31 was drawn in
-its place with ``scripts/mutants.py redraw``. Mutant 25 follows its statement
-into the shared trace machine, where its variable is named ``at_o``, and
-mutant 17 follows its statement seven lines down in the elastic store's read
-stage. Mutant 27 follows its statement one line down in the low-order
-monitor's host block, where the 12-slot entry numbering added a line above
-it. Mutants 8 and 9 follow their statements down in the high-order pointer
-interpreter, where the 12-slot start forward added lines above them.
-Mutant 6 is proved by eqy.
-Mutants 12, 14 and 15 change reset
-values or an OR of equal flags, which eqy's partitioning cannot match, so they
-are proved by a Yosys miter closed by ABC's ``dprove`` instead
-(``dv/mutants/eqy/prove.sh``). Mutant 20 is waived with its reason in the
-table, because a SymbiYosys proof of it did not close in ten minutes. Mutant
-21 lies in the correlator's count-table lane loop, which now only wires
-ports, so its extra pass has no effect. It is waived with its reason in the
-table, because neither eqy nor a Yosys equivalence induction closed in ten
-minutes. The two waivers are the most the table allows.
+caught by a test and 4 are proved equivalent. Mutant 6 is proved by eqy.
+Mutants 12, 14 and 15 change reset values or an OR of equal flags, which
+eqy's partitioning cannot match, so they are proved by a Yosys miter closed
+by ABC's ``dprove`` (``dv/mutants/eqy/prove.sh``). Mutant 20 is waived with
+its reason in the table, because a SymbiYosys proof of it did not close in
+ten minutes. Mutant 21 lies in the correlator's count-table lane loop,
+which only wires ports, so its extra pass has no effect. It is waived with
+its reason in the table, because neither eqy nor a Yosys equivalence
+induction closed in ten minutes. The two waivers are the most the table
+allows, and ``make ci`` does not run them (``make regress`` does).
 
 The far-end checks of the transmit tests themselves are shown to fail on purpose by
 ``top_tx_selfcheck_*``, which flips one payload byte and requires a B2 error
