@@ -1898,24 +1898,26 @@ the samples are off, or when the latency exceeds 96 cycles.
 -------------------
 
 The figures of the last runs of both tiers are given in the following
-table. The budget of ``make ci`` is that of section 3.2.
+table. The CI figures come from ``.ci/run`` on a clean clone with an empty
+``HOME`` at commit 5827642, held to two cores unless the row says
+otherwise. The budget of ``make ci`` is that of section 3.2.
 
 =================================================  ==================================================
 Figure                                             Value
 =================================================  ==================================================
-Tests of the CI list                               @@FIG: CI list test count@@
-Tests of the regress lists                         @@FIG: regress list test count@@
-``make ci``, ``taskset -c 0,1 bash .ci/run``       @@FIG: ci run time on two cores@@
-``make ci``, 8 cores                               @@FIG: ci run time on 8 cores@@
-``make regress``, 8 cores                          @@FIG: regress run time@@
-CPU time of the CI list                            @@FIG: CPU time of the CI list tests@@
-Longest tests of the CI list                       @@FIG: longest CI tests with run times@@
-Lines and branches, CI list                        @@FIG: ci coverage lines and branches@@
-Lines and branches, every list                     @@FIG: regress coverage lines and branches@@
-Cover points reached, CI list                      @@FIG: ci cover points reached@@
-Cover points reached, every list                   @@FIG: regress cover points reached@@
-Proofs of ``make formal`` passed                   @@FIG: proofs passed and CPU time@@
-Mutant rows killed, equivalent and waived          @@FIG: mutant rows by outcome@@
+Tests of the CI list                               90 tests
+Tests of the regress lists                         481 tests, 571 with the CI list
+``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
+``make ci``, 8 cores                               @8@
+``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66
+CPU time of the CI list                            1,613 s of tests, 2,128 s of 22 builds
+Longest tests of the CI list                       ``top_lo_fullline_192`` 989 s, ``top_lo_ais_poh_sonet`` 170 s
+Lines and branches, CI list                        97.6 % and 95.2 %, every unit at 92.4 % or more
+Lines and branches, every list                     98.9 % and 98.1 % at e0d7f66, every unit at 96.7 % or more
+Cover points reached, CI list                      61 of 62, C29 listed (section 6)
+Cover points reached, every list                   62 of 62 at e0d7f66
+Proofs of ``make formal`` passed                   30 of 30, 1,314 s of CPU
+Mutant rows killed, equivalent and waived          24 killed, 4 proved equivalent, 2 waived
 =================================================  ==================================================
 
 10 Questions and assumptions

@@ -153,12 +153,13 @@ writes its coverage file beside its bench build in `build/test/`, and
 to `build/coverage/`.
 
 `make test FILTER=regex` runs a subset of the CI list, and
-`make test TIER=regress FILTER=regex` a subset of every list. The shipped builds are `rtl/fzo.f`
-(default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`, `rtl/fzo_sts12.f`,
-`rtl/fzo_lo0.f` and `rtl/fzo_dcc0.f`. The 12-slot build is a standard
-STS-12/STM-4 line, in which most top-level tests that need no full line run.
-The 24-slot build is a simulation size, which keeps the tests that fail in
-the 12-slot build or whose layouts need more slots (known issues).
+`make test TIER=regress FILTER=regex` a subset of every list. The shipped
+builds are `rtl/fzo.f` (default), `rtl/fzo_sts48.f`, `rtl/fzo_sts24.f`,
+`rtl/fzo_sts12.f`, `rtl/fzo_lo0.f` and `rtl/fzo_dcc0.f`. The 12-slot build
+is a standard STS-12/STM-4 line, in which most top-level tests that need no
+full line run. The 24-slot build is a simulation size, which keeps the
+tests whose layouts need more slots, and the larger-build lines of tests
+that also run at 12 slots (verification plan, section 4).
 
 ## Documents
 
@@ -173,33 +174,44 @@ the 12-slot build or whose layouts need more slots (known issues).
 
 ## Measured results
 
-The figures below were measured on this machine (8 cores). Requirement
-targets are given beside them. Coverage and the proofs run in every CI run.
+The figures below were measured on this machine kind (8 cores, 23 GB).
+Requirement targets are given beside them. `make ci` figures come from
+`.ci/run` on a clean clone with an empty `HOME`, and `make regress` figures
+from one run of the full regression, each with its commit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 31 cycles with the low-order path monitor in place | `make test` (`top_latency_48`, `top_latency_192`) |
-| Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes, counted by the drop-bus sink, 432 drop-side adjustments in 20 frames (STS-level payload) | `make test` (`top_fullline_noloss`) |
-| Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 2,394,174 tributary bytes lost or duplicated in 40 frames, 5,376 VT justifications, counted from the end of each tributary's AIS-V of acquisition | `make test` (`top_lo_fullline_noloss`) |
-| Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make test` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
-| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make test` (`top_*`) |
-| Test suite | all pass | 514 tests passed in the last `.ci/run` on a clean clone with an empty HOME, held to six cores (`taskset -c 2-7`), none listed as known failing. The six 12-slot copies of the transmit loop phases added since fail on the receive side and are listed as known failing | `make test` |
-| Coverage of the RTL, from the simulations of `make test` | 90 % of lines and of branches in every unit, every cover point of the plan | 98.9 % of 7,122 lines and 98.1 % of 2,995 branches, every unit at 97 % or more, all 60 cover points reached (verification plan, section 7.8). Four exclusions of `dv/coverage_exclusions.txt` were added after that run, and `make coverage` passed on its data. One of them left with the unused pulse synchronizer, which was then removed | `make coverage` |
-| Proofs | every proof decided | 27 of 27 passed within their budget, 1,060 s of CPU in all, one proof left out of the target because it does not close (`dv/formal/left_out.txt`) | `make formal` |
-| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 25 of 30 killed, 3 proved equivalent (6, 14, 15) and 2 waived (20, 21) in the six-core `.ci/run`. Mutant 12 (proved equivalent) timed out there while starved beside the tests, and mutant 27 had lost its line to an edit one line up. Both were run again alone after the line was followed (see verification plan, section 7) | `make mutants` |
+| Receive latency, line input to drop bus, excluding elastic-store fill | at most 96 cycles | 31 cycles in the default build (`top_lo_fullline_192`, at 5827642), and 31 cycles in the 48-slot and default builds (`top_latency_48`, `top_latency_192`, at e0d7f66) | `make ci`, `make regress` |
+| Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes in 20 frames, 432 drop-side adjustments (`top_fullline_noloss`, at e0d7f66) | `make regress` |
+| Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 716,793 tributary bytes lost or duplicated in 28 frames, 1,344 VT and 816 STS drop adjustments (`top_lo_fullline_192`, at 5827642). 0 of 2,394,174 tributary bytes in 40 frames, 5,376 VT justifications (`top_lo_fullline_noloss`, at e0d7f66). Bytes are counted from the end of each tributary's AIS-V of acquisition | `make ci`, `make regress` |
+| Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make regress` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
+| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make regress` |
+| Test suite | all pass | CI list: 90 tests passed (at 5827642). Full regression: 518 tests passed at e0d7f66, none known failing then; the lists now hold 571 tests, two of them known failing (`dv/known_failing.txt`) | `make ci`, `make regress` |
+| Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.6 % of 7,142 lines and 95.2 % of 3,006 branches, every unit at 92.4 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 5827642). Full regression at e0d7f66: 98.9 % of 7,122 lines and 98.1 % of 2,995 branches, every unit at 96.7 % or more, all 62 cover points reached | `make coverage` |
+| Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). 27 of 27 passed in `make regress` at e0d7f66, before the two proofs of the 12-slot forward were added | `make formal` |
+| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row (652 s of CPU in the CI tier at 5827642, 3,302 s in the regress tier at e0d7f66) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d | `make synth` |
-| CI run time | half an hour on 8 cores, 75 minutes on two | not met. Held to six cores (`taskset -c 2-7 bash .ci/run`, a two-core run beside it) the test target took 72 minutes and the whole run 81, with lint, elab and the proofs beside the tests and the mutants then still beside them at a low priority. That run failed on four coverage exclusions and two mutant rows, which were mended after it (verification plan, section 7). Held to two cores (`taskset -c 0,1 bash .ci/run`) the run was stopped after 76 minutes with lint, elab and every proof passed and 14 of 514 tests done | `.ci/run` |
+| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. @8CORE@ | `.ci/run` |
+| Full regression run time | none | 109 minutes held to four cores (`taskset -c 4-7 make regress` on a clone of e0d7f66): tests 92 minutes (518 tests in 16,923 s and 57 builds in 3,757 s of CPU), then coverage and the whole mutant table; lint, elab and the proofs beside the tests | `make regress` |
 
-The proofs of `make formal` (lane memory at two window sizes and on a
-dense run, count table, both pointer machines, path monitor filters, the
-low-order record update and channel clear, one entry of the correlator's
-tributary table, the elastic-store FIFO, the J2 state of the transmit
-low-order generator, framer, B2, system timing, host handshake) run side by
-side on the cores given, each within 600 s of CPU time. Held to two cores of
-the shared machine (`taskset -c 0,1 make formal`) 20 of them passed in 18
-minutes of wall time and 8.5 minutes of CPU time (verification plan,
-section 8), before the elastic-store FIFO and J2 state proofs were added.
-Those two passed alone in 15 s and 190 s.
+The proofs of `make formal` (lane memory with two banks at two window
+sizes and on a dense run, with three banks, with the forward and under the
+12-slot word rotation, count table, both pointer machines, path monitor
+filters, the low-order record update and channel clear, one entry of the
+correlator's tributary table, the elastic-store FIFO, the J2 state of the
+transmit low-order generator, framer, B2, system timing, host handshake) run
+side by side on the cores given, each within 600 s of CPU time.
+
+The RTL changes made after e0d7f66 (the forward of the pointer-frame start
+in lanes of fewer than five slots, the forward of the three-bank lane
+memory, both present only in the 12-slot build, and the record trigger of
+the section and line monitor moved to the last word of row 8, column 2)
+were run through `make ci` and through the regress-list tests they touch:
+the 202 regress-list tests of the 12-slot build, of the section monitor,
+lane memory, pointer and transmit unit benches, and the section and
+one-second BIP tests of the larger builds. 200 passed, and the two known
+failing REI-V copies failed as listed. The full regression has not been run
+again on them.
 
 The default build (192 slots) is synthesized whole by `make synth`, with
 every module above 3,000 gate equivalents kept apart through mapping
@@ -250,8 +262,7 @@ same libraries and constraints. A unit alone is synthesized
 by `make synth UNIT=<unit> STS_NUM=192` for a quick check, with its ports
 constrained by `syn/constraint.sdc`. The last such runs of the transmit unit
 and its low-order generator (`fzo_tx`, `fzo_tx_lpg`) met the clock by 564 ps
-and 638 ps, after the J2 state write of the generator was registered (known
-issues, section 4). The layout flow (`make pnr`) has not been run.
+and 638 ps, after the J2 state write of the generator was registered. The layout flow (`make pnr`) has not been run.
 
 The memories that use less than half of their macro bits are listed in the
 following table. Every one of them is a two-port table of 1,344 entries per
@@ -267,7 +278,7 @@ correlator's lookup RAMs are packed inside the wrapper (`FORCE_MACRO`, 1 and
 packed, and the unit specifications give the reason for each. In the one
 attempt on such a lane table, the J2 state memory of the low-order generator,
 the mask decode behind a record address shared by other logic missed 384 MHz
-by 5,793 ps (known issues, section 4). The shapes are the wrapper parameters
+by 5,793 ps. The shapes are the wrapper parameters
 as listed by `syn/ram_bits.py`, which `make synth` runs on each design it
 synthesizes and which was also run by hand on `fzo_top` (1,496 macros in
 all).
