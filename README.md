@@ -147,7 +147,9 @@ and timing of the whole design, or of one unit with
 outside `make ci`.
 
 Coverage exclusions stand in `dv/coverage_exclusions.txt` and known
-shortfalls in `dv/known_coverage.txt`, each with its reason. Each test
+shortfalls in `dv/known_coverage.txt`, each with its reason. A list line
+whose build options hold `nocov` builds its bench without coverage, which
+the CI list does for its default-build test. Each other test
 writes its coverage file beside its bench build in `build/test/`, and
 `make coverage` writes the merged data, an lcov file and annotated sources
 to `build/coverage/`.
