@@ -457,19 +457,23 @@ build, except the record trigger of the section and line monitor, which
 moved by a few words of one column, and have not been synthesized. No
 layout has been run.
 
-The CI run meets its budget of 60 minutes held to two cores (56 minutes at 5827642, ``taskset -c 0,1 bash
-.ci/run`` on a clean clone with an empty ``HOME``).
-It meets it because the suite is split into two tiers (verification plan,
-section 3): the CI list holds 90 tests chosen for what they
-catch, and the other tests run in ``make regress`` only. The half hour on
-8 cores that the requirements aim at is @8@. Machines of this kind
-differ by about 40 % in speed, so a slow one may take about 78 minutes
-held to two cores. The largest share of the CI time is the default-build
-test ``top_lo_fullline_192`` and its build (about a third of the CPU time,
-without coverage), then the bench builds, the proofs and lint and elab of
-six builds. Line and user coverage cost 1.69 times the run time of an
-uninstrumented 12-slot top-level bench (``top_hpi_moves_sonet``), and user
-coverage alone 1.17 times.
+The CI run meets its budget of 60 minutes held to two cores, with 56
+minutes at 5827642 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
+an empty ``HOME``), because the suite is split into two tiers (verification
+plan, section 3). The CI list holds 90 tests chosen for what they catch,
+and the other tests run in ``make regress`` only. The half hour on 8 cores
+that the requirements aim at is met too, with 25 minutes (``bash .ci/run``
+at a62424b, which differs from 5827642 in documents only). Machines of this
+kind differ by about 40 % in speed, so a slow one may take about 78 minutes
+held to two cores, past the 75 minutes allowed there. The two-core run ends
+in about ten minutes in which only the proofs run, one at a time, because
+``scripts/ci.sh`` gives them a quarter of the cores and ``lane_mem_k6`` and
+``lane_mem_repeat`` come last in name order. The largest share of the CI
+time is the default-build test ``top_lo_fullline_192`` and its build (about
+a third of the CPU time, without coverage), then the bench builds, the
+proofs and lint and elab of six builds. Line and user coverage cost 1.69
+times the run time of an uninstrumented 12-slot top-level bench
+(``top_hpi_moves_sonet``), and user coverage alone 1.17 times.
 
 The requirement figures and their state are given in the following table.
 
@@ -501,5 +505,7 @@ Coverage, 90% of lines and branches per unit       Met by both tiers, the CI    
 and every cover point of the plan                  list with C29 listed
                                                    (section 3)
 CI run at most 60 minutes held to two cores,       Met on two cores, 56          ``.ci/run``
-half an hour on 8 cores                            minutes at 5827642. @8@
+half an hour on 8 cores                            minutes at 5827642, and on
+                                                   8 cores, 25 minutes at
+                                                   a62424b
 =================================================  ============================  =================================

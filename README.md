@@ -193,7 +193,7 @@ from one run of the full regression, each with its commit.
 | Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). 27 of 27 passed in `make regress` at e0d7f66, before the two proofs of the 12-slot forward were added | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row (652 s of CPU in the CI tier at 5827642, 3,302 s in the regress tier at e0d7f66) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d | `make synth` |
-| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. @8CORE@ | `.ci/run` |
+| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. On all 8 cores (`bash .ci/run`, clean clone, empty HOME, at a62424b, which differs from 5827642 in documents only): 25 minutes, test target 21 minutes | `.ci/run` |
 | Full regression run time | none | 109 minutes held to four cores (`taskset -c 4-7 make regress` on a clone of e0d7f66): tests 92 minutes (518 tests in 16,923 s and 57 builds in 3,757 s of CPU), then coverage and the whole mutant table; lint, elab and the proofs beside the tests | `make regress` |
 
 The proofs of `make formal` (lane memory with two banks at two window
