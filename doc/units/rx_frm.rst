@@ -201,8 +201,9 @@ of frame ``n+1`` and held until the next ``fs`` word, so the section and line
 monitor can compare it with the B1 byte of frame ``n+1``.
 
 ``b1_valid`` is set with ``b1_calc`` when frame ``n`` was accumulated from its
-``fs`` word to its last word without a position jump. It is clear for the first
-frame after reset and for a frame cut short by a position jump.
+``fs`` word to its last word without a position jump. It is clear for a frame
+cut short by a position jump, which includes the first frame after reset
+unless the first valid word is word 0 of a line frame at bit offset 0.
 
 5 Frame position and marks
 ==========================

@@ -495,7 +495,8 @@ The fields of a SLOT word are listed in the following table.
 Bits     Field       Meaning
 =======  ==========  ==========================================================
 9:0      OFFSET      Offset held by the machine (head or STS-1). Reset 0
-12:10    STATE       ``fzo_ptr_state_e``. Reset LOP
+12:10    STATE       State (``fzo_ptr_state_e``) coded 0 INIT, 1 NORM, 2 AIS, 3 LOP,
+                     4 CONC, 5 AISC and 6 LOPC. Reset LOP
 15:13    CONC        Structure used by the decisions (``fzo_conc_e``, section 5)
 16       MEMBER      Slot is a member
 17       CI          Persistent concatenation indicator
@@ -505,9 +506,9 @@ Bits     Field       Meaning
 9.4 Interrupt
 -------------
 
-IRQ_CHG bit 0 is set whenever any slot enters or leaves LOP or LOPC, and bit 1
-whenever any slot enters or leaves AIS or AISC. A change in the cycle of a
-clear is kept. ``irq_o`` is the OR of the change bits with IRQ_MASK.
+IRQ_CHG bit 0 is set whenever any slot enters or leaves the pair LOP and
+LOPC, and bit 1 whenever any slot enters or leaves the pair AIS and AISC. A
+move within a pair sets neither. A change in the cycle of a clear is kept. ``irq_o`` is the OR of the change bits with IRQ_MASK.
 
 10 Reset
 ========

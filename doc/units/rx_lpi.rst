@@ -547,7 +547,8 @@ The fields of a TRIB word are listed in the following table.
 Bits     Field       Meaning
 =======  ==========  ==========================================================
 9:0      OFFSET      Offset held by the machine
-12:10    STATE       ``fzo_ptr_state_e``
+12:10    STATE       State (``fzo_ptr_state_e``) coded 0 INIT, 1 NORM, 2 AIS, 3 LOP,
+                     4 CONC, 5 AISC and 6 LOPC
 13       PEND        A clear is pending
 23:16    INC         Accepted increments, wrapping
 31:24    DEC         Accepted decrements, wrapping

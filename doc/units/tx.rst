@@ -669,15 +669,18 @@ The V5 byte raises a request on ``tx_dcpm_trib_req_o`` of its lane with
 answer is used when it arrives ``BACK_LAT`` (2) cycles later. No other byte
 makes a request, so a pending REI is cleared only by a V5 that carries it.
 
-Each tributary has a hold count of V5 bytes. Without ERDI (section 8.7) an
+Each tributary has a hold count of V5 bytes. Without ERDI (SDH mode, or the
+ERDI bit clear, section 8.7) an
 answer with ``rdi`` set loads it with 0 in SDH mode and 19 in SONET mode,
 and any other V5 of a terminated tributary lowers it by 1 down to 0. RDI-V
 is sent when ``rdi`` is set or the count was not 0, so RDI-V is sent in at
 least 1 V5 byte in SDH mode and 20 in SONET mode. In mode ``UNEQ`` the V5
 byte carries the BIP-2 with every other bit 0, and a V5 in mode ``AIS`` or of
 a tributary that is not terminated makes no request. The BIP-2 accumulation
-runs in every mode, so the first V5 after a return to ``PASS`` carries the
-parity of the bytes actually sent.
+runs in every mode and restarts at every V5 position that the interpreter
+marks (at the own V5 in mode ``OWN``), so the first V5 after a return to
+``PASS`` carries the parity of the VC begun at the last such position, as
+sent.
 
 8.6 J2 trace
 ------------
@@ -726,7 +729,8 @@ the bit of a VC is chosen at its V5. In SDH mode bits 5 to 7 of K4 are
 reserved, with no source process in the SDH/SONET comparison table (section
 "VC-2/12/11 [VT-6/2/1.5]"), and pass from the add bus.
 
-With ERDI the V5 answer decides the code of the VC. A code with its first
+With ERDI (SONET mode and the ERDI bit set) the V5 answer decides the code
+of the VC. A code with its first
 bit set (server ``101``, connectivity ``110``) is sent and loads the hold
 count with 19. Otherwise a running hold repeats the last code sent and
 lowers the count by 1, and with no hold the answered code (``010`` or
