@@ -508,7 +508,8 @@ Bits     Field       Meaning
 
 IRQ_CHG bit 0 is set whenever any slot enters or leaves the pair LOP and
 LOPC, and bit 1 whenever any slot enters or leaves the pair AIS and AISC. A
-move within a pair sets neither. A change in the cycle of a clear is kept. ``irq_o`` is the OR of the change bits with IRQ_MASK.
+move within a pair sets neither. A change in the cycle of a clear is kept.
+``irq_o`` is the OR of the change bits with IRQ_MASK.
 
 10 Reset
 ========
