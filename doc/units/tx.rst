@@ -670,16 +670,16 @@ answer is used when it arrives ``BACK_LAT`` (2) cycles later. No other byte
 makes a request, so a pending REI is cleared only by a V5 that carries it.
 
 Each tributary has a hold count of V5 bytes. Without ERDI (SDH mode, or the
-ERDI bit clear, section 8.7) an answer with ``rdi`` set loads it with 0 in
-SDH mode and 19 in SONET mode, and any other V5 of a terminated tributary lowers it by 1 down to 0. RDI-V
-is sent when ``rdi`` is set or the count was not 0, so RDI-V is sent in at
-least 1 V5 byte in SDH mode and 20 in SONET mode. In mode ``UNEQ`` the V5
-byte carries the BIP-2 with every other bit 0, and a V5 in mode ``AIS`` or of
-a tributary that is not terminated makes no request. The BIP-2 accumulation
-runs in every mode and restarts at every V5 position that the interpreter
-marks (at the own V5 in mode ``OWN``), so the first V5 after a return to
-``PASS`` carries the parity of the VC begun at the last such position, as
-sent.
+ERDI bit clear, section 8.7) an answer with ``rdi`` set loads it with 0 in SDH
+mode and 19 in SONET mode, and any other V5 of a terminated tributary lowers
+it by 1 down to 0. RDI-V is sent when ``rdi`` is set or the count was not 0,
+so RDI-V is sent in at least 1 V5 byte in SDH mode and 20 in SONET mode. In
+mode ``UNEQ`` the V5 byte carries the BIP-2 with every other bit 0, and a V5
+in mode ``AIS`` or of a tributary that is not terminated makes no request. The
+BIP-2 accumulation runs in every mode and restarts at every V5 position that
+the interpreter marks (at the own V5 in mode ``OWN``), so the first V5 after a
+return to ``PASS`` carries the parity of the VC begun at the last such
+position, as sent.
 
 8.6 J2 trace
 ------------
