@@ -728,14 +728,13 @@ the bit of a VC is chosen at its V5. In SDH mode bits 5 to 7 of K4 are
 reserved, with no source process in the SDH/SONET comparison table (section
 "VC-2/12/11 [VT-6/2/1.5]"), and pass from the add bus.
 
-With ERDI (SONET mode and the ERDI bit set) the V5 answer decides the code
-of the VC. A code with its first
-bit set (server ``101``, connectivity ``110``) is sent and loads the hold
-count with 19. Otherwise a running hold repeats the last code sent and
-lowers the count by 1, and with no hold the answered code (``010`` or
-``001``) is sent. V5 bit 8 carries the first bit of the code, and Z7 bits 5 to
-7 of the same VC carry the whole code. A code is therefore sent in at least 20
-V5 and Z7 bytes.
+With ERDI (SONET mode and the ERDI bit set) the V5 answer decides the code of
+the VC. A code with its first bit set (server ``101``, connectivity ``110``)
+is sent and loads the hold count with 19. Otherwise a running hold repeats the
+last code sent and lowers the count by 1, and with no hold the answered code
+(``010`` or ``001``) is sent. V5 bit 8 carries the first bit of the code, and
+Z7 bits 5 to 7 of the same VC carry the whole code. A code is therefore sent
+in at least 20 V5 and Z7 bytes.
 
 8.8 V1 mark check
 -----------------
