@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : CI targets, full regression and synthesis
+# Makefile : CI targets, full regression, synthesis and layout
 # =============================================================================
 
 SHELL   := /bin/bash
@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 
 TIER    ?= ci
 
-.PHONY: all ci regress lint test elab coverage formal mutants mutants-draw synth clean
+.PHONY: all ci regress lint test elab coverage formal mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -42,6 +42,10 @@ mutants-draw:
 # ---- synth (outside CI) ----------------------------------------------------
 synth:
 	@bash scripts/synth.sh $(or $(UNIT),fzo_top) $(or $(STS_NUM),192)
+
+# ---- pnr (outside CI): every unit, or one, laid out to detailed route -------
+pnr:
+	@bash scripts/pnr.sh $(UNIT) $(if $(UNIT),$(STS_NUM))
 
 clean:
 	rm -rf build

@@ -47,6 +47,23 @@ export GDS_ALLOW_EMPTY     = fake.*
 export ADDER_MAP_FILE      =
 
 # =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+# The units have about a thousand pins each, which a denser core cannot
+# place on its edges.
+export CORE_UTILIZATION    = 30
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+
+# Hold is repaired with margin, because the fast corner is checked only
+# after extraction of the routed layout.
+export HOLD_SLACK_MARGIN   = 20
+
+# =============================================================================
 # Corners
 # =============================================================================
 
