@@ -111,7 +111,8 @@ Port           Direction  Width  Description
 =============  =========  =====  ========================================================
 ``clk``        in         1      Core clock
 ``rst_n``      in         1      Core reset, active low, asynchronous
-``pclk``       in         1      APB clock, any frequency relation to ``clk``
+``pclk``       in         1      APB clock up to 961.5 MHz (period 1.04 ns), any frequency
+                                 relation to ``clk``
 ``presetn``    in         1      APB reset, active low, asynchronous
 ``psel``       in         1      APB4 select
 ``penable``    in         1      APB4 enable

@@ -454,8 +454,28 @@ trace memory, through unbuffered nets, so it is the first candidate for a
 registered copy of the address per group of tiles when the layout shows its
 wire load. The RTL changes made since then keep the logic of the default
 build, except the record trigger of the section and line monitor, which
-moved by a few words of one column, and have not been synthesized. No
-layout has been run.
+moved by a few words of one column, and have not been synthesized. The
+whole-design figures were measured with ``pclk`` at 10 ns and the two clocks
+declared asynchronous, before the present constraints.
+
+``make pnr`` has not yet passed for any unit. The framer and the host block
+were routed in the default build from commit 291cca5, with no router DRC
+violation left in the host block, but their sign-off timing had not been
+read. The units in the following table have not been laid out.
+
+=============  ==========  ====================================================
+Unit           Build       Reason
+=============  ==========  ====================================================
+``fzo_rx_soh`` 12 slots    Synthesized (9,904 cells) and floorplanned, then
+                           stopped to free the machine for the first two units
+``fzo_rx_hpi`` 12 slots    Not run yet
+``fzo_rx_hpm`` 12 slots    Not run yet
+``fzo_es``     12 slots    Not run yet
+``fzo_rx_lpm`` 12 slots    Not run yet
+``fzo_rx_lpi`` 12 slots    Not run yet
+``fzo_dcpm``   12 slots    Not run yet
+``fzo_tx``     12 slots    Not run yet
+=============  ==========  ====================================================
 
 The CI run meets its budget of 60 minutes held to two cores, with 56
 minutes at 5827642 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
@@ -500,7 +520,7 @@ frame as the reference model                       path layers, and for LOP-V,
                                                    placement (setup +19 ps,
                                                    hold at the fast corner
                                                    +8 ps), at commit 469e79d.
-                                                   Layout not run
+                                                   ``make pnr`` not yet passed
 Coverage, 90% of lines and branches per unit       Met by both tiers, the CI     ``make coverage``
 and every cover point of the plan                  list with C29 listed
                                                    (section 3)

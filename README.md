@@ -146,6 +146,17 @@ and timing of the whole design, or of one unit with
 `make synth UNIT=fzo_rx_lpi`, from the one configuration in `syn/`) runs
 outside `make ci`.
 
+`make pnr` also runs outside `make ci`. It lays out the block unit by unit
+through the stock OpenROAD flow to detailed route, from the same
+configuration and constraints. The framer and the host block are laid out
+in the default build. Every other unit has more than 40,000 cells at full
+size and is laid out in the 12-slot build. `make pnr UNIT=fzo_host` lays
+out one unit. Each routed layout is extracted and timed at both corners
+with recovery and removal checked, and its figures are written to
+`build/pnr/<unit>_pnr_sts<N>.txt`. The target fails on an unrouted net, a
+router DRC violation, a negative slack, a missing report or a unit that
+runs past four hours.
+
 Coverage exclusions stand in `dv/coverage_exclusions.txt` and known
 shortfalls in `dv/known_coverage.txt`, each with its reason. A list line
 whose build options hold `nocov` builds its bench without coverage, which
@@ -192,7 +203,7 @@ from one run of the full regression, each with its commit.
 | Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.6 % of 7,142 lines and 95.2 % of 3,006 branches, every unit at 92.4 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 5827642). Full regression at e0d7f66: 98.9 % of 7,122 lines and 98.1 % of 2,995 branches, every unit at 96.7 % or more, all 62 cover points reached | `make coverage` |
 | Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). 27 of 27 passed in `make regress` at e0d7f66, before the two proofs of the 12-slot forward were added | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row (652 s of CPU in the CI tier at 5827642, 3,302 s in the regress tier at e0d7f66) | `make mutants` |
-| 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d | `make synth` |
+| 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d, with `pclk` at 10 ns. No unit has passed `make pnr` yet | `make synth` |
 | CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. On all 8 cores (`bash .ci/run`, clean clone, empty HOME, at a62424b, which differs from 5827642 in documents only): 25 minutes, test target 21 minutes | `.ci/run` |
 | Full regression run time | none | 109 minutes held to four cores (`taskset -c 4-7 make regress` on a clone of e0d7f66): tests 92 minutes (518 tests in 16,923 s and 57 builds in 3,757 s of CPU), then coverage and the whole mutant table; lint, elab and the proofs beside the tests | `make regress` |
 
@@ -264,7 +275,32 @@ same libraries and constraints. A unit alone is synthesized
 by `make synth UNIT=<unit> STS_NUM=192` for a quick check, with its ports
 constrained by `syn/constraint.sdc`. The last such runs of the transmit unit
 and its low-order generator (`fzo_tx`, `fzo_tx_lpg`) met the clock by 564 ps
-and 638 ps, after the J2 state write of the generator was registered. The layout flow (`make pnr`) has not been run.
+and 638 ps, after the J2 state write of the generator was registered.
+These figures, and those of the whole design above, were measured with the
+constraints of their commits, in which `pclk` had a period of 10 ns and the
+two clocks were declared asynchronous with no path between them timed.
+
+The constraints in `syn/constraint.sdc` give `clk` a period of 2.60 ns and
+`pclk` one of 1.04 ns, the fastest APB clock of the interface
+specification. Every port has a maximum and a minimum delay of 20 % and
+5 % of the period of its clock. The core reset of a unit is released on
+`clk` by the reset synchronizer of the top, so it is timed as an input and
+its recovery and removal are checked. The asynchronous reset pins
+(`presetn`, and `rst_n` of the top) are false paths. The two clocks meet
+only in the host block, where the exceptions in the following table apply.
+Timed against both clocks, the synthesized host block has no other path
+between them.
+
+| Paths                                                      | Exception                                  | Reason |
+|------------------------------------------------------------|--------------------------------------------|--------|
+| Into the first flop of the request and acknowledge synchronizers | False path                           | The second flop resolves metastability |
+| Core reset into the reset pins of the synchronizer that releases the host half of the handshake | False path | The assertion is asynchronous and the release is synchronized to `pclk` |
+| Command hold registers into the core's command registers (59 bits) | Maximum delay 2.60 ns, clock latency ignored, no hold check | The bus is stable for two `clk` cycles before the request leaves its synchronizer |
+| Core answer into PRDATA and PSLVERR (33 bits)              | Maximum delay 1.04 ns, clock latency ignored, no hold check | The answer is stable for two `pclk` cycles before the acknowledge leaves its synchronizer |
+
+No layout has finished `make pnr` yet. The framer and the host block were
+routed in the default build from commit 291cca5, and their sign-off reports
+had not been read when this was written (known issues, section 4).
 
 The memories that use less than half of their macro bits are listed in the
 following table. Every one of them is a two-port table of 1,344 entries per
