@@ -463,19 +463,19 @@ were routed in the default build from commit 291cca5, with no router DRC
 violation left in the host block, but their sign-off timing had not been
 read. The units in the following table have not been laid out.
 
-=============  ==========  ====================================================
-Unit           Build       Reason
-=============  ==========  ====================================================
-``fzo_rx_soh`` 12 slots    Synthesized (9,904 cells) and floorplanned, then
-                           stopped to free the machine for the first two units
-``fzo_rx_hpi`` 12 slots    Not run yet
-``fzo_rx_hpm`` 12 slots    Not run yet
-``fzo_es``     12 slots    Not run yet
-``fzo_rx_lpm`` 12 slots    Not run yet
-``fzo_rx_lpi`` 12 slots    Not run yet
-``fzo_dcpm``   12 slots    Not run yet
-``fzo_tx``     12 slots    Not run yet
-=============  ==========  ====================================================
+==============  ==========  ====================================================
+Unit            Build       Reason
+==============  ==========  ====================================================
+``fzo_rx_soh``  12 slots    Synthesized (9,904 cells) and floorplanned, then
+                            stopped to free the machine for the first two units
+``fzo_rx_hpi``  12 slots    Not run yet
+``fzo_rx_hpm``  12 slots    Not run yet
+``fzo_es``      12 slots    Not run yet
+``fzo_rx_lpm``  12 slots    Not run yet
+``fzo_rx_lpi``  12 slots    Not run yet
+``fzo_dcpm``    12 slots    Not run yet
+``fzo_tx``      12 slots    Not run yet
+==============  ==========  ====================================================
 
 The CI run meets its budget of 60 minutes held to two cores, with 56
 minutes at 5827642 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
