@@ -32,6 +32,11 @@ module fzo_dcpm_ber
   localparam int unsigned SUM_W = BER_SUM_W;
   localparam int unsigned DET_NUM = 2;
   localparam ber_kind_e KIND = LINE ? BER_B2 : BER_B3;
+  localparam bit B2_SIZE = (STS_NUM == 12) || (STS_NUM == 24) || (STS_NUM == 48) || (STS_NUM == 192);
+
+  if (LINE && !B2_SIZE) begin : g_size_check
+    $error("fzo_dcpm_ber has no B2 rules for this slot count");
+  end
 
   ber_rule_t [DET_NUM-1:0] rule_q;
 

@@ -46,27 +46,60 @@ package fzo_dcpm_pkg;
       endcase
     end else if (kind == BER_V5) begin
       return ber_rule_v5(2'd0, x);
-    end else if (sts_num == 48) begin
-      case (xc)
-        4'd3:    return '{block: 26'd1, set: 13'd613, clear: 13'd306};
-        4'd4:    return '{block: 26'd1, set: 13'd113, clear: 13'd56};
-        4'd5:    return '{block: 26'd3, set: 13'd36, clear: 13'd18};
-        4'd6:    return '{block: 26'd26, set: 13'd32, clear: 13'd16};
-        4'd7:    return '{block: 26'd260, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 26'd2601, set: 13'd32, clear: 13'd16};
-        default: return '{block: 26'd26009, set: 13'd32, clear: 13'd16};
-      endcase
-    end else begin
-      case (xc)
-        4'd3:    return '{block: 26'd1, set: 13'd2454, clear: 13'd1227};
-        4'd4:    return '{block: 26'd1, set: 13'd454, clear: 13'd227};
-        4'd5:    return '{block: 26'd1, set: 13'd48, clear: 13'd24};
-        4'd6:    return '{block: 26'd7, set: 13'd34, clear: 13'd17};
-        4'd7:    return '{block: 26'd65, set: 13'd32, clear: 13'd16};
-        4'd8:    return '{block: 26'd650, set: 13'd32, clear: 13'd16};
-        default: return '{block: 26'd6502, set: 13'd32, clear: 13'd16};
-      endcase
     end
+    return ber_rule_b2(sts_num, xc);
+  endfunction
+
+  // B2 rules per slot count. Where even a block of one frame makes the sum
+  // settle above 64, SET and CLR are half and a quarter of the settled sum.
+  function automatic ber_rule_t ber_rule_b2(int unsigned sts_num, logic [3:0] xc);
+    case (sts_num)
+      12: begin
+        case (xc)
+          4'd3:    return '{block: 26'd1, set: 13'd153, clear: 13'd76};
+          4'd4:    return '{block: 26'd1, set: 13'd32, clear: 13'd16};
+          4'd5:    return '{block: 26'd10, set: 13'd32, clear: 13'd16};
+          4'd6:    return '{block: 26'd104, set: 13'd32, clear: 13'd16};
+          4'd7:    return '{block: 26'd1040, set: 13'd32, clear: 13'd16};
+          4'd8:    return '{block: 26'd10404, set: 13'd32, clear: 13'd16};
+          default: return '{block: 26'd104037, set: 13'd32, clear: 13'd16};
+        endcase
+      end
+      24: begin
+        case (xc)
+          4'd3:    return '{block: 26'd1, set: 13'd306, clear: 13'd153};
+          4'd4:    return '{block: 26'd1, set: 13'd56, clear: 13'd28};
+          4'd5:    return '{block: 26'd5, set: 13'd32, clear: 13'd16};
+          4'd6:    return '{block: 26'd52, set: 13'd32, clear: 13'd16};
+          4'd7:    return '{block: 26'd520, set: 13'd32, clear: 13'd16};
+          4'd8:    return '{block: 26'd5202, set: 13'd32, clear: 13'd16};
+          default: return '{block: 26'd52018, set: 13'd32, clear: 13'd16};
+        endcase
+      end
+      48: begin
+        case (xc)
+          4'd3:    return '{block: 26'd1, set: 13'd613, clear: 13'd306};
+          4'd4:    return '{block: 26'd1, set: 13'd113, clear: 13'd56};
+          4'd5:    return '{block: 26'd3, set: 13'd36, clear: 13'd18};
+          4'd6:    return '{block: 26'd26, set: 13'd32, clear: 13'd16};
+          4'd7:    return '{block: 26'd260, set: 13'd32, clear: 13'd16};
+          4'd8:    return '{block: 26'd2601, set: 13'd32, clear: 13'd16};
+          default: return '{block: 26'd26009, set: 13'd32, clear: 13'd16};
+        endcase
+      end
+      // 192 slots, the only other size that fzo_dcpm_ber accepts
+      default: begin
+        case (xc)
+          4'd3:    return '{block: 26'd1, set: 13'd2454, clear: 13'd1227};
+          4'd4:    return '{block: 26'd1, set: 13'd454, clear: 13'd227};
+          4'd5:    return '{block: 26'd1, set: 13'd48, clear: 13'd24};
+          4'd6:    return '{block: 26'd7, set: 13'd34, clear: 13'd17};
+          4'd7:    return '{block: 26'd65, set: 13'd32, clear: 13'd16};
+          4'd8:    return '{block: 26'd650, set: 13'd32, clear: 13'd16};
+          default: return '{block: 26'd6502, set: 13'd32, clear: 13'd16};
+        endcase
+      end
+    endcase
   endfunction
 
   // V5 blocks are whole multiframes of the tributary's own size: 416, 560 and
