@@ -547,17 +547,17 @@ ratio of 10^-x declares and a ratio of 10^-(x+1) clears. A concatenated path
 uses the B3 rules. The rules are given in the following table as ``B`` /
 ``SET`` / ``CLR``.
 
-===  ==================  ==================  ===================
-x    B3                  B2, 48 slots        B2, 192 slots
-===  ==================  ==================  ===================
-3    3 / 37 / 18         1 / 613 / 306       1 / 2454 / 1227
-4    14 / 32 / 16        1 / 113 / 56        1 / 454 / 227
-5    129 / 32 / 16       3 / 36 / 18         1 / 48 / 24
-6    1278 / 32 / 16      26 / 32 / 16        7 / 34 / 17
-7    12772 / 32 / 16     260 / 32 / 16       65 / 32 / 16
-8    127715 / 32 / 16    2601 / 32 / 16      650 / 32 / 16
-9    1277140 / 32 / 16   26009 / 32 / 16     6502 / 32 / 16
-===  ==================  ==================  ===================
+=  =================  ================  ===============  ===============  ===============
+x  B3                 B2, 12 slots      B2, 24 slots     B2, 48 slots     B2, 192 slots
+=  =================  ================  ===============  ===============  ===============
+3  3 / 37 / 18        1 / 153 / 76      1 / 306 / 153    1 / 613 / 306    1 / 2454 / 1227
+4  14 / 32 / 16       1 / 32 / 16       1 / 56 / 28      1 / 113 / 56     1 / 454 / 227
+5  129 / 32 / 16      10 / 32 / 16      5 / 32 / 16      3 / 36 / 18      1 / 48 / 24
+6  1278 / 32 / 16     104 / 32 / 16     52 / 32 / 16     26 / 32 / 16     7 / 34 / 17
+7  12772 / 32 / 16    1040 / 32 / 16    520 / 32 / 16    260 / 32 / 16    65 / 32 / 16
+8  127715 / 32 / 16   10404 / 32 / 16   5202 / 32 / 16   2601 / 32 / 16   650 / 32 / 16
+9  1277140 / 32 / 16  104037 / 32 / 16  52018 / 32 / 16  26009 / 32 / 16  6502 / 32 / 16
+=  =================  ================  ===============  ===============  ===============
 
 The detectors also run with ``sdh`` = 1, but their results are used only with
 ``sdh`` = 0. A change of *x* applies from the next block end and keeps ``S``.
