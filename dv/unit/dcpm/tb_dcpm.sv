@@ -1077,6 +1077,12 @@ module tb_dcpm;
     int unsigned b3_block  [7] = '{3, 14, 129, 1278, 12772, 127715, 1277140};
     int unsigned b3_set    [7] = '{37, 32, 32, 32, 32, 32, 32};
     int unsigned b3_clear  [7] = '{18, 16, 16, 16, 16, 16, 16};
+    int unsigned b12_block [7] = '{1, 1, 10, 104, 1040, 10404, 104037};
+    int unsigned b12_set   [7] = '{153, 32, 32, 32, 32, 32, 32};
+    int unsigned b12_clear [7] = '{76, 16, 16, 16, 16, 16, 16};
+    int unsigned b24_block [7] = '{1, 1, 5, 52, 520, 5202, 52018};
+    int unsigned b24_set   [7] = '{306, 56, 32, 32, 32, 32, 32};
+    int unsigned b24_clear [7] = '{153, 28, 16, 16, 16, 16, 16};
     int unsigned b48_block [7] = '{1, 1, 3, 26, 260, 2601, 26009};
     int unsigned b48_set   [7] = '{613, 113, 36, 32, 32, 32, 32};
     int unsigned b48_clear [7] = '{306, 56, 18, 16, 16, 16, 16};
@@ -1089,15 +1095,31 @@ module tb_dcpm;
       block = b3_block[i];
       set   = b3_set[i];
       clear = b3_clear[i];
-    end else if (STS_NUM == 48) begin
-      block = b48_block[i];
-      set   = b48_set[i];
-      clear = b48_clear[i];
-    end else begin
-      block = b192_block[i];
-      set   = b192_set[i];
-      clear = b192_clear[i];
+      return;
     end
+    case (STS_NUM)
+      12: begin
+        block = b12_block[i];
+        set   = b12_set[i];
+        clear = b12_clear[i];
+      end
+      24: begin
+        block = b24_block[i];
+        set   = b24_set[i];
+        clear = b24_clear[i];
+      end
+      48: begin
+        block = b48_block[i];
+        set   = b48_set[i];
+        clear = b48_clear[i];
+      end
+      192: begin
+        block = b192_block[i];
+        set   = b192_set[i];
+        clear = b192_clear[i];
+      end
+      default: $fatal(1, "no B2 window rules for %0d slots", STS_NUM);
+    endcase
   endfunction
 
   // BIP violations of one frame at a bit error ratio of 10^-x
