@@ -314,14 +314,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
        ``top_lo_tu3_ais_*`` only, with steady TU-3 pointers and both AU-4
        pointers at 435, so that no TU-3 H1 or H2 lies between a change and
        the record of the VC-3's G1. Other placements are not compared.
-   * - Correlator
-     - The VC-3 of a TU-3 in TUG-3 0 is monitored in the path record of the
-       AU-4's head slot, and ``dcpm_es_ais_o`` of a head ORs in the action of
-       that slot's own path (correlator specification, section 4.5). Read
-       literally, TIM, UNEQ or PLM of that VC-3 with its action enabled then
-       sends AIS-P for the whole AU-4 and not only TU-3 AIS. This was found
-       by reading the specification and was not run. The VC-3 of TUG-3 0
-       stays clean in every test.
    * - Top level
      - The source's own AIS-V is built as all-ones bytes with no VC marks, while
        the interpreter keeps marking VCs at the old offset until it enters

@@ -308,8 +308,8 @@ The bit counts are for the default build (``P / 4`` = 64 paths and
 Array                      Bits a         Bits a lane  Reason
                            channel
 =========================  =============  ===========  =============================================
-Path table                 53             3,392        Every ``tick_i.sys_frame`` pulse ages every
-                                                       path (section 3.2), and the AIS-P, SF and SD
+Path table                 53 (54 for a   3,408        Every ``tick_i.sys_frame`` pulse ages every
+                           group path)                 path (section 3.2), and the AIS-P, SF and SD
                                                        of every path are read as whole vectors by
                                                        the elastic store output (section 4.5) and
                                                        the protection scan (section 5)
@@ -460,10 +460,26 @@ entry (section 10).
 4.5 Elastic store output
 ------------------------
 
-``dcpm_es_ais_o[s]`` is the OR of the line AIS action, the AIS-P action of path
-``s`` and, for ``s < STS_NUM / 3``, the AIS-P action of path ``STS_NUM + s``.
-Both path actions are ORed because the slot path of a group head is normally
-not present. Bits ``STS_NUM`` to 191 are 0.
+``dcpm_es_ais_o[s]`` is the OR of the line AIS action and the AIS-P action of
+one path, chosen as in the following table.
+
+==============================  =============================================
+Slot                            Path
+==============================  =============================================
+``s < STS_NUM / 3``, path       ``STS_NUM + s``, the concatenated path whose
+``STS_NUM + s`` present         head is slot ``s``
+Every other ``s < STS_NUM``     ``s``, the slot's own path
+==============================  =============================================
+
+Bits ``STS_NUM`` to 191 are 0.
+
+In a group the own path of the head carries the VC-3 of a TU-3 in TUG-3 0 of
+an AU-4 (high-order path monitor specification, section 4.1), whose action
+is the TU-3 AIS of section 4.3 alone. The elastic store reads
+the bit of a group's head only, so the bit of a member slot, which can carry
+the action of the VC-3 in TUG-3 1 or 2, has no effect. A group record that
+arrives after the clear of its group (section 3.2) selects the group path for
+the head until the record ages out.
 
 A record or a clear on the input in cycle *n* shows on ``dcpm_es_ais_o`` in
 cycle *n* + 4, and a change of ``cfg_glob_i.sdh`` two cycles after it. The elastic store
@@ -1084,6 +1100,11 @@ trib_tu3 (192)    TU-3 pointer records (LOP, AIS, none, LOP) on one slot of ever
                   lane with AIS and back-reporting lookups, status, change bits,
                   SF events, the interrupt walk, defect seconds, TU-3 AIS, RDI and
                   ERDI of the slot's path, and a TUG-3 clear
+head_tu3 (192)    An AU-4 with VC-3 records in its head and third slots: VC-3
+                  defects and TU-3 pointer AIS give TU-3 AIS only, AU-4 AIS, the
+                  head as an STS-1 after an STS-3 group clear, the AU-4 path
+                  arriving over a head path in AIS and ageing out, line AIS, the
+                  elastic store bits checked in every cycle of each record's latency
 ================  ====================================================================
 
 The tributary tests compare with a model of sections 3.4, 6, 7 and 11.2

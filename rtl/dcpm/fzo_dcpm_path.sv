@@ -380,13 +380,27 @@ module fzo_dcpm_path
   // Elastic store action
   // ===========================================================================
 
+  // While the group path of a head is present, the head's own path carries
+  // the VC-3 of a TU-3 in TUG-3 0, whose action is TU-3 AIS alone, so only
+  // the group path drives the head. The presence is delayed to line up with
+  // ais_q.
+  logic [GROUP_NUM-1:0] group_present_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_present_q <= '0;
+    end else begin
+      group_present_q <= present_q[PATH_NUM-1:STS_NUM];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_es_ais_o <= '0;
     end else begin
       for (int unsigned s = 0; s < STS_MAX; s++) begin
-        if (s < STS_NUM / 3) begin
-          path_es_ais_o[s] <= line_ais_i || ais_q[s] || ais_q[STS_NUM+s];
+        if (s < GROUP_NUM) begin
+          path_es_ais_o[s] <= line_ais_i || (group_present_q[s] ? ais_q[STS_NUM+s] : ais_q[s]);
         end else if (s < STS_NUM) begin
           path_es_ais_o[s] <= line_ais_i || ais_q[s];
         end else begin

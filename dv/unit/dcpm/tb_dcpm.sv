@@ -186,12 +186,13 @@ module tb_dcpm;
     return m_line_ais() | m_ptr_fail(d) | extra;
   endfunction
 
+  // Elastic store bits (spec section 4.5)
   function automatic logic [STS_MAX-1:0] m_es_ais();
     logic [STS_MAX-1:0] v;
     v = '0;
     for (int unsigned s = 0; s < STS_NUM; s++) begin
-      v[s] = m_line_ais() | m_path_ais(s);
-      if (s < STS_NUM / 3) v[s] = v[s] | m_path_ais(STS_NUM + s);
+      if (s < GROUP_NUM && m_present[STS_NUM+s]) v[s] = m_line_ais() | m_path_ais(STS_NUM + s);
+      else v[s] = m_line_ais() | m_path_ais(s);
     end
     return v;
   endfunction
@@ -450,8 +451,9 @@ module tb_dcpm;
     settle(8);
     check_es_ais("idle");
     for (int unsigned round = 0; round < 40; round++) begin
-      // set in even rounds and clear in odd ones, with every other path clear
-      if (!round[0]) p = $urandom_range(PATH_NUM - 1);
+      // set in even rounds and clear in odd ones, with every other path clear,
+      // never on a head slot, whose own path is hidden by its present group
+      if (!round[0]) p = GROUP_NUM + $urandom_range(PATH_NUM - GROUP_NUM - 1);
       m_def[p]           = round[0] ? '0 : (KEEP_W'(1) << DEF_HP_AIS);
       hpm_ev[p%LANE_NUM] = make_hp(p, m_def[p]);
       seen               = 0;
@@ -1396,8 +1398,8 @@ module tb_dcpm;
   logic        [1:0] m_t_last_ds   [TRIB_NUM];
   int unsigned       m_p_class_seen[PATH_NUM];
   // TU-3 pointer actions of the member slots
-  logic              m_tu3_ais     [STS_NUM];
-  logic              m_tu3_server  [STS_NUM];
+  logic              m_tu3_ais     [ STS_NUM];
+  logic              m_tu3_server  [ STS_NUM];
 
   localparam int unsigned STAT_W = 18;
   localparam int unsigned RFI_SET = 3;
@@ -2635,9 +2637,9 @@ module tb_dcpm;
   // change bits and interrupt, SF event, defect seconds, TU-3 AIS and RDI of
   // the VC-3 in the slot's own path
   task automatic test_trib_tu3();
-    int unsigned       slot [LANE_NUM];
-    logic [KEEP_W-1:0] d;
-    logic [KEEP_W-1:0] defects[4];
+    int unsigned              slot   [LANE_NUM];
+    logic        [KEEP_W-1:0] d;
+    logic        [KEEP_W-1:0] defects[       4];
     defects = '{KEEP_W'(1) << DEF_LP_LOP, KEEP_W'(1) << DEF_LP_AIS, '0, KEEP_W'(1) << DEF_LP_LOP};
     model_back_reset();
     m_sdh        = 1'b0;
@@ -2667,7 +2669,8 @@ module tb_dcpm;
       back_idle(4 * LANE_TRIBS + 16);
       for (int unsigned l = 0; l < LANE_NUM; l++) begin
         if (tu3_ais[slot[l]] !== (m_tu3_ais[slot[l]] | m_path_ais(slot[l])))
-          fail($sformatf("round %0d: TU-3 AIS of slot %0d is %b", round, slot[l], tu3_ais[slot[l]]));
+          fail($sformatf("round %0d: TU-3 AIS of slot %0d is %b", round, slot[l], tu3_ais[slot[l]]
+               ));
         if (m_tu3_ais[slot[l]] !== (d != '0)) fail("model TU-3 AIS");
         check_trib_state(28 * slot[l], $sformatf("round %0d", round));
       end
@@ -2694,6 +2697,128 @@ module tb_dcpm;
       for (int unsigned l = 0; l < LANE_NUM; l++) check_trib_pm(28 * slot[l]);
     end
     $display("FIGURE dcpm_trib_tu3_checks %0d", back_checks);
+  endtask
+
+  // One path record, with the elastic store bits checked in every cycle up to
+  // the record's latency
+  task automatic head_record(int unsigned p, logic [KEEP_W-1:0] d, string where);
+    logic [STS_MAX-1:0] ais_before;
+    logic [STS_MAX-1:0] ais_after;
+    ais_before = m_es_ais();
+    clear_inputs();
+    hpm_ev[p%LANE_NUM] = make_hp(p, d);
+    model_hp(hpm_ev[p%LANE_NUM]);
+    ais_after = m_es_ais();
+    for (int unsigned c = 1; c <= ACT_LATENCY + 1; c++) begin
+      step();
+      clear_inputs();
+      if (es_ais !== ((c < ACT_LATENCY) ? ais_before : ais_after)) begin
+        fail($sformatf("%s: elastic store bits %0d cycles after the record of path %0d", where, c, p
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_head_tu3(int unsigned head, logic pointer_ais, string where);
+    check_es_ais(where);
+    if (tu3_ais[head] !== (m_path_ais(head) | pointer_ais)) begin
+      fail($sformatf("%s: TU-3 AIS of slot %0d is %b", where, head, tu3_ais[head]));
+    end
+  endtask
+
+  // An AU-4 with a TU-3 in TUG-3 0, TUG-2s in TUG-3 1 and a TU-3 in TUG-3 2:
+  // the defects of a VC-3 and the TU-3 pointer AIS stay in TU-3 AIS, and only
+  // the AU-4 path and the line AIS action reach the head's elastic store bit
+  task automatic test_head_tu3();
+    int unsigned              head;
+    logic        [KEEP_W-1:0] vc3_defects[4];
+    vc3_defects = '{
+        KEEP_W'(1) << DEF_HP_PLM,
+        KEEP_W'(1) << DEF_HP_AIS,
+        KEEP_W'(1) << DEF_HP_LOP,
+        KEEP_W'(1) << DEF_HP_UNEQ
+    };
+    for (int unsigned round = 0; round < 8; round++) begin
+      // a reset leaves the head's paths the only ones present, so the
+      // ageing below drops exactly one path
+      m_sdh        = round[0];
+      cfg_glob.sdh = m_sdh;
+      head         = $urandom_range(GROUP_NUM - 1);
+      do_reset();
+      wait_init(1'b1);
+      check_head_tu3(head, 1'b0, "after reset");
+
+      // AU-4 first, then both VC-3s, the one in TUG-3 0 with a defect
+      head_record(STS_NUM + head, '0, "AU-4");
+      head_record(head + 2 * GROUP_NUM, '0, "VC-3 of TUG-3 2");
+      head_record(head, vc3_defects[round%4], "VC-3 of TUG-3 0");
+      if (es_ais[head] !== 1'b0) fail("AU-4 in AIS-P from the VC-3 of TUG-3 0");
+      check_head_tu3(head, 1'b0, "VC-3 defect");
+
+      // the VC-3 of TUG-3 2 in defect too, then the AU-4 itself
+      head_record(head + 2 * GROUP_NUM, KEEP_W'(1) << DEF_HP_PLM, "VC-3 of TUG-3 2");
+      if (es_ais[head] !== 1'b0) fail("AU-4 in AIS-P from the VC-3 of TUG-3 2");
+      head_record(STS_NUM + head, KEEP_W'(1) << DEF_HP_AIS, "AU-4 AIS");
+      if (es_ais[head] !== 1'b1) fail("AU-4 AIS not sent");
+      head_record(STS_NUM + head, '0, "AU-4 clean");
+      check_head_tu3(head, 1'b0, "AU-4 clean");
+
+      // TU-3 pointer AIS of TUG-3 0 on a clean VC-3
+      head_record(head, '0, "VC-3 clean");
+      clear_inputs();
+      lpm_ev                          = '0;
+      lpm_ev[head%LANE_NUM]           = make_lp(28 * head, KEEP_W'(1) << DEF_LP_AIS, 0);
+      lpm_ev[head%LANE_NUM].lo_type   = TRIB_TU3;
+      lpm_ev[head%LANE_NUM].bip_valid = 1'b0;
+      lpm_ev[head%LANE_NUM].prov      = '0;
+      step();
+      lpm_ev = '0;
+      settle(ACT_LATENCY + 1);
+      check_head_tu3(head, 1'b1, "TU-3 pointer AIS");
+
+      // without its AU-4 path the head is an STS-1 and its own path acts
+      hpi_clr       = '0;
+      hpi_clr.valid = 1'b1;
+      hpi_clr.kind  = CLR_STS3;
+      hpi_clr.slot  = SLOT_W'(head);
+      model_path_clear(head);
+      model_path_clear(head + GROUP_NUM);
+      model_path_clear(head + 2 * GROUP_NUM);
+      model_path_clear(STS_NUM + head);
+      step();
+      settle(ACT_LATENCY + 1);
+      head_record(head, KEEP_W'(1) << DEF_HP_AIS, "STS-1 AIS");
+      if (es_ais[head] !== 1'b1) fail("STS-1 AIS-P not sent");
+      head_record(STS_NUM + head, '0, "AU-4 returns");
+      if (es_ais[head] !== 1'b0) fail("AU-4 in AIS-P from its head slot path");
+
+      // the AU-4 path ages out while the head's own path keeps reporting
+      for (int unsigned k = 0; k < 4; k++) begin
+        clear_inputs();
+        tick.sys_frame = 1'b1;
+        step();
+        if (k == 3) begin
+          m_present[STS_NUM+head] = 1'b0;
+          m_def[STS_NUM+head]     = '0;
+        end
+        settle(ACT_LATENCY + 1);
+        check_es_ais($sformatf("frame pulse %0d", k + 1));
+        head_record(head, KEEP_W'(1) << DEF_HP_AIS, "aging");
+      end
+      if (es_ais[head] !== 1'b1) fail("head slot path ignored after its group aged out");
+
+      // line AIS reaches the head in every case
+      soh_ev = make_line(1'b1, 5'(1) << DEF_MS_AIS);
+      m_ms   = 3'(1) << DEF_MS_AIS;
+      step();
+      settle(ACT_LATENCY + 1);
+      check_es_ais("line AIS");
+      soh_ev = make_line(1'b1, '0);
+      m_ms   = '0;
+      step();
+      settle(ACT_LATENCY + 1);
+      check_es_ais("line AIS cleared");
+    end
   endtask
 
   // ===========================================================================
@@ -2743,6 +2868,7 @@ module tb_dcpm;
       "trib_ber_vt2": test_trib_ber_size(TRIB_VT2);
       "trib_ber_vt6": test_trib_ber_size(TRIB_VT6);
       "trib_tu3":     test_trib_tu3();
+      "head_tu3":     test_head_tu3();
       default:        fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");
