@@ -223,6 +223,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_ptr_es.svh"
   `include "fzo_tb_test_path.svh"
   `include "fzo_tb_test_lo.svh"
+  `include "fzo_tb_test_tu3_mix.svh"
   `include "fzo_tb_test_counts.svh"
   `include "fzo_tb_test_tx.svh"
 
@@ -342,6 +343,10 @@ package fzo_tb_test_pkg;
       end
       "lo_tu3_ais": begin
         test_lo_tu3_ais t = new(env);
+        return t;
+      end
+      "tu3_mix": begin
+        test_tu3_mix t = new(env);
         return t;
       end
       "lo_deg": begin
