@@ -224,6 +224,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_path.svh"
   `include "fzo_tb_test_lo.svh"
   `include "fzo_tb_test_counts.svh"
+  `include "fzo_tb_test_ms_exc.svh"
   `include "fzo_tb_test_tx.svh"
 
   // ===========================================================================
@@ -350,6 +351,10 @@ package fzo_tb_test_pkg;
       end
       "lo_exc": begin
         test_lo_exc t = new(env);
+        return t;
+      end
+      "ms_exc": begin
+        test_ms_exc t = new(env);
         return t;
       end
       "lo_tim": begin
