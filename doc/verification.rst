@@ -983,6 +983,20 @@ top_lo_tu3_ais_sonet         12     80      ci       The TU-3s of top_lo_tu3_vc3
                                                      path model, the frame of every start and end of TU-3 AIS against
                                                      the model, and the path status and counts of top_lo_tu3_vc3_*
 top_lo_tu3_ais_sdh           12     80      regress  The same in SDH mode
+top_tu3_mix_plm_sonet        12     40      regress  An AU-4 on slots 3, 7 and 11 with a TU-3 in TUG-3 0 and 2 and seven
+                                                     VT1.5 groups in TUG-3 1, the VC-3 of TUG-3 0 sent with C2 13h: on
+                                                     the drop bus no AU-4 AIS-P, TU-3 AIS on TUG-3 0 only and every
+                                                     byte of TUG-3 1 and 2 equal to the byte sent, path and tributary
+                                                     status against the models in every frame
+top_tu3_mix_plm_sdh          12     40      regress  The same in SDH mode
+top_tu3_mix_ais_sonet        12     40      regress  The same AU-4 with the TU-3 of TUG-3 0 all ones from frame 8
+top_tu3_mix_ais_sdh          12     40      regress  The same in SDH mode
+top_ms_exc_sonet             12     48      regress  Every B2 bit inverted in frames 6 to 21 under BER_MS 63h: dEXC,
+                                                     dDEG, SF and SD of MS_STATUS, line_sf, line_sd and the protection
+                                                     port against the window model of section 6.1 of the correlator
+                                                     specification in every frame
+top_ms_exc_sdh               12     48      regress  The same in SDH mode with seconds of 4 frames, DEGTHR 1 and
+                                                     DEGM 2: SD and dDEG from the seconds, SF and dEXC clear
 top_lo_tim_sonet             12     612     regress  J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                                      VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                                      status from frame 40 and accepted J2 words from frame 28 against
@@ -1905,8 +1919,8 @@ otherwise. The budget of ``make ci`` is that of section 3.2.
 =================================================  ==================================================
 Figure                                             Value
 =================================================  ==================================================
-Tests of the CI list                               90 tests
-Tests of the regress lists                         481 tests, 571 with the CI list
+Tests of the CI list                               90 tests (91 since)
+Tests of the regress lists                         481 tests, 571 with the CI list (579 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               25 minutes at a62424b, test target 21 minutes
 ``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66
