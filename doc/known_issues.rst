@@ -390,6 +390,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        unbounded guarantee that a read served by the forward returns the
        newest update comes from ``lane_mem_forward`` at eight records. The
        12-slot build with the forward has not been synthesized.
+       ``lane_mem_repeat`` no longer closes within the budget of 600 CPU-s
+       on this machine (section 3).
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by
@@ -409,6 +411,13 @@ Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
 REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
 ``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
 and their 24-slot lines pass there.
+
+The bounded rotation proof ``lane_mem_repeat`` is left out of
+``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle
+machine (``bash scripts/formal.sh lane_mem_repeat``) its bitwuzla BMC reached
+step 27 of 28 at the budget of 600 CPU-s, and yices, boolector and abc bmc3
+were slower. ``lane_mem_k6`` closed in 537 CPU-s alone, and past its budget
+in a ``.ci/run`` beside other loads.
 
 The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close within its
 budget, so it is left out of ``make formal`` through

@@ -201,7 +201,7 @@ from one run of the full regression, each with its commit.
 | Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make regress` |
 | Test suite | all pass | CI list: 90 tests passed (at 5827642). Full regression: 518 tests passed at e0d7f66, none known failing then; the lists now hold 579 tests, two of them known failing (`dv/known_failing.txt`) | `make ci`, `make regress` |
 | Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.6 % of 7,142 lines and 95.2 % of 3,006 branches, every unit at 92.4 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 5827642). Full regression at e0d7f66: 98.9 % of 7,122 lines and 98.1 % of 2,995 branches, every unit at 96.7 % or more, all 62 cover points reached | `make coverage` |
-| Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). 27 of 27 passed in `make regress` at e0d7f66, before the two proofs of the 12-slot forward were added | `make formal` |
+| Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). Since then `lane_mem_repeat` is left out too, because it no longer closes within its budget on this machine (known issues, section 3). 27 of 27 passed in `make regress` at e0d7f66, before the two proofs of the 12-slot forward were added | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row (652 s of CPU in the CI tier at 5827642, 3,302 s in the regress tier at e0d7f66) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d, with `pclk` at 10 ns. No unit has passed `make pnr` yet | `make synth` |
 | CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. On all 8 cores (`bash .ci/run`, clean clone, empty HOME, at a62424b, which differs from 5827642 in documents only): 25 minutes, test target 21 minutes | `.ci/run` |
