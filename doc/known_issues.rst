@@ -123,7 +123,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with a fixed TU-3 offset. At the top level only ``top_lo_tu3_vc3_*``
        compare its path monitoring, while its TU-3 pointer justifies.
    * - Correlator
-     - In SDH mode an errored block is a record with a non-zero BIP count.
+     - In SDH mode, and on a SONET path with ERDI, an errored block is a
+       record with a non-zero BIP count.
    * - Correlator
      - Path provisioning comes only from the ``prov`` field of the path
        records, so a path takes a provisioning change at its next record,
@@ -256,10 +257,6 @@ the design against its specification, or by reasoning, and are not fixed yet.
    * - Top level
      - AIS-P on the drop bus is checked with the allowances of the test plan,
        not in one exact frame.
-   * - HP path
-     - With ERDI enabled in SONET mode the B3 count of a record is an errored
-       block, so the REI-P returned for such a path is 1 per errored VC, not
-       the BIP violation number.
    * - TX path overhead
      - A 16-byte J1 message during which a word of its trace is rewritten is
        sent partly old and partly new under the CRC-7 of the old trace, so

@@ -19,8 +19,9 @@ The defect tables are held in flops and the one-second counts in count tables
 (``fzo_cnt_table``, described in the common blocks specification, section 8),
 split by lane. Every table entry is written by exactly one record port, so
 the unit takes one record per port in every cycle and never stalls or drops a
-record. The provisioning of a path (PT or NIM and the AIS choices) arrives in
-every record, and the unit keeps no provisioning register of its own.
+record. The provisioning of a path (PT or NIM, the AIS choices and ERDI)
+arrives in every record, and the unit keeps no provisioning register of its
+own.
 
 Each tributary keeps its defect vector, status, change bits, detector
 states, AIS action, defect class and REI tag in a tributary defect table in
@@ -240,8 +241,8 @@ sized in the following table.
 Item                   48-slot build       Default build
 =====================  ==================  ====================
 Entries per lane       336                 1,344
-Bits per entry         127                 127
-RAM per lane           42,672 bits         170,688 bits
+Bits per entry         128                 128
+RAM per lane           43,008 bits         172,032 bits
 ASAP7 tiles per lane   6 of 128 x 64       22 of 128 x 64
 Flops per lane         2 x 336             2 x 1,344
 =====================  ==================  ====================
@@ -536,7 +537,8 @@ pulse, or later, counts in the new block. ``S`` then decides the defect: it
 is declared when ``S`` is at least ``SET`` and cleared when ``S`` is below
 ``CLR``, and otherwise kept. The defect bit of the status word changes three
 cycles after the pulse. All channels of a layer share the block timer, which
-starts at reset.
+starts at reset. The detectors of a path with ERDI count violations too,
+although its one-second counts take errored blocks (section 8.1).
 
 ``S`` settles near eight block counts, so ``B`` is chosen to make it about 64
 at a bit error ratio of 10^-x. The expected count uses the BIP-8 violation
@@ -692,16 +694,16 @@ costs four reads.
 
 The counters of a channel are listed in the following table. Errored block
 and BIP counts take the record's ``bip_err`` while ``bip_valid`` is set, and
-far-end counts its ``rei`` while ``rei_valid`` is set. With ``sdh`` = 1 a
-record adds one errored block when the count is not zero, and with ``sdh``
-= 0 it adds the count. Counters are 16 bits and saturate.
+far-end counts its ``rei`` while ``rei_valid`` is set. With ``sdh`` = 1, and
+in SONET mode for a path record with ``erdi_en`` set in its ``prov``, a record
+adds one errored block when the count is not zero. Otherwise it adds the
+count. Counters are 16 bits and saturate.
 
 ==========  ===============================================================
 Counter     Content
 ==========  ===============================================================
-NE          Near-end errored blocks (SDH) or BIP violations (SONET)
-FE          Far-end errored blocks (SDH) or REI violations (SONET), MS, path and
-            tributary
+NE          Near-end errored blocks or BIP violations
+FE          Far-end errored blocks or REI violations, MS, path and tributary
 PJI         Path and tributary, the sum of ``pj_inc`` (PPJC-Det)
 PJD         Path and tributary, the sum of ``pj_dec`` (NPJC-Det)
 NDS         Near-end defect second, one bit
@@ -838,7 +840,7 @@ and TRIB_PM3 reads 0. Unused bits read 0.
 ---------------
 
 PATH_STATUS holds bits 17:0 of section 7.1, the path AIS-P action in bit 18,
-``present`` in bit 19 and the stored provisioning in bits 26:20. Bits 31:27
+``present`` in bit 19 and the stored provisioning in bits 27:20. Bits 31:28
 read 0. The provisioning fields are listed in the following table. They are
 set by the path's last record and cleared by reset and by a channel clear.
 TRIB_STATUS holds the same fields for a tributary, with its RFI level of
@@ -852,6 +854,7 @@ Bits   Field         Meaning
 22:21  ``tim_ais``   AIS-P on TIM, 0 or 3 default, 1 never, 2 always
 24:23  ``uneq_ais``  AIS-P on UNEQ, as ``tim_ais``
 26:25  ``plm_ais``   AIS-P on PLM, as ``tim_ais``
+27     ``erdi_en``   ERDI enabled, errored-block counts in SONET mode
 =====  ============  =====================================================
 
 9.3 Path provisioning
@@ -1035,8 +1038,9 @@ Test              Content
 actions (192)     Random defect vectors and provisioning in the records in both standards,
                   AIS-P, SF, status
 ais_timing        Record to ``dcpm_es_ais_o`` latency, set and clear
-burst (192)       Every port carries a record in every cycle for a frame, AIS against
-                  the model every cycle, status and one-second counts afterwards
+burst (192)       Every port carries a record in every cycle for a frame, ERDI on random
+                  paths, AIS against the model every cycle, status and one-second
+                  counts afterwards
 irq (192)         Change, mask, clear in the change cycle, the search reads
 sfsd (192)        LOS and its clearing with every path present, one event a cycle
 pm_swap           PM0 reads at offsets 0 to 4 around the tick
@@ -1044,7 +1048,8 @@ aging             Presence after four frame pulses, frozen under LOS
 reset             Core reset in mid-traffic, reads in the first cycle after it and after
                   the count-table sweep
 regs              Map, reset values, errors, the removed path configuration region
-ber (192)         SONET dEXC and dDEG of four paths and the MS channel at set ratios
+ber (192)         SONET dEXC and dDEG of four paths, two with ERDI, and the MS channel at
+                  set ratios
 degm              SDH dDEG of two paths and the MS channel
 ds                Defect seconds of RS, MS and a path, every path defect in both
                   standards and modes

@@ -179,18 +179,12 @@ was in NORM or CONC (for a TU-3, while its pointer was in NORM). The first B3
 of a record after a reset is therefore not checked, and neither is the first
 B3 after a pointer is accepted, because the VC before it began at a J1 placed
 by the offset held through LOP or AIS. A structure change does not restart the sums
-(section 9.3). The count in the record is given in the following table.
+(section 9.3).
 
-==============================  =========================================
-Mode                            ``bip_err`` of the record
-==============================  =========================================
-SDH                             Number of differing bits, 0 to 8
-SONET, ERDI disabled            Number of differing bits, 0 to 8
-SONET, ERDI enabled             1 when any bit differs, else 0
-==============================  =========================================
-
-The SDH count is the BIP violation number that the source returns in REI-P,
-and the correlator reduces it to an errored block for its own counts.
+The ``bip_err`` of the record is the number of differing bits, 0 to 8, in
+both modes and with or without ERDI. It is the BIP violation number that the
+source returns in REI-P, and the correlator reduces it to an errored block
+for those one-second counts that take blocks.
 
 6 Signal label (C2)
 ===================
@@ -380,9 +374,8 @@ Field         Bits   Meaning
 -------
 
 Bits are numbered 1 (MSB) to 8 as in G.707. G1 bits 1 to 4 carry the REI
-count. A value above 8 counts as 0. The ``rei``
-field of the record is the count in SONET mode with ERDI disabled, and 1 when
-the count is not 0 (far-end errored block) otherwise.
+count. A value above 8 counts as 0. The ``rei`` field of the record is this
+count in both modes and with or without ERDI.
 
 8.2 RDI and ERDI
 ----------------
@@ -456,12 +449,13 @@ record reports both, as in the table.
 
 The J1, B3 and C2 bytes elsewhere update the record without a report. Every
 record has ``layer`` LAYER_HP, ``chan`` equal to the path record and ``scrub``
-clear. Its ``prov`` field holds ``nim``, ``tim_ais``, ``uneq_ais`` and
-``plm_ais`` of the path configuration that the byte read. The G1 record
-carries the ``bip_err`` of the B3 byte of the same VC, with ``bip_valid`` set
-only when that B3 result was valid (section 5) and has not been reported yet.
-While ``bip_valid`` is clear, ``bip_err`` is 0. A B3 result is reported once,
-so a VC whose G1 is missing loses its result when the next B3 byte arrives.
+clear. Its ``prov`` field holds ``nim``, ``tim_ais``, ``uneq_ais``,
+``plm_ais`` and ``erdi_en`` of the path configuration that the byte read.
+The G1 record carries the ``bip_err`` of the B3 byte of the same VC, with
+``bip_valid`` set only when that B3 result was valid (section 5) and has not
+been reported yet. While ``bip_valid`` is clear, ``bip_err`` is 0. A B3
+result is reported once, so a VC whose G1 is missing loses its result when
+the next B3 byte arrives.
 
 A defect that changes at the J1, C2 or G1 byte of a VC is therefore first
 reported by the G1 record of that VC, and a pointer report carries the state

@@ -421,8 +421,8 @@ Field          Value
 ``layer``      ``LAYER_LP``
 ``chan``       Tributary index ``t`` (``28 * p`` for the TU-3 of slot ``p``)
 ``lo_type``    ``lo_type`` of the byte that made the record
-``prov``       ``nim``, ``tim_ais``, ``uneq_ais`` and ``plm_ais`` of the
-               tributary configuration read by the byte
+``prov``       ``nim``, ``tim_ais``, ``uneq_ais``, ``plm_ais`` and ``erdi_en``
+               of the tributary configuration read by the byte
 ``defect``     Section 9.2
 ``bip_valid``  1 when a V5 was applied since the last report, else 0
 ``bip_err``    Pending BIP count (section 6), 0 when ``bip_valid`` is 0

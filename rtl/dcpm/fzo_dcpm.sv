@@ -241,6 +241,7 @@ module fzo_dcpm
   logic [LANE_NUM-1:0]                        path_inc_valid;
   logic [LANE_NUM-1:0][ENTRY_W-1:0]           path_inc_entry;
   logic [LANE_NUM-1:0][        3:0][PM_W-1:0] path_inc_amount;
+  logic [LANE_NUM-1:0][  CNT_W-1:0]           path_inc_bip;
   logic [LANE_NUM-1:0]                        ds_inc_valid;
   logic [LANE_NUM-1:0][ENTRY_W-1:0]           ds_inc_entry;
   logic [LANE_NUM-1:0][        1:0]           ds_inc_amount;
@@ -276,6 +277,7 @@ module fzo_dcpm
       .pm_inc_valid_o    (path_inc_valid),
       .pm_inc_entry_o    (path_inc_entry),
       .pm_inc_amount_o   (path_inc_amount),
+      .ber_inc_amount_o  (path_inc_bip),
       .ds_inc_valid_o    (ds_inc_valid),
       .ds_inc_entry_o    (ds_inc_entry),
       .ds_inc_amount_o   (ds_inc_amount)
@@ -435,7 +437,6 @@ module fzo_dcpm
 
   // SONET window detectors see every near-end count, SDH dDEG the seconds
   logic [LANE_NUM-1:0][IDX_W-1:0] path_inc_chan;
-  logic [LANE_NUM-1:0][CNT_W-1:0] path_inc_bip;
   logic [PATH_NUM-1:0]            path_ber_exc;
   logic [PATH_NUM-1:0]            path_ber_deg;
   logic [PATH_NUM-1:0]            path_sdh_deg;
@@ -450,7 +451,6 @@ module fzo_dcpm
 
   for (genvar l = 0; l < LANE_NUM; l++) begin : g_lane_inc
     assign path_inc_chan[l] = {path_inc_entry[l], LANE_W'(l)};
-    assign path_inc_bip[l]  = path_inc_amount[l][0][CNT_W-1:0];
   end
 
   fzo_dcpm_ber #(

@@ -52,6 +52,7 @@ module fzo_dcpm_path
     output logic [LANE_NUM-1:0]                        pm_inc_valid_o,
     output logic [LANE_NUM-1:0][ENTRY_W-1:0]           pm_inc_entry_o,
     output logic [LANE_NUM-1:0][        3:0][PM_W-1:0] pm_inc_amount_o,
+    output logic [LANE_NUM-1:0][  CNT_W-1:0]           ber_inc_amount_o,
     output logic [LANE_NUM-1:0]                        ds_inc_valid_o,
     output logic [LANE_NUM-1:0][ENTRY_W-1:0]           ds_inc_entry_o,
     output logic [LANE_NUM-1:0][        1:0]           ds_inc_amount_o
@@ -71,6 +72,7 @@ module fzo_dcpm_path
     logic [IDX_W-1:0]  chan;
     fzo_prov_t         prov;
     logic [KEEP_W-1:0] defect;
+    logic [CNT_W-1:0]  bip;
     logic [CNT_W-1:0]  ne;
     logic [CNT_W-1:0]  fe;
     logic [1:0]        pj_inc;
@@ -89,7 +91,10 @@ module fzo_dcpm_path
     endcase
   endfunction
 
+  // The ERDI enable plays no part in the action
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic ais_action(logic [KEEP_W-1:0] defect, fzo_prov_t prov, logic sdh);
+    // verilator lint_on UNUSEDSIGNAL
     logic pointer_fail;
     logic terminated;
     pointer_fail = defect[DEF_HP_AIS] | defect[DEF_HP_LOP] | defect[DEF_HP_SRV] |
@@ -150,6 +155,7 @@ module fzo_dcpm_path
     fzo_event_t event_in;
     // verilator lint_on UNUSEDSIGNAL
     logic       accept;
+    logic       block;
     path_rec_t  rec_d;
 
     assign event_in = hpm_dcpm_event_i[l];
@@ -160,6 +166,10 @@ module fzo_dcpm_path
     assign accept = event_in.valid && (event_in.layer == LAYER_HP) &&
         (32'(event_in.chan) < PATH_NUM) && (event_in.chan[LANE_W-1:0] == LANE_W'(l));
 
+    // The one-second counts take errored blocks in SDH and with ERDI, while
+    // the window detectors always take the BIP violations.
+    assign block = sdh_i || event_in.prov.erdi_en;
+
     always_comb begin
       rec_d        = '0;
       rec_d.valid  = accept;
@@ -167,10 +177,11 @@ module fzo_dcpm_path
       rec_d.prov   = event_in.prov;
       rec_d.defect = event_in.defect[KEEP_W-1:0];
       if (event_in.bip_valid) begin
-        rec_d.ne = sdh_i ? CNT_W'(event_in.bip_err != '0) : event_in.bip_err;
+        rec_d.bip = event_in.bip_err;
+        rec_d.ne  = block ? CNT_W'(event_in.bip_err != '0) : event_in.bip_err;
       end
       if (event_in.rei_valid) begin
-        rec_d.fe = sdh_i ? CNT_W'(event_in.rei != '0) : event_in.rei;
+        rec_d.fe = block ? CNT_W'(event_in.rei != '0) : event_in.rei;
       end
       rec_d.pj_inc = event_in.pj_inc;
       rec_d.pj_dec = event_in.pj_dec;
@@ -191,6 +202,7 @@ module fzo_dcpm_path
     assign pm_inc_amount_o[l][1] = PM_W'(rec_q1[l].fe);
     assign pm_inc_amount_o[l][2] = PM_W'(rec_q1[l].pj_inc);
     assign pm_inc_amount_o[l][3] = PM_W'(rec_q1[l].pj_dec);
+    assign ber_inc_amount_o[l]   = rec_q1[l].bip;
   end
 
   // ===========================================================================

@@ -152,7 +152,10 @@ module fzo_dcpm_trib
     endcase
   endfunction
 
+  // The ERDI enable plays no part in the action
+  // verilator lint_off UNUSEDSIGNAL
   function automatic act_t action(logic [KEEP_W-1:0] defect, fzo_prov_t prov, logic sdh);
+    // verilator lint_on UNUSEDSIGNAL
     act_t result;
     logic server;
     logic terminated;

@@ -621,6 +621,7 @@ module fzo_rx_hpm_lane
       event_d.layer = LAYER_HP;
       event_d.chan = CHAN_W'(ev_q4.path);
       event_d.prov = '{
+          erdi_en: ev_q4.cfg.erdi_en,
           plm_ais: ev_q4.cfg.plm_ais,
           uneq_ais: ev_q4.cfg.uneq_ais,
           tim_ais: ev_q4.cfg.tim_ais,

@@ -180,12 +180,10 @@ module fzo_rx_hpm_upd
   logic     [3:0] b3_bits;
   hpm_def_t       rdi_def;
   logic     [3:0] rei_raw;
-  logic           block_mode;
 
-  assign b3_bits    = popcount8(b3_diff_i);
-  assign rei_raw    = (byte_i[7:4] > 4'd8) ? 4'd0 : byte_i[7:4];
-  assign block_mode = sdh_i || cfg_i.erdi_en;
-  assign rdi_def    = g1_defects(g1_acc, cfg_i.erdi_en);
+  assign b3_bits = popcount8(b3_diff_i);
+  assign rei_raw = (byte_i[7:4] > 4'd8) ? 4'd0 : byte_i[7:4];
+  assign rdi_def = g1_defects(g1_acc, cfg_i.erdi_en);
 
   logic unused_upd;
   assign unused_upd = ^{
@@ -212,7 +210,7 @@ module fzo_rx_hpm_upd
 
       EV_B3: begin
         rec_o.b3_valid = b3_ok_i;
-        rec_o.b3_cnt   = (!sdh_i && cfg_i.erdi_en) ? BIP_CNT_W'(b3_bits != '0) : b3_bits;
+        rec_o.b3_cnt   = b3_bits;
       end
 
       EV_C2: begin
@@ -232,7 +230,7 @@ module fzo_rx_hpm_upd
         rec_o.def.rdic = rdi_def.rdic;
         rec_o.def.rdip = rdi_def.rdip;
         rec_o.b3_valid = 1'b0;
-        rei_o          = block_mode ? CNT_W'(rei_raw != '0) : CNT_W'(rei_raw);
+        rei_o          = CNT_W'(rei_raw);
         bip_valid_o    = rec.b3_valid;
         bip_err_o      = rec.b3_valid ? CNT_W'(rec.b3_cnt) : '0;
       end

@@ -308,6 +308,7 @@ module fzo_rx_lpm_record
       event_d.chan = CHAN_W'(trib_q5);
       event_d.lo_type = rec_wb.lo_type;
       event_d.prov = '{
+          erdi_en: cfg_q5.erdi_en,
           plm_ais: cfg_q5.plm_ais,
           uneq_ais: cfg_q5.uneq_ais,
           tim_ais: cfg_q5.tim_ais,

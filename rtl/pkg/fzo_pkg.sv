@@ -247,6 +247,7 @@ package fzo_pkg;
   // Channel provisioning read by the monitor and passed on in every record,
   // so the correlator keeps no register of its own for it
   typedef struct packed {
+    logic          erdi_en;
     fzo_ais_mode_e plm_ais;
     fzo_ais_mode_e uneq_ais;
     fzo_ais_mode_e tim_ais;

@@ -10,6 +10,8 @@ module tb_dcpm;
   localparam int unsigned PATH_NUM = STS_NUM * 4 / 3;
   localparam int unsigned LEAF_NUM = PATH_NUM / 32;
   localparam int unsigned KEEP_W = DEF_HP_INIT + 1;
+  localparam int unsigned PROV_W = $bits(fzo_prov_t);
+  localparam int unsigned PROV_ERDI = PROV_W - 1;
   localparam int unsigned ACT_LATENCY = 4;
   localparam int unsigned STAT_SF = 14;
 
@@ -121,7 +123,7 @@ module tb_dcpm;
 
   logic        [KEEP_W-1:0] m_def     [PATH_NUM];
   logic                     m_present [PATH_NUM];
-  logic        [       6:0] m_prov    [PATH_NUM];
+  logic        [PROV_W-1:0] m_prov    [PATH_NUM];
   logic        [       4:0] m_rs;
   logic        [       2:0] m_ms;
   logic                     m_sdh;
@@ -161,7 +163,7 @@ module tb_dcpm;
   // Path AIS-P action (spec section 4.2)
   function automatic logic m_path_ais(int unsigned p);
     logic [KEEP_W-1:0] d;
-    logic [       6:0] c;
+    logic [PROV_W-1:0] c;
     logic              term;
     if (!m_present[p]) return 1'b0;
     d = m_def[p];
@@ -247,11 +249,13 @@ module tb_dcpm;
   // Applies a path record to the model, counts included
   task automatic model_hp(fzo_event_t e);
     int unsigned p;
+    logic        block;
     p            = int'(e.chan);
     m_def[p]     = e.defect[KEEP_W-1:0];
     m_present[p] = 1'b1;
-    if (e.bip_valid) m_ne[p] = sat16(m_ne[p] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
-    if (e.rei_valid) m_fe[p] = sat16(m_fe[p] + (m_sdh ? int'(e.rei != 0) : int'(e.rei)));
+    block        = m_sdh || e.prov.erdi_en;
+    if (e.bip_valid) m_ne[p] = sat16(m_ne[p] + (block ? int'(e.bip_err != 0) : int'(e.bip_err)));
+    if (e.rei_valid) m_fe[p] = sat16(m_fe[p] + (block ? int'(e.rei != 0) : int'(e.rei)));
     m_pji[p] = sat16(m_pji[p] + int'(e.pj_inc));
     m_pjd[p] = sat16(m_pjd[p] + int'(e.pj_dec));
   endtask
@@ -400,7 +404,7 @@ module tb_dcpm;
     expect_status[STAT_SF] = m_path_sf(p);
     expect_status[18]      = m_path_ais(p);
     expect_status[19]      = m_present[p];
-    expect_status[26:20]   = m_prov[p];
+    expect_status[27:20]   = m_prov[p];
     if (rdata !== expect_status) begin
       fail($sformatf("%s: path %0d status %h expected %h", where, p, rdata, expect_status));
     end
@@ -417,7 +421,7 @@ module tb_dcpm;
       cfg_glob.sdh = m_sdh;
       for (int unsigned p = 0; p < PATH_NUM; p++) begin
         // provisioning travels in every record, zero in the first round
-        m_prov[p] = (round == 0) ? '0 : 7'($urandom());
+        m_prov[p] = (round == 0) ? '0 : PROV_W'($urandom());
         // single defects mostly, so every row of the table is seen alone
         if ($urandom_range(3) == 0) m_def[p] = KEEP_W'($urandom());
         else if ($urandom_range(4) == 0) m_def[p] = '0;
@@ -475,6 +479,8 @@ module tb_dcpm;
     m_sdh        = $urandom_range(1);
     cfg_glob.sdh = m_sdh;
     for (int unsigned k = 0; k <= ACT_LATENCY; k++) expect_pipe[k] = '0;
+    // ERDI on about half the paths, so SONET counts both violations and blocks
+    for (int unsigned p = 0; p < PATH_NUM; p++) m_prov[p][PROV_ERDI] = 1'($urandom_range(1));
     // counts start on a clean second
     tick.sec = 1'b1;
     step();
@@ -848,7 +854,7 @@ module tb_dcpm;
       m_sdh        = round[0];
       cfg_glob.sdh = m_sdh;
       for (int unsigned q = 0; q < PATH_NUM; q++) begin
-        m_prov[q] = 7'($urandom());
+        m_prov[q] = PROV_W'($urandom());
         m_def[q] = ($urandom_range(1) == 0) ? (KEEP_W'(1) << DEF_HP_AIS) : KEEP_W'($urandom());
         m_def[q][DEF_HP_LOM] = 1'b0;
       end
@@ -895,7 +901,7 @@ module tb_dcpm;
       // a record after the clear brings the path back
       if (hpi.valid) begin
         p                  = int'(hpi.slot);
-        m_prov[p]          = 7'($urandom());
+        m_prov[p]          = PROV_W'($urandom());
         m_def[p]           = KEEP_W'(1) << DEF_HP_LOP;
         m_present[p]       = 1'b1;
         hpm_ev[p%LANE_NUM] = make_hp(p, m_def[p]);
@@ -1002,7 +1008,7 @@ module tb_dcpm;
       // every defect bit alone in both standards and modes
       path_def = ((second / 2) % 12 < 11) ? (KEEP_W'(1) << ((second / 2) % 12)) : '0;
       for (int unsigned q = 0; q < PATH_NUM; q++) m_def[q] = (q == p) ? path_def : '0;
-      m_prov[p] = {6'd0, 1'((second / 48) % 2)};
+      m_prov[p] = PROV_W'((second / 48) % 2);
       // the section and line report once per frame, with defects only in odd
       // seconds so that even seconds show the path rules alone
       for (int unsigned frame = 0; frame < 3; frame++) begin
@@ -1175,8 +1181,11 @@ module tb_dcpm;
       declared[d]  = 0;
       cleared[d]   = 0;
     end
+    // Paths 2 and 3 repeat the ratios of paths 0 and 1 with ERDI, whose
+    // detectors still count BIP violations
     for (int unsigned k = 0; k < TEST_PATHS; k++) begin
       path_id[k] = k + LANE_NUM * $urandom_range(PATH_NUM / LANE_NUM - 1);
+      m_prov[path_id[k]][PROV_ERDI] = 1'(k / 2);
       for (int unsigned d = 0; d < 2; d++) det[k][d] = '{0, 0, 1'b0};
     end
     // high ratios first, then one decade lower, then two
@@ -1387,7 +1396,7 @@ module tb_dcpm;
   logic              m_t_ais       [TRIB_NUM];
   int unsigned       m_t_class     [TRIB_NUM];
   logic              m_t_rei       [TRIB_NUM];
-  logic        [6:0] m_t_prov      [TRIB_NUM];
+  logic        [PROV_W-1:0] m_t_prov      [TRIB_NUM];
   int unsigned       m_p_rei       [PATH_NUM];
   // tributary counts of the running second and of the last one ended
   int unsigned       m_t_cnt       [TRIB_NUM] [4];
@@ -1405,7 +1414,7 @@ module tb_dcpm;
 
   logic          [KEEP_W-1:0] m_s_def          [TRIB_NUM];
   logic                       m_s_present      [TRIB_NUM];
-  logic          [       6:0] m_s_prov         [TRIB_NUM];
+  logic          [PROV_W-1:0] m_s_prov         [TRIB_NUM];
   logic          [STAT_W-1:0] m_s_change       [TRIB_NUM];
   logic                       m_s_seen         [TRIB_NUM];
   logic                       m_s_rdi_seen     [TRIB_NUM];
@@ -1468,7 +1477,7 @@ module tb_dcpm;
     return r;
   endfunction
 
-  function automatic logic m_trib_ais_of(logic [KEEP_W-1:0] d, logic [6:0] c);
+  function automatic logic m_trib_ais_of(logic [KEEP_W-1:0] d, logic [PROV_W-1:0] c);
     logic term;
     term = (d[DEF_LP_TIM] & mode_on(c[2:1], m_sdh)) | (d[DEF_LP_UNEQ] & mode_on(c[4:3], m_sdh)) |
         (d[DEF_LP_PLM] & mode_on(c[6:5], 1'b1));
@@ -1605,7 +1614,7 @@ module tb_dcpm;
     for (int unsigned l = 0; l < LANE_NUM; l++) begin
       p = int'(hpm_ev[l].chan);
       if (hpm_ev[l].valid && hpm_ev[l].layer == LAYER_HP && p < PATH_NUM && p % LANE_NUM == l) begin
-        m_prov[p] = 7'(hpm_ev[l].prov);
+        m_prov[p] = PROV_W'(hpm_ev[l].prov);
         model_hp(hpm_ev[l]);
         if (!hpm_ev[l].prov.nim && hpm_ev[l].bip_valid)
           m_p_rei[p] = (m_p_rei[p] + int'(hpm_ev[l].bip_err) > 8) ? 8 :
@@ -1613,7 +1622,7 @@ module tb_dcpm;
       end
       t = int'(lpm_ev[l].chan);
       if (lpm_ev[l].valid && lpm_ev[l].layer == LAYER_LP && t < TRIB_NUM && trib_lane(t) == l) begin
-        m_t_ais[t]   = m_trib_ais_of(lpm_ev[l].defect[KEEP_W-1:0], 7'(lpm_ev[l].prov));
+        m_t_ais[t]   = m_trib_ais_of(lpm_ev[l].defect[KEEP_W-1:0], PROV_W'(lpm_ev[l].prov));
         m_t_class[t] = m_class(lpm_ev[l].defect[KEEP_W-1:0], lpm_ev[l].prov.nim, 1'b0);
         if (lpm_ev[l].lo_type == TRIB_TU3 && t % 28 == 0) begin
           m_tu3_ais[t/28]    = m_t_ais[t];
@@ -1810,7 +1819,7 @@ module tb_dcpm;
             hpm_ev[l].chan      = CHAN_W'(p);
             hpm_ev[l].bip_valid = $urandom_range(5) != 0;
             hpm_ev[l].bip_err   = CNT_W'($urandom_range(3) == 0 ? $urandom_range(13) : 0);
-            if (round > 0 && $urandom_range(5) == 0) hpm_ev[l].prov = fzo_prov_t'(7'($urandom()));
+            if (round > 0 && $urandom_range(5) == 0) hpm_ev[l].prov = fzo_prov_t'(PROV_W'($urandom()));
           end
           path_req[l] = random_req(random_path(l));
           // a lookup of the path whose record is on the same lane now
@@ -1856,7 +1865,7 @@ module tb_dcpm;
     for (int unsigned round = 0; round < 4; round++) begin
       m_sdh        = round[0];
       cfg_glob.sdh = m_sdh;
-      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : 7'($urandom());
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : PROV_W'($urandom());
       back_idle(2);
       for (int unsigned i = 0; i < 4000; i++) begin
         clear_inputs();
@@ -1923,7 +1932,7 @@ module tb_dcpm;
     for (int unsigned round = 0; round < 2; round++) begin
       m_sdh        = round[0];
       cfg_glob.sdh = m_sdh;
-      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = 7'($urandom()) & 7'h7E;
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = PROV_W'($urandom()) & ~PROV_W'(1);
       for (int unsigned e = 0; e < LANE_TRIBS; e++) begin
         clear_inputs();
         for (int unsigned l = 0; l < LANE_NUM; l++) begin
@@ -2023,7 +2032,7 @@ module tb_dcpm;
     int unsigned        older_ne;
     int unsigned        expect_ne;
     model_back_reset();
-    for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = 7'($urandom());
+    for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = PROV_W'($urandom());
     // the tributary tables sweep after reset
     back_idle(LANE_TRIBS + 8);
     for (int unsigned round = 0; round < 4; round++) begin
@@ -2159,7 +2168,7 @@ module tb_dcpm;
   endfunction
 
   function automatic logic [31:0] m_s_word(int unsigned t);
-    return {5'd0, m_s_prov[t], m_s_present[t], m_s_rfi[t], m_s_status(t)};
+    return {(12 - PROV_W)'(0), m_s_prov[t], m_s_present[t], m_s_rfi[t], m_s_status(t)};
   endfunction
 
   task automatic persist(inout int unsigned run, inout logic state, input logic bad,
@@ -2219,7 +2228,7 @@ module tb_dcpm;
     t               = int'(e.chan);
     old             = m_s_status(t);
     m_s_def[t]      = e.defect[KEEP_W-1:0];
-    m_s_prov[t]     = 7'(e.prov);
+    m_s_prov[t]     = PROV_W'(e.prov);
     m_s_present[t]  = 1'b1;
     m_s_seen[t]     = 1'b1;
     m_s_rdi_seen[t] = m_s_rdi_seen[t] | m_t_rdi(m_s_def[t], e.prov.nim);
@@ -2365,7 +2374,7 @@ module tb_dcpm;
       model_trib_mode(round[0]);
       cfg_glob.sdh = m_sdh;
       back_idle(2 * TRIB_NUM + 64);
-      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : 7'($urandom());
+      for (int unsigned u = 0; u < TRIB_NUM; u++) m_t_prov[u] = (round < 2) ? '0 : PROV_W'($urandom());
 
       // every tributary once at four records a cycle, with a status read
       // waiting behind the burst

@@ -202,10 +202,6 @@ module tb_hpm #(
     end
   endfunction
 
-  function automatic bit block_mode(int p);
-    return sdh || cfg_m[p].erdi_en;
-  endfunction
-
   // C2 from the accepted value (signal label rules of the specification)
   function automatic void model_label(int p);
     byte unsigned a = m[p].c2_acc;

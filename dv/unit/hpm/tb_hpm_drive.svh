@@ -316,14 +316,14 @@ function automatic void build_word(int row, int col, int w, longint unsigned sta
       1: begin
         int bits = popcount(r ^ bip_prev[p]);
         m[p].b3_valid = prev_ok[p];
-        m[p].b3_cnt   = !sdh && cfg_m[p].erdi_en ? (bits != 0) : bits;
+        m[p].b3_cnt   = bits;
       end
       2:       model_c2(p, r);
       3: begin
         int rei = r >> 4;
         if (rei > 8) rei = 0;
         model_g1(p, r);
-        g1_rei = block_mode(p) ? (rei != 0) : rei;
+        g1_rei = rei;
       end
       default: ;
     endcase
@@ -344,6 +344,7 @@ function automatic void build_word(int row, int col, int w, longint unsigned sta
       ev.layer  = LAYER_HP;
       ev.chan   = fzo_chan_t'(p);
       ev.prov   = '{
+          erdi_en: cfg_m[p].erdi_en,
           plm_ais: fzo_ais_mode_e'(cfg_m[p].plm_ais),
           uneq_ais: fzo_ais_mode_e'(cfg_m[p].uneq_ais),
           tim_ais: fzo_ais_mode_e'(cfg_m[p].tim_ais),

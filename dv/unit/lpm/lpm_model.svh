@@ -148,7 +148,7 @@ typedef struct {
   int unsigned  rei;
   bit           pj_inc;
   bit           pj_dec;
-  bit    [6:0]  prov;
+  bit    [7:0]  prov;
 } lpm_report_t;
 
 // ===========================================================================
@@ -422,7 +422,7 @@ class lpm_model;
     report.rei                = r.v5_seen ? r.rei_pend : 0;
     report.pj_inc             = m.lo_inc;
     report.pj_dec             = m.lo_dec;
-    report.prov               = {c.plm_ais, c.uneq_ais, c.tim_ais, c.nim};
+    report.prov               = {c.erdi_en, c.plm_ais, c.uneq_ais, c.tim_ais, c.nim};
     r.bip_pend                = 0;
     r.rei_pend                = 0;
     r.v5_seen                 = 0;
