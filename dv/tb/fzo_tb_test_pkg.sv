@@ -225,6 +225,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_lo.svh"
   `include "fzo_tb_test_counts.svh"
   `include "fzo_tb_test_tx.svh"
+  `include "fzo_tb_test_erdi.svh"
 
   // ===========================================================================
   // Test selection
@@ -428,6 +429,10 @@ package fzo_tb_test_pkg;
         test_prov t = new(env);
         return t;
       end
+      "path_exc_erdi": begin
+        test_path_exc_erdi t = new(env);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
@@ -480,6 +485,10 @@ package fzo_tb_test_pkg;
       end
       "tx_lo_back": begin
         test_tx_lo_back t = new(env);
+        return t;
+      end
+      "tx_rei_erdi": begin
+        test_tx_rei_erdi t = new(env);
         return t;
       end
       default: return null;
