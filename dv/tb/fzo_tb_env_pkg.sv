@@ -1381,7 +1381,8 @@ package fzo_tb_env_pkg;
       now[-1] = sdh ? soh.rei_eb : soh.rei_viol;
       if (path_model)
         foreach (hpm.path[h])
-        now[hpm.path[h].record] = sdh ? hpm.path[h].b3_blocks : hpm.path[h].b3_viol;
+        now[hpm.path[h].record] =
+            (sdh || hpm.path[h].erdi_en) ? hpm.path[h].b3_blocks : hpm.path[h].b3_viol;
       foreach (pending[k]) sec_open[k] += pending[k];
       foreach (now[k]) pending[k] = now[k] - (seen.exists(k) ? seen[k] : 0);
       seen = now;
