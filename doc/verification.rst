@@ -11,38 +11,39 @@ specifications and the standards. It is written in SystemVerilog classes and
 runs in Verilator with random initial state and assertions on. The files are
 listed in the following table.
 
-=================================  ===================================================================
-File                               Contents
-=================================  ===================================================================
-``dv/tb/fzo_tb_if.sv``             Signal bundle of every ``fzo_top`` port and the core cycle count
-``dv/tb/fzo_tb_pkg.sv``            Line source, scrambler, pointer and trace helpers, gearbox model
-``dv/tb/fzo_tb_model_pkg.sv``      Reference model of the framer, section and line monitor, high-order
-                                   pointer interpreter and high-order path monitor
-``dv/tb/fzo_tb_env_pkg.sv``        Register map, APB4 master, drop-bus sink, overhead port monitors,
-                                   system timing driver and the environment that schedules the model
-``dv/tb/fzo_tb_far_pkg.sv``        Far-end receiver of the transmitted line (section 1.9)
-``dv/tb/fzo_tb_tx_pkg.sv``         Add source and transmit register map (section 1.8)
-``dv/tb/fzo_tb_test_pkg.sv``       Base tests and test selection by ``+test=``. The package includes
-                                   the layer files below in this order.
-``dv/tb/fzo_tb_test_frm_soh.svh``  Framer, section and line monitor, LOS and LOF tests
-``dv/tb/fzo_tb_test_bench.svh``    Register access, reset, environment self-check and register header
-                                   tests
-``dv/tb/fzo_tb_test_ptr_es.svh``   High-order pointer interpreter, elastic store, full line and
-                                   latency tests
-``dv/tb/fzo_tb_test_path.svh``     High-order path monitor, reprovisioning, trace and provisioning
-                                   tests
-``dv/tb/fzo_tb_test_lo.svh``       Low-order receive tests
-``dv/tb/fzo_tb_test_counts.svh``   One-second counts, dDEG and error-rate tests
-``dv/tb/fzo_tb_test_tx.svh``       Transmit tests
-``dv/tb/tb_top.sv``                Clocks, design instance, watchdog and test start
-``dv/chk/fzo_*_chk.sv``            Assertion checkers of the units, bound into every unit instance
-``dv/chk/fzo_*_cov.sv``            Cover modules of the cover points, bound into the units like the
-                                   checkers
-``dv/tb/fzo_tb_cov.sv``            Cover points on the stimulus, the ports and testbench results, with
-                                   their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
-``dv/tb/tests.list``               Top-level tests of the CI list (section 3)
-``dv/tb/regress.list``             Top-level tests of the full regression only
-=================================  ===================================================================
+=====================================  ===================================================================
+File                                   Contents
+=====================================  ===================================================================
+``dv/tb/fzo_tb_if.sv``                 Signal bundle of every ``fzo_top`` port and the core cycle count
+``dv/tb/fzo_tb_pkg.sv``                Line source, scrambler, pointer and trace helpers, gearbox model
+``dv/tb/fzo_tb_model_pkg.sv``          Reference model of the framer, section and line monitor, high-order
+                                       pointer interpreter and high-order path monitor
+``dv/tb/fzo_tb_env_pkg.sv``            Register map, APB4 master, drop-bus sink, overhead port monitors,
+                                       system timing driver and the environment that schedules the model
+``dv/tb/fzo_tb_far_pkg.sv``            Far-end receiver of the transmitted line (section 1.9)
+``dv/tb/fzo_tb_tx_pkg.sv``             Add source and transmit register map (section 1.8)
+``dv/tb/fzo_tb_test_pkg.sv``           Base tests and test selection by ``+test=``. The package includes
+                                       the layer files below in this order.
+``dv/tb/fzo_tb_test_frm_soh.svh``      Framer, section and line monitor, LOS and LOF tests
+``dv/tb/fzo_tb_test_bench.svh``        Register access, reset, environment self-check and register header
+                                       tests
+``dv/tb/fzo_tb_test_ptr_es.svh``       High-order pointer interpreter, elastic store, full line and
+                                       latency tests
+``dv/tb/fzo_tb_test_path.svh``         High-order path monitor, reprovisioning, trace and provisioning
+                                       tests
+``dv/tb/fzo_tb_test_lo.svh``           Low-order receive tests
+``dv/tb/fzo_tb_test_counts.svh``       One-second counts, dDEG and error-rate tests
+``dv/tb/fzo_tb_test_tx.svh``           Transmit tests
+``dv/tb/fzo_tb_test_erdi_counts.svh``  One-second path counts of SONET paths with ERDI
+``dv/tb/tb_top.sv``                    Clocks, design instance, watchdog and test start
+``dv/chk/fzo_*_chk.sv``                Assertion checkers of the units, bound into every unit instance
+``dv/chk/fzo_*_cov.sv``                Cover modules of the cover points, bound into the units like the
+                                       checkers
+``dv/tb/fzo_tb_cov.sv``                Cover points on the stimulus, the ports and testbench results, with
+                                       their event counts in ``dv/tb/fzo_tb_cov_pkg.sv``
+``dv/tb/tests.list``                   Top-level tests of the CI list (section 3)
+``dv/tb/regress.list``                 Top-level tests of the full regression only
+=====================================  ===================================================================
 
 1.1 Line source
 ---------------
@@ -514,7 +515,8 @@ Path overhead             B3 per VC, C2 with UNEQ/PLM/VC-AIS/PDI, J1        HPM 
 Consequent actions        AIS-P per path from the pointer state, server     Correlator PATH_STATUS,
                           fail and the TIM, UNEQ and PLM choices            drop H1 and H2
 One-second counts         Near-end and far-end counts per second for RS,    RS_PM0, MS_PM0, PATH_PM0
-                          MS and paths
+                          MS and paths, errored blocks in SDH and on a
+                          SONET path with ERDI
 Low-order pointers        H4 machine per VT-structured STS-1, pointer       LO pointer PATH and TRIB
                           machine per VT1.5, VT2 and VT6, SONET window
 Low-order path overhead   V5 label, RDI, RFI, Z7 ERDI, extended label and   LO path status
@@ -816,6 +818,12 @@ top_pm_bip_sonet_24          24     22      regress  The same as top_pm_bip_sone
 top_pm_bip_sdh_24            24     22      regress  The same in SDH mode
 top_pm_bip_sonet_12          12     22      ci       The same as top_pm_bip_sonet at 12 slots
 top_pm_bip_sdh_12            12     22      ci       The same in SDH mode
+top_path_counts_erdi_sonet   12     36      regress  Every STS-1 PT and the odd ones with ERDI, three B3 bits wrong in
+                                                     two VCs of five and REI-P 3 in one G1 of three from frame 8 to
+                                                     27: PATH_PM0 NE and FE of every path in every second of 4 frames
+                                                     against the model, errored blocks with ERDI and violations
+                                                     without, and the ERDI bit of PATH_STATUS
+top_path_counts_erdi_sdh     12     36      regress  The same in SDH mode, errored blocks on every path
 top_latency_48               48     8       regress  Receive latency excluding the elastic-store fill (section 9.1)
 top_latency_192              192    8       regress  The same in the default build
 top_reset_core               12     10      ci       Core reset alone in mid-traffic: PSLVERR, idle drop bus, add
@@ -1920,7 +1928,7 @@ otherwise. The budget of ``make ci`` is that of section 3.2.
 Figure                                             Value
 =================================================  ==================================================
 Tests of the CI list                               90 tests (91 since)
-Tests of the regress lists                         481 tests, 571 with the CI list (579 since)
+Tests of the regress lists                         481 tests, 571 with the CI list (583 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               25 minutes at a62424b, test target 21 minutes
 ``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66

@@ -114,6 +114,9 @@ package fzo_tb_env_pkg;
   localparam int unsigned DCPM_TRIB_CHANGE = 'hC000;
   localparam int unsigned DCPM_TRIB_PM0 = 'h20000;
 
+  // far-end one-second count keys, above every path record
+  localparam int FAR_KEY_BASE = 'h10000;
+
   function automatic bit [23:0] reg_addr(bit [3:0] unit, int unsigned offset);
     return {unit, 18'(offset), 2'b00};
   endfunction
@@ -1001,7 +1004,8 @@ package fzo_tb_env_pkg;
     int unsigned             drop_frames;
     int unsigned             add_latency;
 
-    // one-second counts: key -3 RS, -2 MS, -1 MS far end, else path record
+    // one-second counts: key -3 RS, -2 MS, -1 MS far end, a path record for
+    // its near end and far_key(record) for its far end
     int unsigned             sec_len;
     longint                  sec_start;
     int unsigned             sec_ticks;
@@ -1380,12 +1384,17 @@ package fzo_tb_env_pkg;
       now[-2] = sdh ? soh.b2_eb : soh.b2_viol;
       now[-1] = sdh ? soh.rei_eb : soh.rei_viol;
       if (path_model)
-        foreach (hpm.path[h])
-        now[hpm.path[h].record] =
-            (sdh || hpm.path[h].erdi_en) ? hpm.path[h].b3_blocks : hpm.path[h].b3_viol;
+        foreach (hpm.path[h]) begin
+          now[hpm.path[h].record]          = hpm.path[h].b3_sum;
+          now[far_key(hpm.path[h].record)] = hpm.path[h].rei_sum;
+        end
       foreach (pending[k]) sec_open[k] += pending[k];
       foreach (now[k]) pending[k] = now[k] - (seen.exists(k) ? seen[k] : 0);
       seen = now;
+    endfunction
+
+    static function int far_key(int unsigned record);
+      return FAR_KEY_BASE + int'(record);
     endfunction
 
     function void second_tick(longint t);

@@ -771,6 +771,8 @@ package fzo_tb_model_pkg;
     int unsigned       b3_viol;
     int unsigned       b3_blocks;
     int unsigned       b3_checks;
+    // one-second NE, errored blocks in SDH or with ERDI
+    int unsigned       b3_sum;
     // C2
     byte_t             c2_cand;
     int unsigned       c2_cnt;
@@ -922,6 +924,7 @@ package fzo_tb_model_pkg;
             p.b3_checks++;
             p.b3_viol += errs;
             if (errs != 0) p.b3_blocks++;
+            p.b3_sum += (!sdh && !p.erdi_en) ? errs : (errs != 0);
             p.saved_valid = 0;
           end
         end

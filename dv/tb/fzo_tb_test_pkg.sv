@@ -228,6 +228,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_ms_exc.svh"
   `include "fzo_tb_test_tx.svh"
   `include "fzo_tb_test_erdi.svh"
+  `include "fzo_tb_test_erdi_counts.svh"
 
   // ===========================================================================
   // Test selection
@@ -441,6 +442,10 @@ package fzo_tb_test_pkg;
       end
       "path_exc_erdi": begin
         test_path_exc_erdi t = new(env);
+        return t;
+      end
+      "path_counts_erdi": begin
+        test_path_counts_erdi t = new(env);
         return t;
       end
       default: return null;
