@@ -404,10 +404,22 @@ Cover point C29 (latency fit) is reached in the CI list only by
 ``make regress`` reaches C29 through ``top_latency_48`` and
 ``top_latency_192``.
 
-Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
-REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
-``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
+Three tests are listed in ``dv/known_failing.txt``. Two are the 12-slot
+copies of the REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12``
+and ``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
 and their 24-slot lines pass there.
+
+The third, ``top_lo_exc_erdi_sonet``, fails because the low-order path
+monitor reports an errored VC of a SONET tributary with ERDI as one errored
+block, and the tributary's window detectors then count blocks, where the
+correlator specification (section 6.1) counts BIP-2 violations in every
+mode. Both BIP-2 bits are wrong in about 20 VCs of every tributary of the
+test. The window model peaks at 38 or more in violations and at 20 in
+blocks, against a SET of 32, so dEXC and SF must rise on all 28
+tributaries at frame 110. The 14 without ERDI declare in that frame, and
+the 14 with ERDI show neither dEXC nor SF up to the end of the run at
+frame 120, although TRIB_STATUS bit 27 shows their ERDI. The one-second NE
+counts of the same tributaries are right (``top_lo_counts_erdi_sonet``).
 
 The bounded rotation proof ``lane_mem_repeat`` is left out of
 ``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle

@@ -923,6 +923,13 @@ top_lo_exc_sdh               12     128     regress  The same tributaries in err
                                                      clear (seed 34)
 top_lo_exc_sdh_2             12     128     regress  The same with seed 134
 top_lo_exc_sdh_3             12     128     regress  The same with seed 234
+top_lo_exc_erdi_sonet        12     120     regress  STS-1 0 with 28 VT1.5, the odd ones with ERDI, BER_LP 63h (dEXC
+                                                     x = 3), both BIP-2 bits wrong in every VC made before frame 96.
+                                                     The window model of top_lo_exc_sonet takes two violations per
+                                                     errored VC on every tributary, so dEXC and SF rise on all 28,
+                                                     while a sum of errored blocks would stay below SET. Checked as
+                                                     in top_lo_exc_sonet, with dEXC and bit 27 of every TRIB_STATUS
+                                                     read at the end (known failing)
 top_lo_reprov_sonet          12     64      regress  VT group 2 of STS-1 0 changed from four VT1.5 to three VT2 while
                                                      member 3 is in LOP-V: member 3 reads as cleared in the pointer
                                                      interpreter and the monitor and counts nothing, the VT2s come up
@@ -1227,6 +1234,13 @@ top_tx_rdi_v_long_sonet      24     145     regress  The same as top_tx_rdi_v_so
                                                      (``+lo_ais=4``) followed by normal pointers, six superframes of
                                                      server failure: exactly one run of 25 RDI-V bits
 top_tx_rdi_v_long_sonet_12   12     145     regress  The same at 12 slots
+top_lo_counts_erdi_sonet     12     84      regress  Two STS-1s of 28 VT1.5 on both sides, the odd receive tributaries
+                                                     with ERDI, every transmit tributary terminated. For eight
+                                                     superframes from frame 28 both BIP-2 bits are wrong in two VCs
+                                                     of three: TRIB_PM0 of every tributary in every second of 4
+                                                     frames, NE in errored blocks with ERDI and in violations
+                                                     without, and one REI-V at the far end per errored VC on every
+                                                     tributary
 ===========================  =====  ======  =======  ==================================================================
 
 The TUG-2 tributaries do not justify, because the transmit interpreter
@@ -1920,7 +1934,7 @@ otherwise. The budget of ``make ci`` is that of section 3.2.
 Figure                                             Value
 =================================================  ==================================================
 Tests of the CI list                               90 tests (91 since)
-Tests of the regress lists                         481 tests, 571 with the CI list (579 since)
+Tests of the regress lists                         481 tests, 571 with the CI list (583 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               25 minutes at a62424b, test target 21 minutes
 ``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66

@@ -228,6 +228,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_ms_exc.svh"
   `include "fzo_tb_test_tx.svh"
   `include "fzo_tb_test_erdi.svh"
+  `include "fzo_tb_test_erdi_lo.svh"
 
   // ===========================================================================
   // Test selection
@@ -443,6 +444,10 @@ package fzo_tb_test_pkg;
         test_path_exc_erdi t = new(env);
         return t;
       end
+      "lo_exc_erdi": begin
+        test_lo_exc_erdi t = new(env);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
@@ -499,6 +504,10 @@ package fzo_tb_test_pkg;
       end
       "tx_rei_erdi": begin
         test_tx_rei_erdi t = new(env);
+        return t;
+      end
+      "lo_counts_erdi": begin
+        test_lo_counts_erdi t = new(env);
         return t;
       end
       default: return null;
