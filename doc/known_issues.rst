@@ -123,8 +123,8 @@ the design against its specification, or by reasoning, and are not fixed yet.
        with a fixed TU-3 offset. At the top level only ``top_lo_tu3_vc3_*``
        compare its path monitoring, while its TU-3 pointer justifies.
    * - Correlator
-     - In SDH mode, and on a SONET path with ERDI, an errored block is a
-       record with a non-zero BIP count.
+     - In SDH mode, and on a SONET path or tributary with ERDI, an errored
+       block is a record with a non-zero BIP count.
    * - Correlator
      - Path provisioning comes only from the ``prov`` field of the path
        records, so a path takes a provisioning change at its next record,

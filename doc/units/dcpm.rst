@@ -580,8 +580,9 @@ x  B3                 B2, 12 slots      B2, 24 slots     B2, 48 slots     B2, 19
 The detectors also run with ``sdh`` = 1, but their results are used only with
 ``sdh`` = 0. A change of *x* applies from the next block end and keeps ``S``.
 
-Every tributary runs the same two detectors on its V5 BIP-2 violations,
-with the rules of the following table for *x* from BER_LP. The block length
+Every tributary runs the same two detectors on its V5 BIP-2 violations (0
+to 2 a VC, also with ERDI), with the rules of the following table for *x*
+from BER_LP. The block length
 is chosen as for B3, from 2 parity bits per multiframe of four frames, and
 rounded to whole multiframes. Each tributary size has its own rules and its
 own block timers, shared by the tributaries of that size: a VT1.5 (TU-11)
@@ -711,9 +712,9 @@ costs four reads.
 The counters of a channel are listed in the following table. Errored block
 and BIP counts take the record's ``bip_err`` while ``bip_valid`` is set, and
 far-end counts its ``rei`` while ``rei_valid`` is set. With ``sdh`` = 1, and
-in SONET mode for a path record with ``erdi_en`` set in its ``prov``, a record
-adds one errored block when the count is not zero. Otherwise it adds the
-count. Counters are 16 bits and saturate.
+in SONET mode for a path or tributary record with ``erdi_en`` set in its
+``prov``, a record adds one errored block when the count is not zero.
+Otherwise it adds the count. Counters are 16 bits and saturate.
 
 ==========  ===============================================================
 Counter     Content
@@ -1097,7 +1098,9 @@ trib_seconds      SDH dDEG over twelve seconds around DEGTHR, RFI in each standa
                   over sixteen seconds of AIS, UNEQ and clean seconds with lookups,
                   age expiry
 trib_ber          SONET dEXC and dDEG of four VT1.5 tributaries at 10^-3 then 10^-5,
-                  status after every block
+                  status after every block. Two have ERDI and both BIP-2 bits wrong
+                  in 3 of 14 VCs, which declares dEXC on violations only, and a
+                  second ends after the errors with NE read back
 trib_ber_vt2      As trib_ber for VT2 records, the block length computed in the
                   bench from 560 bits per BIP-2 parity bit
 trib_ber_vt6      As trib_ber for VT6 records, 1,712 bits per BIP-2 parity bit

@@ -212,15 +212,9 @@ counts only when the previous VC was whole (section 5.2). The first V5 after
 a reset, a pointer jump or a new structure counts 0, and its other bits are
 applied as usual.
 
-The count of one block is listed in the following table.
-
-==============================  ==========================================
-Mode                            Count of the block
-==============================  ==========================================
-SDH                             1 when either bit differs, else 0
-SONET, ERDI disabled            Number of differing bits, 0 to 2
-SONET, ERDI enabled             1 when either bit differs, else 0
-==============================  ==========================================
+The BIP count of a VC is the number of differing bits, 0 to 2, in both modes
+and with or without ERDI. The correlator reduces it to an errored block for
+those one-second counts that take blocks.
 
 V5 bit 3 is the REI-V of the far end. A value of 1 counts one far-end errored
 block, in both modes. The BIP count and the REI count of every applied V5 are
@@ -425,7 +419,7 @@ Field          Value
                of the tributary configuration read by the byte
 ``defect``     Section 9.2
 ``bip_valid``  1 when a V5 was applied since the last report, else 0
-``bip_err``    Pending BIP count (section 6), 0 when ``bip_valid`` is 0
+``bip_err``    Pending BIP violations (section 6), 0 when ``bip_valid`` is 0
 ``rei_valid``  Same as ``bip_valid``
 ``rei``        Pending REI count, 0 when ``rei_valid`` is 0
 ``pj_inc``     ``lo_inc`` of the V3 byte, in bit 0

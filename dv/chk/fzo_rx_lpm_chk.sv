@@ -272,12 +272,10 @@ module fzo_rx_lpm_chk #(
     assign rdi_take   = (v5_applied && !erdi) || (k4_applied && erdi);
     assign rfi_take   = v5_applied && info.size == SIZE_VT15;
 
-    // BIP-2 count of one block, zero for a VC that was not whole
+    // BIP-2 violations of one VC, zero for a VC that was not whole
     always_comb begin
       if (!info.whole) begin
         bip_count = '0;
-      end else if (sdh_i || cfg.erdi_en) begin
-        bip_count = {1'b0, info.bip_diff != '0};
       end else begin
         bip_count = {1'b0, info.bip_diff[1]} + {1'b0, info.bip_diff[0]};
       end

@@ -395,6 +395,11 @@ module fzo_dcpm_trib
     // count intake
     logic [3:0][PM_W-1:0] count_q1;
     logic [1:0]           ds_q1;
+    logic                 block;
+
+    // The one-second counts take errored blocks in SDH and with ERDI, while
+    // the window detectors always take the BIP-2 violations.
+    assign block = sdh_i || event_in.prov.erdi_en;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -402,9 +407,9 @@ module fzo_dcpm_trib
         ds_q1    <= '0;
       end else begin
         count_q1[0] <= !event_in.bip_valid ? '0 :
-            (sdh_i ? PM_W'(event_in.bip_err != '0) : PM_W'(event_in.bip_err));
+            (block ? PM_W'(event_in.bip_err != '0) : PM_W'(event_in.bip_err));
         count_q1[1] <= !event_in.rei_valid ? '0 :
-            (sdh_i ? PM_W'(event_in.rei != '0) : PM_W'(event_in.rei));
+            (block ? PM_W'(event_in.rei != '0) : PM_W'(event_in.rei));
         count_q1[2] <= PM_W'(event_in.pj_inc);
         count_q1[3] <= PM_W'(event_in.pj_dec);
         ds_q1[0] <= near_defect(event_in.defect[KEEP_W-1:0], event_in.prov.nim, sdh_i);

@@ -241,17 +241,15 @@ module fzo_rx_lpm_upd
   lpm_def_t       rdi_def;
 
   // Only a whole VC is checked, so the first after a reset or jump counts 0
-  assign bip_count = !whole_i ? '0
-                   : (sdh_i || cfg_i.erdi_en) ? 2'(bip_diff_i != '0)
-                   : 2'(bip_diff_i[1]) + 2'(bip_diff_i[0]);
-  assign rei_count = {1'b0, byte_i[5]};
-  assign rdi_take = (ev_i.v5 && !erdi) || (ev_i.k4 && erdi);
-  assign rdi_now = rdi_take ? rdi_acc : rec.rdi_acc;
-  assign rdi_def = rdi_defects(rdi_now, erdi);
+  assign bip_count    = !whole_i ? '0 : 2'(bip_diff_i[1]) + 2'(bip_diff_i[0]);
+  assign rei_count    = {1'b0, byte_i[5]};
+  assign rdi_take     = (ev_i.v5 && !erdi) || (ev_i.k4 && erdi);
+  assign rdi_now      = rdi_take ? rdi_acc : rec.rdi_acc;
+  assign rdi_def      = rdi_defects(rdi_now, erdi);
 
-  assign j2_store_o = ev_i.j2 && apply && j2_store;
-  assign j2_at_o = TRACE_POS_W'(j2_at);
-  assign j2_end_o = ev_i.j2 && apply && j2_end;
+  assign j2_store_o   = ev_i.j2 && apply && j2_store;
+  assign j2_at_o      = TRACE_POS_W'(j2_at);
+  assign j2_end_o     = ev_i.j2 && apply && j2_end;
   assign j2_crc_bad_o = ev_i.j2 && apply && j2_crc_bad;
 
   logic unused_upd;

@@ -261,11 +261,9 @@ module fzo_rx_lpm_record_formal
     rdi_take   = (v5_applied && !erdi) || (k4_applied && erdi);
     rfi_take   = v5_applied && hist_q6.info.size == SIZE_VT15;
 
-    // BIP-2 count of one block, zero for a VC that was not whole
+    // BIP-2 violations of one VC, zero for a VC that was not whole
     if (!hist_q6.info.whole) begin
       bip_count = '0;
-    end else if (hist_q6.sdh || hist_q6.cfg.erdi_en) begin
-      bip_count = {1'b0, hist_q6.info.bip_diff != '0};
     end else begin
       bip_count = {1'b0, hist_q6.info.bip_diff[1]} + {1'b0, hist_q6.info.bip_diff[0]};
     end

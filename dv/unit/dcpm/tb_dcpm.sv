@@ -1562,12 +1562,14 @@ module tb_dcpm;
   task automatic model_trib_counts(fzo_event_t e);
     int unsigned              t;
     logic        [KEEP_W-1:0] d;
-    t = int'(e.chan);
-    d = e.defect[KEEP_W-1:0];
+    logic                     block;
+    t     = int'(e.chan);
+    d     = e.defect[KEEP_W-1:0];
+    block = m_sdh || e.prov.erdi_en;
     if (e.bip_valid)
-      m_t_cnt[t][0] = sat16(m_t_cnt[t][0] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
+      m_t_cnt[t][0] = sat16(m_t_cnt[t][0] + (block ? int'(e.bip_err != 0) : int'(e.bip_err)));
     if (e.rei_valid)
-      m_t_cnt[t][1] = sat16(m_t_cnt[t][1] + (m_sdh ? int'(e.rei != 0) : int'(e.rei)));
+      m_t_cnt[t][1] = sat16(m_t_cnt[t][1] + (block ? int'(e.rei != 0) : int'(e.rei)));
     m_t_cnt[t][2] = sat16(m_t_cnt[t][2] + int'(e.pj_inc));
     m_t_cnt[t][3] = sat16(m_t_cnt[t][3] + int'(e.pj_dec));
     m_t_ds[t][0] |= d[DEF_LP_AIS] | d[DEF_LP_LOP] | d[DEF_LP_SRV] |
@@ -2257,7 +2259,8 @@ module tb_dcpm;
     m_s_seen[t]     = 1'b1;
     m_s_rdi_seen[t] = m_s_rdi_seen[t] | m_t_rdi(m_s_def[t], e.prov.nim);
     if (e.bip_valid) begin
-      m_s_ne[t] = sat16(m_s_ne[t] + (m_sdh ? int'(e.bip_err != 0) : int'(e.bip_err)));
+      m_s_ne[t] = sat16(m_s_ne[t] + ((m_sdh || e.prov.erdi_en) ? int'(e.bip_err != 0) :
+          int'(e.bip_err)));
       for (int d = 0; d < 2; d++)
       m_s_ber[t][d].count = (m_s_ber[t][d].count + int'(e.bip_err) > 511) ? 511 :
           m_s_ber[t][d].count + int'(e.bip_err);
@@ -2550,18 +2553,24 @@ module tb_dcpm;
     check_trib_events("age");
   endtask
 
-  // SONET dEXC and dDEG of tributaries by the window, 10^-3 then 10^-5
+  // SONET dEXC and dDEG of tributaries by the window, 10^-3 then 10^-5. The
+  // probes of lanes 1 and 3 have ERDI and both BIP-2 bits wrong in three VCs
+  // of every fourteen. Their six violations a block declare dEXC, where three
+  // errored blocks would hold the sum below SET, while their one-second NE
+  // counts errored blocks.
   task automatic test_trib_ber();
     localparam int unsigned FRAME_CYCLES = 40;
     localparam int unsigned BLOCK = 56;
     int unsigned              frames;
     int unsigned              blocks;
+    int unsigned              errors;
     logic        [STAT_W-1:0] old_status;
     model_back_reset();
     m_sdh        = 1'b0;
     cfg_glob.sdh = 1'b0;
     host_write(A_BER_LP, 32'h33);
     host_write(A_MASK_LP, 32'h3ffff);
+    for (int unsigned l = 1; l < LANE_NUM; l += 2) m_t_prov[probe_trib(l)][PROV_ERDI] = 1'b1;
     frames = 0;
     blocks = 0;
     for (int unsigned n = 0; n < 34 * BLOCK; n++) begin
@@ -2570,8 +2579,11 @@ module tb_dcpm;
         clear_inputs();
         lpm_ev = '0;
         if (c == 10 && n % 4 == 0) begin
-          for (int unsigned l = 0; l < LANE_NUM; l++)
-          lpm_ev[l] = make_lp(probe_trib(l), '0, bip_draw(2, 416, (blocks < 12) ? 3 : 5));
+          for (int unsigned l = 0; l < LANE_NUM; l++) begin
+            if (l % 2 == 0) errors = bip_draw(2, 416, (blocks < 12) ? 3 : 5);
+            else errors = (blocks < 12 && (n / 4) % 14 % 5 == 0) ? 2 : 0;
+            lpm_ev[l] = make_lp(probe_trib(l), '0, errors);
+          end
         end
         if (c == FRAME_CYCLES - 1) tick.sys_frame = 1'b1;
         back_step();
@@ -2587,6 +2599,16 @@ module tb_dcpm;
           m_s_change[probe_trib(l)] |= old_status ^ m_s_status(probe_trib(l));
           // the status read closes the block of its tributary
           check_trib_state(probe_trib(l), $sformatf("block %0d", blocks));
+        end
+        if (blocks == 12) begin
+          for (int unsigned l = 0; l < LANE_NUM; l++) begin
+            if (!m_s_ber[probe_trib(l)][0].state) fail("dEXC not declared at 10^-3");
+          end
+          back_idle(4);
+          tick.sec = 1'b1;
+          back_step();
+          back_idle(4);
+          for (int unsigned l = 0; l < LANE_NUM; l++) check_trib_pm(probe_trib(l));
         end
       end
     end

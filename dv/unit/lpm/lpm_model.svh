@@ -218,13 +218,11 @@ class lpm_model;
 
   function void v5(lpm_rec r, lpm_cfg c, byte_t value, bit [1:0] sum, bit whole, int unsigned size);
     bit [1:0] diff = sum ^ value[7:6];
-    int unsigned blk;
-    if (!whole) blk = 0;
-    else if (sdh || c.erdi_en) blk = (diff != 0);
-    else blk = diff[1] + diff[0];
+    int unsigned violations;
+    violations = whole ? int'(diff[1]) + int'(diff[0]) : 0;
     r.v5_applied++;
     if (!whole) r.v5_unchecked++;
-    r.bip_pend = (r.bip_pend + blk > 7) ? 7 : r.bip_pend + blk;
+    r.bip_pend = (r.bip_pend + violations > 7) ? 7 : r.bip_pend + violations;
     r.rei_pend = (r.rei_pend + value[5] > 7) ? 7 : r.rei_pend + value[5];
     r.v5_seen  = 1;
 

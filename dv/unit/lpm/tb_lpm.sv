@@ -509,8 +509,9 @@ module tb_lpm
       "basic", "full_lane": begin
         foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k]) begin
           fzo_tb_trib t = path[p].trib[k];
-          t.bip_flip = ($urandom_range(99, 0) < 20);
-          t.rei      = ($urandom_range(99, 0) < 10);
+          t.bip_flip     = ($urandom_range(99, 0) < 20);
+          t.bip_flip_low = ($urandom_range(99, 0) < 10);
+          t.rei          = ($urandom_range(99, 0) < 10);
         end
       end
       "label": begin
@@ -527,6 +528,11 @@ module tb_lpm
         if (f == 4) trib(2).k4 = 8'b0000_0100;
         if (f == 4) trib(3).rdi = 1;
         if (f == 60) trib(0).k4 = 8'b0000_0000;
+        // one or both BIP-2 bits wrong, with and without ERDI
+        foreach (path[p]) if (path[p] != null) foreach (path[p].trib[k]) begin
+          path[p].trib[k].bip_flip     = ($urandom_range(99, 0) < 30);
+          path[p].trib[k].bip_flip_low = ($urandom_range(99, 0) < 30);
+        end
       end
       "ptr": begin
         if (f == 16) trib(0).just_next = JUST_INC;
