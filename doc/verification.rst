@@ -32,9 +32,13 @@ File                                   Contents
 ``dv/tb/fzo_tb_test_path.svh``         High-order path monitor, reprovisioning, trace and provisioning
                                        tests
 ``dv/tb/fzo_tb_test_lo.svh``           Low-order receive tests
+``dv/tb/fzo_tb_test_tu3_mix.svh``      TU-3 and VT tributaries in one AU-4
 ``dv/tb/fzo_tb_test_counts.svh``       One-second counts, dDEG and error-rate tests
+``dv/tb/fzo_tb_test_ms_exc.svh``       MS dEXC and dDEG
 ``dv/tb/fzo_tb_test_tx.svh``           Transmit tests
+``dv/tb/fzo_tb_test_erdi.svh``         REI-P and path dEXC of SONET paths with ERDI
 ``dv/tb/fzo_tb_test_erdi_counts.svh``  One-second path counts of SONET paths with ERDI
+``dv/tb/fzo_tb_test_erdi_lo.svh``      Tributary dEXC, counts and REI-V of SONET tributaries with ERDI
 ``dv/tb/tb_top.sv``                    Clocks, design instance, watchdog and test start
 ``dv/chk/fzo_*_chk.sv``                Assertion checkers of the units, bound into every unit instance
 ``dv/chk/fzo_*_cov.sv``                Cover modules of the cover points, bound into the units like the
@@ -1012,6 +1016,10 @@ top_ms_exc_sonet             12     48      regress  Every B2 bit inverted in fr
                                                      specification in every frame
 top_ms_exc_sdh               12     48      regress  The same in SDH mode with seconds of 4 frames, DEGTHR 1 and
                                                      DEGM 2: SD and dDEG from the seconds, SF and dEXC clear
+top_path_exc_erdi_sonet      12     56      regress  Every path PT, eight of twelve with ERDI, BER_HP at reset, every
+                                                     B3 bit inverted for nine frames: dEXC and SF of every path
+                                                     against the window model in every frame, NE of every second in
+                                                     errored blocks with ERDI and in violations without
 top_lo_tim_sonet             12     612     regress  J2 traces X, Y and X, three whole messages each, on a VT1.5, a
                                                      VT2 and a VT6 with TIM enabled and on a VT1.5 without: monitor
                                                      status from frame 40 and accepted J2 words from frame 28 against
@@ -1059,6 +1067,9 @@ top_tx_release_sdh_12      12     30      ci       The same in SDH mode
 top_tx_rei_fast_sonet      12     38      ci       Receive line 20 ppm fast with B2 and B3 errors: REI-L and every
                                                    path's REI-P sum equal the received violations
 top_tx_rei_slow_sdh        12     38      ci       The same with the line 20 ppm slow in SDH mode
+top_tx_rei_erdi_sonet      12     32      regress  Every receive path PT with ERDI, three B3 bits wrong in every
+                                                   other VC for eight VCs: one G1 at the far end per errored VC,
+                                                   its REI-P the BIP violation number of that VC
 top_tx_rdi_sonet           12     110     regress  AIS-L of six frames and AIS-P of four frames on the receive
                                                    side: RDI-L and RDI-P sent for 20 frames
 top_tx_rdi_sdh             12     110     regress  The same in SDH mode, RDI sent for the length of the defect
@@ -1942,7 +1953,7 @@ otherwise. The budget of ``make ci`` is that of section 3.2.
 Figure                                             Value
 =================================================  ==================================================
 Tests of the CI list                               90 tests (91 since)
-Tests of the regress lists                         481 tests, 571 with the CI list (583 since)
+Tests of the regress lists                         481 tests, 571 with the CI list (585 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               25 minutes at a62424b, test target 21 minutes
 ``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66
