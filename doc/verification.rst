@@ -270,9 +270,9 @@ sends at each V3.
 The records give the rest of the low-order layer. The correlator's AIS
 action of a tributary is set by a record with AIS, LOP, SRV or INIT, and by
 TIM, UNEQ and PLM as the provisioning of the record chooses (correlator
-specification, section 4.2). The
-one-second counts of a tributary add, for every record of the second, the
-BIP-2 errors (SONET) or one errored block (SDH) and likewise REI-V, and the
+specification, section 4.2). The one-second counts of a tributary add, for
+every record of the second, the BIP-2 errors (SONET without ERDI) or one
+errored block (SDH, or SONET with ERDI) and likewise REI-V, and the
 justification marks. NDS is set by AIS, LOP and SRV, and in SDH also by UNEQ
 and TIM, and FDS by RDI-V and ERDI-V. A record leaves at the V3 of its
 tributary, which the tests place in row 3, before the mid-frame system tick,
@@ -1333,7 +1333,8 @@ lpm_label_sonet            110     ci       UNEQ, PLM, VC-AIS, 001 against 100, 
 lpm_label_sdh              110     regress  The same in SDH mode
 lpm_j2_sonet               280     ci       J2 acceptance with CRC-7, TIM, CRC errors counted
 lpm_j2_sdh                 280     regress  The same in SDH mode
-lpm_erdi_sonet             110     regress  ERDI codes 101, 110 and 010 from Z7, V5 bit 8 ignored
+lpm_erdi_sonet             110     regress  ERDI codes 101, 110 and 010 from Z7, V5 bit 8 ignored, one and
+                                            two BIP-2 errors with and without ERDI
 lpm_ext_sdh                800     regress  Extended label frame in K4 bit 1, accepted and mismatched
 lpm_ptr_sonet              52      regress  VT justifications and NDF, AIS-V, LOP-V, tributary and
                                             path server fail (V5 not applied)

@@ -79,28 +79,28 @@ Port                   Dir   Type                       Description
 The unit reads the following marks of each lane. A mark is used only in a
 valid word.
 
-=====================  ===========================================================================
-Mark                   Use
-=====================  ===========================================================================
-``spe``                The byte belongs to a path payload envelope and is added to its B3 sum
-``hoj1``               The byte is the J1 of a path (head slot only), the first byte of a VC
-``hopoh``              The byte is path overhead of the row in ``poh_row`` (0 J1, 1 B3, 2 C2, 3 G1)
-``path``               Path record of the byte (section 4)
-``hptr``               Framer position mark of H1 to H3, H3 when ``hptr_idx`` is 2
-``ptr_state``          Pointer state, read on the reporting byte (section 9.1)
-``conc``               Concatenation of the slot, read on every processed byte
-``conc_member``        The slot is a member, not the head, of a concatenated group
-``ptr_inc``            Detected increment, read on the head's H3 byte
-``ptr_dec``            Detected decrement, read on the head's H3 byte
-``ho_srv_fail``        Server-layer failure of the path, read on the reporting byte
-``mf_valid``           H4 multiframe in frame, read on the reporting byte (section 9.2)
-``lopoh``              The byte is POH of the VC-3 in a TU-3, of the row in ``poh_row`` (section 4.1)
-``vt_spe``             On a TU-3 byte, the byte belongs to the VC-3 and is added to its B3 sum
-``vbyte``              With ``vbyte_idx`` 2 on a TU-3 byte, the TU-3 H3
-``lo_ptr_state``       TU-3 pointer state, read on the TU-3 reporting byte
-``lo_srv_fail``        Server-layer failure of the TU-3, read on the TU-3 reporting byte
-``lo_inc``, ``lo_dec``  TU-3 justifications, read on the TU-3 H3
-=====================  ===========================================================================
+========================  ===========================================================================
+Mark                      Use
+========================  ===========================================================================
+``spe``                   The byte belongs to a path payload envelope and is added to its B3 sum
+``hoj1``                  The byte is the J1 of a path (head slot only), the first byte of a VC
+``hopoh``                 The byte is path overhead of the row in ``poh_row`` (0 J1, 1 B3, 2 C2, 3 G1)
+``path``                  Path record of the byte (section 4)
+``hptr``                  Framer position mark of H1 to H3, H3 when ``hptr_idx`` is 2
+``ptr_state``             Pointer state, read on the reporting byte (section 9.1)
+``conc``                  Concatenation of the slot, read on every processed byte
+``conc_member``           The slot is a member, not the head, of a concatenated group
+``ptr_inc``               Detected increment, read on the head's H3 byte
+``ptr_dec``               Detected decrement, read on the head's H3 byte
+``ho_srv_fail``           Server-layer failure of the path, read on the reporting byte
+``mf_valid``              H4 multiframe in frame, read on the reporting byte (section 9.2)
+``lopoh``                 The byte is POH of the VC-3 in a TU-3, of the row in ``poh_row`` (section 4.1)
+``vt_spe``                On a TU-3 byte, the byte belongs to the VC-3 and is added to its B3 sum
+``vbyte``                 With ``vbyte_idx`` 2 on a TU-3 byte, the TU-3 H3
+``lo_ptr_state``          TU-3 pointer state, read on the TU-3 reporting byte
+``lo_srv_fail``           Server-layer failure of the TU-3, read on the TU-3 reporting byte
+``lo_inc``, ``lo_dec``    TU-3 justifications, read on the TU-3 H3
+========================  ===========================================================================
 
 A TU-3 byte is a byte whose ``conc`` is ``CONC_3C`` and whose ``path`` is
 below ``STS_NUM``. The low-order pointer interpreter names the slot's own

@@ -93,22 +93,22 @@ valid word. A byte belongs to a tributary when its ``lo_ptr_state`` is not
 0 on bytes outside any tributary and never reports ``PTR_INIT`` for a
 tributary byte.
 
-=====================  ===========================================================================
-Mark                   Use
-=====================  ===========================================================================
-``trib``               Tributary of the byte, ``28 * slot + 4 * group + member``
-``lo_type``            Provisioned tributary type, gives the size (section 5.1) and
-                       is copied into the records
-``lo_ptr_state``       Tributary byte (above), AIS and LOP of the report (section 9.2)
-``vt_spe``             The byte belongs to the VC and is added to its BIP-2 sum
-``lo_start``           First byte of a VC (V5, or the J1 of a VC-3 in a TU-3)
-``lopoh``              The byte is POH of a VC-3 in a TU-3, never taken as V5
-``vbyte``              V byte, the report position when ``vbyte_idx`` is 2 (V3)
-``lo_inc``, ``lo_dec`` Justification of the pointer frame, read on V3
-``lo_srv_fail``        Server fail of the tributary, read on every processed byte
-``ho_srv_fail``        Server fail of the parent path, kept per slot for the scrub
-``ptr_state``          High-order pointer state, ``PTR_INIT`` gives ``DEF_LP_INIT``
-=====================  ===========================================================================
+=======================  ===========================================================================
+Mark                     Use
+=======================  ===========================================================================
+``trib``                 Tributary of the byte, ``28 * slot + 4 * group + member``
+``lo_type``              Provisioned tributary type, gives the size (section 5.1) and
+                         is copied into the records
+``lo_ptr_state``         Tributary byte (above), AIS and LOP of the report (section 9.2)
+``vt_spe``               The byte belongs to the VC and is added to its BIP-2 sum
+``lo_start``             First byte of a VC (V5, or the J1 of a VC-3 in a TU-3)
+``lopoh``                The byte is POH of a VC-3 in a TU-3, never taken as V5
+``vbyte``                V byte, the report position when ``vbyte_idx`` is 2 (V3)
+``lo_inc``, ``lo_dec``   Justification of the pointer frame, read on V3
+``lo_srv_fail``          Server fail of the tributary, read on every processed byte
+``ho_srv_fail``          Server fail of the parent path, kept per slot for the scrub
+``ptr_state``            High-order pointer state, ``PTR_INIT`` gives ``DEF_LP_INIT``
+=======================  ===========================================================================
 
 4 Tributary records
 ===================
@@ -885,14 +885,16 @@ Test                        Build      Scenario                                 
 ``lpm_clear``               48 slots   Status of a cleared tributary read before      pass    5 s
                                        the clear is applied reads 0
 ``lpm_clear_both``          48 slots   ``CLR_VTG`` of slot 0 group 1 and              pass    3 s
-                                       ``CLR_STS3`` of group 4 (slots 4, 20, 36, all
-                                       in the lane of slot 0) in one cycle. The
-                                       other groups of slot 0 keep their records
+                                       ``CLR_STS3`` of group 4 (slots 4, 20, 36,
+                                       all in the lane of slot 0) in one cycle.
+                                       The other groups of slot 0 keep their
+                                       records
 ``lpm_first_v5_sonet``      48 slots   Tributaries whose V5 lies between V1 and V2    pass    7 s
                                        from the first frame after the reset, and
-                                       group 1 of slot 0 turned into VT2 with its V5
-                                       there, every V5 with REI set. The first record
-                                       of each carries the REI of that first V5
+                                       group 1 of slot 0 turned into VT2 with its
+                                       V5 there, every V5 with REI set. The first
+                                       record of each carries the REI of that
+                                       first V5
 ``lpm_first_v5_sdh``        48 slots   The same in SDH mode, every cycle valid        pass    5 s
 ``lpm_tu3_ptr_sonet``       48 slots   Two TU-3s among the VT slots: AIS, LOP,        pass    9 s
                                        justifications, server fail, ``PTR_INIT`` and

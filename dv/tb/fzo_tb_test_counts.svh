@@ -188,9 +188,10 @@
                (report.prov[0] && report.defect[fzo_pkg::DEF_LP_VCAIS]);
       fds = report.defect[fzo_pkg::DEF_LP_RDI] || report.defect[fzo_pkg::DEF_LP_RDIS] ||
             report.defect[fzo_pkg::DEF_LP_RDIC];
+      // errored blocks in SDH and with ERDI (prov bit 7)
       if (report.bip_valid) begin
-        s.ne += sdh ? int'(report.bip_err != 0) : report.bip_err;
-        s.fe += sdh ? int'(report.rei != 0) : report.rei;
+        s.ne += (sdh || report.prov[7]) ? int'(report.bip_err != 0) : report.bip_err;
+        s.fe += (sdh || report.prov[7]) ? int'(report.rei != 0) : report.rei;
       end
       s.pji += report.pj_inc;
       s.pjd += report.pj_dec;
