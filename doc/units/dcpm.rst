@@ -582,9 +582,8 @@ The detectors also run with ``sdh`` = 1, but their results are used only with
 
 Every tributary runs the same two detectors on its V5 BIP-2 violations (0
 to 2 a VC, also with ERDI), with the rules of the following table for *x*
-from BER_LP. The block length
-is chosen as for B3, from 2 parity bits per multiframe of four frames, and
-rounded to whole multiframes. Each tributary size has its own rules and its
+from BER_LP. The block length is chosen as for B3, from 2 parity bits per
+multiframe of four frames, and rounded to whole multiframes. Each tributary size has its own rules and its
 own block timers, shared by the tributaries of that size: a VT1.5 (TU-11)
 has 416 bits per BIP-2 parity bit, a VT2 (TU-12) 560 and a VT6 (TU-2)
 1,712. The size is the ``lo_type`` of the tributary's last record. A TU-3
