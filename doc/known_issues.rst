@@ -404,10 +404,49 @@ Cover point C29 (latency fit) is reached in the CI list only by
 ``make regress`` reaches C29 through ``top_latency_48`` and
 ``top_latency_192``.
 
-Two tests are listed in ``dv/known_failing.txt``, the 12-slot copies of the
-REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12`` and
-``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
+Four tests are listed in ``dv/known_failing.txt``. Two are the 12-slot
+copies of the REI-V back-reporting tests (``top_tx_rei_v_fast_sonet_12``
+and ``top_tx_rei_v_slow_sdh_12``, section 2). They run in ``make regress``,
 and their 24-slot lines pass there.
+
+The other two are ``top_conc_lanes_sonet_24`` and ``top_conc_lanes_sdh_24``.
+In the 24-slot build an STS-12c (AU-4-4c) takes every slot of one parity
+(high-order pointer interpreter specification, section 3.2), so its bytes
+lie in two lanes, the lane of its head and the lane two above it. The unit
+specifications describe a group in the lane of its head and the group that
+spans all four lanes, but not this one. An STS-3c (AU-4) lies in one lane in
+every build, and the STS-3cs and STS-1s beside the STS-12c pass every check
+of the tests. The failures are given in the following table, each in the
+smallest run that shows it. The runs take the plusargs of the test's
+comment on a clean line (``+errored_vcs=0``) with STS-1s in every slot
+outside the STS-12c (``+controls=0``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 20 36
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - Received B3
+     - SONET, STS-12c on the even slots (head slot 0), no error sent
+     - NE 0 and no REI-P
+     - NE of 11 to 20 in every second of four frames and a REI-P of 1 to 7
+       in every G1. Each REI-P equals the violations of the received B3
+       against the bytes of lane 0 alone. The head on slot 1 and SDH mode
+       give the same
+   * - Transmitted B3
+     - The same run, every path terminated
+     - No B3 error at the far end
+     - 129 violations in 30 SPEs. Every B3 sent is the BIP-8 of the head
+       lane's bytes of the VC before
+   * - Drop bus
+     - SONET, STS-12c on the odd slots (head slot 1), pointer 120
+     - A drop pointer that announces the J1
+     - Drop pointers 99FFh, 99A8h and 69A8h in drop frames 3 to 5, and the
+       J1 at position 524, not 424. With the head on slot 0 the drop bus
+       passes every check
 
 The bounded rotation proof ``lane_mem_repeat`` is left out of
 ``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle

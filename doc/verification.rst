@@ -807,6 +807,16 @@ top_es_drop_sonet            24     40      regress  STS-1, STS-3c and STS-12c p
 top_es_drop_sdh              24     40      regress  The same in SDH mode
 top_es_ppm_fast              24     40      regress  Line at +20 ppm with justifications every 16 frames
 top_es_ppm_slow              24     40      regress  Line at -20 ppm
+top_conc_lanes_sonet_24      24     30      regress  An STS-12c on the even slots (lanes 0 and 2) beside STS-3cs in
+                                                     lanes 1 and 3 and STS-1s, the same structure terminated on the
+                                                     transmit side, 1 to 8 B3 bits wrong in six VCs of every path and
+                                                     one justification of the STS-12c each way: pointers, C2 and path
+                                                     status against the models, correlator status of every record,
+                                                     one-second NE against the model, one REI-P per errored VC equal
+                                                     to its wrong bits, no far-end B3 error, the drop bus (known
+                                                     failing)
+top_conc_lanes_sdh_24        24     30      regress  The same in SDH mode with the AU-4-4c on the odd slots (lanes 1
+                                                     and 3) and the AU-4s in lanes 0 and 2 (known failing)
 top_fullline_noloss          192    20      regress  All 192 STS-1s justifying once every four frames, line at the
                                                      system rate: no byte lost or duplicated
 top_pm_bip_sonet             48     22      regress  B1, B2, M1 and B3 errors against the correlator's one-second
@@ -1920,7 +1930,7 @@ otherwise. The budget of ``make ci`` is that of section 3.2.
 Figure                                             Value
 =================================================  ==================================================
 Tests of the CI list                               90 tests (91 since)
-Tests of the regress lists                         481 tests, 571 with the CI list (579 since)
+Tests of the regress lists                         481 tests, 571 with the CI list (583 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               25 minutes at a62424b, test target 21 minutes
 ``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66

@@ -228,6 +228,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_ms_exc.svh"
   `include "fzo_tb_test_tx.svh"
   `include "fzo_tb_test_erdi.svh"
+  `include "fzo_tb_test_conc_lanes.svh"
 
   // ===========================================================================
   // Test selection
@@ -499,6 +500,10 @@ package fzo_tb_test_pkg;
       end
       "tx_rei_erdi": begin
         test_tx_rei_erdi t = new(env);
+        return t;
+      end
+      "conc_lanes": begin
+        test_conc_lanes t = new(env);
         return t;
       end
       default: return null;
