@@ -50,9 +50,12 @@ Parameter     Values    Default  File list           Effect
 
 The 12-slot and 48-slot builds terminate the standard STS-12/STM-4 and
 STS-48/STM-16 rates. The 24-slot build is a simulation size with no line rate
-of its own. It carries every structure up to STS-12c (AU-4-4c) at half the
+of its own. It carries STS-1, STS-3c (AU-4) and VT structures at half the
 frame length of the 48-slot build, so the top-level tests that need no full
-line run in it. In the 12-slot build an STS-12c (AU-4-4c) spans all four
+line run in it. An STS-12c (AU-4-4c) there lies in two lanes, and its B3 is
+computed over one lane's bytes only, in both directions, so the 24-slot build
+does not carry an STS-12c correctly (known issues, section 3). In the 12-slot
+build an STS-12c (AU-4-4c) spans all four
 lanes and is the largest group, as the STS-192c is in the default build. Its
 M1 byte carries a REI-L count of 0 to 96, and a received value above 96 counts
 as no error, as the standards set for STS-12 and STM-4. The larger builds use

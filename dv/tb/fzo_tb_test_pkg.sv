@@ -230,6 +230,7 @@ package fzo_tb_test_pkg;
   `include "fzo_tb_test_erdi.svh"
   `include "fzo_tb_test_erdi_counts.svh"
   `include "fzo_tb_test_erdi_lo.svh"
+  `include "fzo_tb_test_conc_lanes.svh"
 
   // ===========================================================================
   // Test selection
@@ -513,6 +514,10 @@ package fzo_tb_test_pkg;
       end
       "lo_counts_erdi": begin
         test_lo_counts_erdi t = new(env);
+        return t;
+      end
+      "conc_lanes": begin
+        test_conc_lanes t = new(env);
         return t;
       end
       default: return null;
