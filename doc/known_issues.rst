@@ -28,9 +28,9 @@ the design against its specification, or by reasoning, and are not fixed yet.
      - An STS-12c (AU-4-4c) lies in two lanes, which no unit handles. The
        received and the sent B3 cover the head lane's bytes alone, and a
        group headed at slot 1 leaves the drop bus with a J1 that its pointer
-       does not announce (``top_conc_lanes_*_24``, section 3). STS-1, STS-3c
-       and VT structures are not affected, and neither are the 12-, 48- and
-       192-slot builds, whose groups lie in one lane or in all four.
+       does not announce (``top_conc_lanes_*_24``, section 3). The STS-1s and
+       STS-3cs of those tests pass. The other builds have no such group,
+       because each of their groups lies in one lane or in all four.
    * - Transmit low-order stage
      - A TU-3 sent with its own pointer (forced unequipped, source pointer
        invalid) is run in the unit benches of the low-order and path overhead

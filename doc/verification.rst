@@ -1117,12 +1117,12 @@ top_tx_loop_path_sdh         24     35      regress  The same in SDH mode
 top_tx_loop_ais_l_sonet      24     27      regress  Forced line AIS for six frames, AIS-L declared and cleared by the
                                                      receiver
 top_tx_loop_ais_l_sdh        24     27      regress  The same in SDH mode
-top_tx_loop_error_sonet_12   12     18      ci       Error phase at 12 slots (known failing)
-top_tx_loop_error_sdh_12     12     18      ci       Error phase in SDH mode at 12 slots (known failing)
-top_tx_loop_path_sonet_12    12     35      regress  Path phase, the forced unequipped path 8 at 12 slots (known failing)
-top_tx_loop_path_sdh_12      12     35      regress  Path phase in SDH mode, the forced unequipped path 8 at 12 slots (known failing)
-top_tx_loop_ais_l_sonet_12   12     27      regress  Line AIS phase at 12 slots (known failing)
-top_tx_loop_ais_l_sdh_12     12     27      regress  Line AIS phase in SDH mode at 12 slots (known failing)
+top_tx_loop_error_sonet_12   12     18      ci       Error phase at 12 slots
+top_tx_loop_error_sdh_12     12     18      ci       Error phase in SDH mode at 12 slots
+top_tx_loop_path_sonet_12    12     35      regress  Path phase, the forced unequipped path 8 at 12 slots
+top_tx_loop_path_sdh_12      12     35      regress  Path phase in SDH mode, the forced unequipped path 8 at 12 slots
+top_tx_loop_ais_l_sonet_12   12     27      regress  Line AIS phase at 12 slots
+top_tx_loop_ais_l_sdh_12     12     27      regress  Line AIS phase in SDH mode at 12 slots
 top_tx_lo_loop_sonet         24     140     regress  Every STS-1 with 28 VT1.5, every tributary justifying once in
                                                      four superframes, the even slots terminated: every sampled
                                                      tributary in NORM with its label and no defect, no far-end BIP-2
