@@ -459,7 +459,7 @@ The bounded rotation proof ``lane_mem_repeat`` is left out of
 ``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle
 machine (``bash scripts/formal.sh lane_mem_repeat``) its bitwuzla BMC reached
 step 27 of 28 at the budget of 600 CPU-s, and yices, boolector and abc bmc3
-were slower. ``lane_mem_k6`` closed in 537 CPU-s alone, and was undecided
+were slower. ``lane_mem_k6`` closed in 378 to 537 CPU-s alone, and was undecided
 at its budget in a ``.ci/run`` and in a ``make regress`` (at af095d2), each
 run beside other loads, so a loaded CI machine can fail it.
 
