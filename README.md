@@ -198,7 +198,7 @@ from one run of the full regression, each with its commit.
 | Full line, every pointer justifying once every four frames | no byte lost or duplicated | 0 lost and 0 duplicated of 2,582,716 payload bytes in 20 frames, 432 drop-side adjustments (`top_fullline_noloss`, at e0d7f66) | `make regress` |
 | Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 716,793 tributary bytes lost or duplicated in 28 frames, 1,344 VT and 816 STS drop adjustments (`top_lo_fullline_192`, at 5827642). 0 of 2,394,174 tributary bytes in 40 frames, 5,376 VT justifications (`top_lo_fullline_noloss`, at e0d7f66). Bytes are counted from the end of each tributary's AIS-V of acquisition | `make ci`, `make regress` |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make regress` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
-| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes, and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make regress` |
+| Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes except the STS-12c of the 24-slot build, which lies in two lanes (`top_conc_lanes_*_24`, known failing), and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make regress` |
 | Test suite | all pass | CI list: 90 tests passed (at 5827642). Full regression at af095d2: 577 of 579 tests passed and the two known failing failed; the lists now hold 587 tests, four of them known failing (`dv/known_failing.txt`) | `make ci`, `make regress` |
 | Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.6 % of 7,142 lines and 95.2 % of 3,006 branches, every unit at 92.4 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 5827642). Full regression at af095d2: 99.0 % of 7,147 lines and 98.2 % of 3,008 branches, every unit at 97.0 % or more, all 62 cover points reached | `make coverage` |
 | Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). Since then `lane_mem_repeat` is left out too, because it no longer closes within its budget on this machine (known issues, section 3). In `make regress` at af095d2, held to four cores beside other builds, 27 of 28 passed and `lane_mem_k6` was undecided at its budget (602 CPU-s, known issues, section 3) | `make formal` |
