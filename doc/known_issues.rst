@@ -527,8 +527,10 @@ minutes at 5827642 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
 an empty ``HOME``), because the suite is split into two tiers (verification
 plan, section 3). The CI list holds 90 tests chosen for what they catch,
 and the other tests run in ``make regress`` only. The half hour on 8 cores
-that the requirements aim at is met too, with 25 minutes (``bash .ci/run``
-at a62424b, which differs from 5827642 in documents only). Machines of this
+that the requirements aim at was met with 25 minutes (``bash .ci/run``
+at a62424b, which differs from 5827642 in documents only), and is now missed
+by a minute, with 31 minutes at 5dd7db4 (test target 25 minutes). The
+two-core time has not been measured since 5827642. Machines of this
 kind differ by about 40 % in speed, so a slow one may take about 78 minutes
 held to two cores, past the 75 minutes allowed there. The two-core run ends
 in about ten minutes in which only the proofs run, one at a time, because
@@ -570,7 +572,7 @@ Coverage, 90% of lines and branches per unit       Met by both tiers, the CI    
 and every cover point of the plan                  list with C29 listed
                                                    (section 3)
 CI run at most 60 minutes held to two cores,       Met on two cores, 56          ``.ci/run``
-half an hour on 8 cores                            minutes at 5827642, and on
-                                                   8 cores, 25 minutes at
-                                                   a62424b
+half an hour on 8 cores                            minutes at 5827642. On 8
+                                                   cores 31 minutes at 5dd7db4,
+                                                   25 at a62424b
 =================================================  ============================  =================================

@@ -204,7 +204,7 @@ from one run of the full regression, each with its commit.
 | Proofs | every proof decided | 30 of 30 passed within their budget in `make ci`, 1,314 s of CPU (at 5827642), one proof left out of the target because it does not close (`dv/formal/left_out.txt`). Since then `lane_mem_repeat` is left out too, because it no longer closes within its budget on this machine (known issues, section 3). In `make regress` at af095d2, held to four cores beside other builds, 27 of 28 passed and `lane_mem_k6` was undecided at its budget (602 CPU-s, known issues, section 3) | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row (652 s of CPU in the CI tier at 5827642, 3,177 s in the regress tier at af095d2, all 30 rows killed, equivalent or waived) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d, with `pclk` at 10 ns. No unit has passed `make pnr` yet | `make synth` |
-| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | met. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. On all 8 cores (`bash .ci/run`, clean clone, empty HOME, at a62424b, which differs from 5827642 in documents only): 25 minutes, test target 21 minutes | `.ci/run` |
+| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | two cores met, 8 cores missed by a minute. 56 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 5827642): test target 39 minutes (90 tests in 1,613 s and 22 builds in 2,128 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. On all 8 cores (`bash .ci/run`, clean clone, empty HOME): 31 minutes at 5dd7db4, test target 25 minutes, a minute past the half hour; 25 minutes at a62424b. The two-core time was not measured after 5827642 | `.ci/run` |
 | Full regression run time | none | 159 minutes held to four cores (`taskset -c 4-7 make regress` on a clone of af095d2, beside other builds on the other four cores): 579 tests in 23,183 s and 65 builds in 7,913 s of CPU, then coverage and the whole mutant table; lint, elab and the proofs beside the tests. 109 minutes on an otherwise idle machine at e0d7f66, with 518 tests | `make regress` |
 
 The proofs of `make formal` (lane memory with two banks at two window
