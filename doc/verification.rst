@@ -1967,7 +1967,7 @@ Tests of the CI list                               90 tests (91 since)
 Tests of the regress lists                         481 tests, 571 with the CI list (587 since)
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       56 minutes, test target 39 minutes
 ``make ci``, 8 cores                               31 minutes at 5dd7db4, test target 25 minutes
-``make regress``, ``taskset -c 4-7``               109 minutes at e0d7f66
+``make regress``, ``taskset -c 4-7``               159 minutes at af095d2 beside other builds, 109 at e0d7f66
 CPU time of the CI list                            1,613 s of tests, 2,128 s of 22 builds
 Longest tests of the CI list                       ``top_lo_fullline_192`` 989 s, ``top_lo_ais_poh_sonet`` 170 s
 Lines and branches, CI list                        97.6 % and 95.2 %, every unit at 92.4 % or more
