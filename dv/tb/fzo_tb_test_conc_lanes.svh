@@ -179,12 +179,6 @@
       return (vc + h) % 8 + 1;
     endfunction
 
-    static function byte_t wrong_bits(int unsigned count, int unsigned shift);
-      byte_t mask = '0;
-      for (int unsigned i = 0; i < count; i++) mask[(i+shift)%8] = 1'b1;
-      return mask;
-    endfunction
-
     // The B3 of the SPE made in this frame checks the previous one
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       int unsigned other = 1 - span_head;
@@ -329,12 +323,6 @@
       if (a.size() != b.size()) return 0;
       foreach (a[i]) if (a[i] != b[i]) return 0;
       return 1;
-    endfunction
-
-    static function string show(int unsigned values[$]);
-      string text = "";
-      foreach (values[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", values[i])};
-      return (text == "") ? "none" : text;
     endfunction
 
     // Structure fields of every slot and path record, and the records that

@@ -32,13 +32,6 @@
       end
     endtask
 
-    // A byte with count bits set, starting at bit shift
-    static function byte_t wrong_bits(int unsigned count, int unsigned shift);
-      byte_t mask = '0;
-      for (int unsigned i = 0; i < count; i++) mask[(i+shift)%8] = 1'b1;
-      return mask;
-    endfunction
-
     // The B3 of the SPE made in this frame checks the previous one
     function void frame_plan(fzo_tb_line_src src, int unsigned number);
       int unsigned vc;
@@ -65,12 +58,6 @@
         end
       end
     endtask
-
-    static function string show(int unsigned values[$]);
-      string text = "";
-      foreach (values[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", values[i])};
-      return (text == "") ? "none" : text;
-    endfunction
 
     task run();
       int unsigned first;

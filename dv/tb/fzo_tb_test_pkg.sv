@@ -215,6 +215,23 @@ package fzo_tb_test_pkg;
   endclass
 
   // ===========================================================================
+  // Helpers of the layer files
+  // ===========================================================================
+
+  // A byte with count bits set, starting at bit shift
+  function automatic byte_t wrong_bits(int unsigned count, int unsigned shift);
+    byte_t mask = '0;
+    for (int unsigned i = 0; i < count; i++) mask[(i+shift)%8] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic string show(int unsigned values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", values[i])};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // ===========================================================================
   // Tests by layer
   // ===========================================================================
 
