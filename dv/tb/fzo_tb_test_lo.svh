@@ -1075,9 +1075,9 @@
             ne_of[t][e.frame] = 0;
             fe_of[t][e.frame] = 0;
           end
-          ne_of[t][e.frame] += (sdh ? m.b3_blocks : m.b3_viol) - b3_seen[t];
+          ne_of[t][e.frame] += m.b3_sum - b3_seen[t];
           fe_of[t][e.frame] += m.rei_sum - rei_seen[t];
-          b3_seen[t]  = sdh ? m.b3_blocks : m.b3_viol;
+          b3_seen[t]  = m.b3_sum;
           rei_seen[t] = m.rei_sum;
         end
       end
