@@ -560,10 +560,10 @@ although its one-second counts take errored blocks (section 8.1).
 at a bit error ratio of 10^-x. The expected count uses the BIP-8 violation
 probability (1 - (1 - 2r)^m)/2 per parity bit at ratio r, with m = 783 bits
 per B3 parity bit (one STS-1 SPE) and m = 801 per B2 parity bit, 8 parity
-bits per STS-1. ``SET`` is half and ``CLR`` a quarter of the settled sum, so a
-ratio of 10^-x declares and a ratio of 10^-(x+1) clears. A concatenated path
-uses the B3 rules. The rules are given in the following table as ``B`` /
-``SET`` / ``CLR``.
+bits per STS-1. ``SET`` is half and ``CLR`` a quarter of the settled sum, and
+at least 32 and 16, so a ratio of 10^-x declares and a ratio of 10^-(x+1)
+clears. A concatenated path uses the B3 rules. The rules are given in the
+following table as ``B`` / ``SET`` / ``CLR``.
 
 =  =================  ================  ===============  ===============  ===============
 x  B3                 B2, 12 slots      B2, 24 slots     B2, 48 slots     B2, 192 slots

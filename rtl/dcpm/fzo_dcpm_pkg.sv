@@ -28,9 +28,9 @@ package fzo_dcpm_pkg;
   // Window rules
   // ===========================================================================
 
-  // Block length in system frames and window thresholds per x. The window
-  // sum settles near 64 at a ratio of 10^-x, so declaring at half and
-  // clearing at a quarter of it separates 10^-x from 10^-(x+1).
+  // Block length in system frames and window thresholds per x. The B3 and B2
+  // SET and CLR are half and a quarter of the sum settled at a ratio of
+  // 10^-x, and at least 32 and 16, which separates 10^-x from 10^-(x+1).
   function automatic ber_rule_t ber_rule(ber_kind_e kind, int unsigned sts_num, logic [3:0] x);
     logic [3:0] xc;
     xc = (x < 4'd3) ? 4'd3 : ((x > 4'd9) ? 4'd9 : x);
@@ -50,8 +50,7 @@ package fzo_dcpm_pkg;
     return ber_rule_b2(sts_num, xc);
   endfunction
 
-  // B2 rules per slot count. Where even a block of one frame makes the sum
-  // settle above 64, SET and CLR are half and a quarter of the settled sum.
+  // B2 rules per slot count
   function automatic ber_rule_t ber_rule_b2(int unsigned sts_num, logic [3:0] xc);
     case (sts_num)
       12: begin
