@@ -497,11 +497,18 @@ worst path runs from the stage-4 record valid of the low-order path
 monitor's lane 0 to the read address pins of every tile of that lane's J2
 trace memory, through unbuffered nets, so it is the first candidate for a
 registered copy of the address per group of tiles when the layout shows its
-wire load. The RTL changes made since then keep the logic of the default
-build, except the record trigger of the section and line monitor, which
-moved by a few words of one column, and have not been synthesized. The
-whole-design figures were measured with ``pclk`` at 10 ns and the two clocks
-declared asynchronous, before the present constraints.
+wire load. The whole-design figures were measured with ``pclk`` at 10 ns and
+the two clocks declared asynchronous, before the present constraints.
+
+The RTL has changed since then and has not been synthesized again. In the
+default build the record trigger of the section and line monitor moved from
+the first to the last word of row 8, column 2. The records of both path
+monitors carry ``erdi_en`` and the unreduced BIP and REI counts, and
+``erdi_en`` shows in bit 27 of PATH_STATUS and TRIB_STATUS and widens a
+tributary defect-table entry by one bit. In the correlator the path and
+tributary count intake reduces the counts to errored blocks, the path window
+detectors take the unreduced count through their own port, and the elastic
+store action of a group head selects the group path through a new register.
 
 ``make pnr`` has not yet passed for any unit. The framer and the host block
 were routed in the default build from commit 291cca5, with no router DRC

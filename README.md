@@ -233,8 +233,9 @@ The run took 108 minutes on this machine, 103 of them in Yosys with a peak
 of 6.4 GB of memory. It measured the RTL of commit
 469e79d. The 12-slot build's changes that came after it (lane memories with
 three banks, the low-order entry numbering and the scrub of three banks)
-keep the two-bank logic of the default build, and the whole design has not
-been synthesized again since. The design's figures are given in the
+keep the two-bank logic of the default build. Later changes do reach the
+default build (known issues, section 4), and the whole design has not been
+synthesized again since. The design's figures are given in the
 following table, at the slow corner (WC) for setup and at the fast corner
 (BC) for hold, before placement.
 
