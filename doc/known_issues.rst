@@ -459,9 +459,11 @@ The bounded rotation proof ``lane_mem_repeat`` is left out of
 ``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle
 machine (``bash scripts/formal.sh lane_mem_repeat``) its bitwuzla BMC reached
 step 27 of 28 at the budget of 600 CPU-s, and yices, boolector and abc bmc3
-were slower. ``lane_mem_k6`` closed in 378 to 537 CPU-s alone, and was undecided
-at its budget in a ``.ci/run`` and in a ``make regress`` (at af095d2), each
-run beside other loads, so a loaded CI machine can fail it.
+were slower. ``lane_mem_k6`` closed in 378 to 537 CPU-s alone, and in 289
+and 331 CPU-s in a ``make regress`` (at ebb2f78) and a two-core ``.ci/run``
+(at 81cd7bd) run side by side. It was undecided at its budget in a
+``.ci/run`` and in a ``make regress`` (at af095d2), each run beside other
+loads, so a loaded CI machine can fail it.
 
 The ``tx_lpg`` proof (``dv/formal/tx_lpg``) does not close within its
 budget, so it is left out of ``make formal`` through
@@ -529,20 +531,21 @@ Unit            Build       Reason
 ``fzo_tx``      12 slots    Not run yet
 ==============  ==========  ====================================================
 
-The CI run meets its budget of 60 minutes held to two cores, with 56
-minutes at 5827642 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
-an empty ``HOME``), because the suite is split into two tiers (verification
-plan, section 3). The CI list holds 90 tests chosen for what they catch,
-and the other tests run in ``make regress`` only. The half hour on 8 cores
-that the requirements aim at was met with 25 minutes (``bash .ci/run``
-at a62424b, which differs from 5827642 in documents only), and is now missed
-by a minute, with 31 minutes at 5dd7db4 (test target 25 minutes). The
-two-core time has not been measured since 5827642. Machines of this
-kind differ by about 40 % in speed, so a slow one may take about 78 minutes
-held to two cores, past the 75 minutes allowed there. The two-core run ends
-in about ten minutes in which only the proofs run, one at a time, because
-``scripts/ci.sh`` gives them a quarter of the cores and ``lane_mem_k6`` and
-``lane_mem_repeat`` come last in name order. The largest share of the CI
+The CI run meets its budget of 60 minutes held to two cores, with 52
+minutes at 81cd7bd (``taskset -c 0,1 bash .ci/run`` on a clean clone with
+an empty ``HOME``, beside a ``make regress`` on the other six cores) and 56
+minutes at 5827642 on a machine without other load, because the suite is
+split into two tiers (verification plan, section 3). The CI list holds 91
+tests chosen for what they catch, and the other tests run in ``make
+regress`` only. The half hour on 8 cores that the requirements aim at was
+met with 25 minutes (``bash .ci/run`` at a62424b, which differs from 5827642
+in documents only), and is now missed by a minute, with 31 minutes at
+5dd7db4 (test target 25 minutes). Machines of this kind differ by about
+40 % in speed, so a slow one may take about 73 minutes held to two cores,
+within the 75 minutes allowed there. The two-core run at 5827642 ended in
+about ten minutes in which only the proofs ran, one at a time, because
+``scripts/ci.sh`` gives them a quarter of the cores and the longest
+lane-memory proofs came last in name order. The largest share of the CI
 time is the default-build test ``top_lo_fullline_192`` and its build (about
 a third of the CPU time, without coverage), then the bench builds, the
 proofs and lint and elab of six builds. Line and user coverage cost 1.69
@@ -578,8 +581,8 @@ frame as the reference model                       path layers, and for LOP-V,
 Coverage, 90% of lines and branches per unit       Met by both tiers, the CI     ``make coverage``
 and every cover point of the plan                  list with C29 listed
                                                    (section 3)
-CI run at most 60 minutes held to two cores,       Met on two cores, 56          ``.ci/run``
-half an hour on 8 cores                            minutes at 5827642. On 8
+CI run at most 60 minutes held to two cores,       Met on two cores, 52          ``.ci/run``
+half an hour on 8 cores                            minutes at 81cd7bd. On 8
                                                    cores 31 minutes at 5dd7db4,
                                                    25 at a62424b
 =================================================  ============================  =================================
