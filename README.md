@@ -208,23 +208,12 @@ from one run of the full regression, each with its commit.
 | Full regression run time | none | 76 minutes held to six cores (`taskset -c 2-7 make regress` on a clone of ebb2f78, beside a two-core `.ci/run` for its last 44 minutes): 587 tests in 16,693 s and 65 builds in 5,420 s of CPU, then coverage and the whole mutant table, with lint, elab and the proofs beside the tests. 109 minutes on an otherwise idle machine at e0d7f66, with 518 tests | `make regress` |
 
 The proofs of `make formal` (lane memory with two banks at two window
-sizes and on a dense run, with three banks, with the forward and under the
-12-slot word rotation, count table, both pointer machines, path monitor
-filters, the low-order record update and channel clear, one entry of the
-correlator's tributary table, the elastic-store FIFO, the J2 state of the
-transmit low-order generator, framer, B2, system timing, host handshake) run
-side by side on the cores given, each within 600 s of CPU time.
-
-The RTL changes made after e0d7f66 (the forward of the pointer-frame start
-in lanes of fewer than five slots, the forward of the three-bank lane
-memory, both present only in the 12-slot build, and the record trigger of
-the section and line monitor moved to the last word of row 8, column 2)
-were run through `make ci` and through the regress-list tests they touch:
-the 202 regress-list tests of the 12-slot build, of the section monitor,
-lane memory, pointer and transmit unit benches, and the section and
-one-second BIP tests of the larger builds. 200 passed, and the two known
-failing REI-V copies failed as listed. The full regression has not been run
-again on them.
+sizes and on a dense run, with three banks and with the forward, count
+table, both pointer machines, path monitor filters, the low-order record
+update and channel clear, one entry of the correlator's tributary table, the
+elastic-store FIFO, the J2 state of the transmit low-order generator,
+framer, B2, system timing, host handshake) run one at a time for every four
+cores given, and at least one, each within 600 s of CPU time.
 
 The default build (192 slots) is synthesized whole by `make synth`, with
 every module above 3,000 gate equivalents kept apart through mapping
