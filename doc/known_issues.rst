@@ -542,7 +542,7 @@ met with 25 minutes (``bash .ci/run`` at a62424b, which differs from 5827642
 in documents only), and is now missed by a minute, with 31 minutes at
 5dd7db4 (test target 25 minutes). Machines of this kind differ by about
 40 % in speed, so a slow one may take about 73 minutes held to two cores,
-within the 75 minutes allowed there. The two-core run at 5827642 ended in
+past the hour. The two-core run at 5827642 ended in
 about ten minutes in which only the proofs ran, one at a time, because
 ``scripts/ci.sh`` gives them a quarter of the cores and the longest
 lane-memory proofs came last in name order. The largest share of the CI
