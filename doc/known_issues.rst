@@ -538,14 +538,14 @@ minutes at 5827642 on a machine without other load, because the suite is
 split into two tiers (verification plan, section 3). The CI list holds 91
 tests chosen for what they catch, and the other tests run in ``make
 regress`` only. The half hour on 8 cores that the requirements aim at was
-met with 25 minutes (``bash .ci/run`` at a62424b, which differs from 5827642
-in documents only), and is now missed by a minute, with 31 minutes at
-5dd7db4 (test target 25 minutes). Machines of this kind differ by about
-40 % in speed, so a slow one may take about 73 minutes held to two cores,
-past the hour. The two-core run at 5827642 ended in
-about ten minutes in which only the proofs ran, one at a time, because
-``scripts/ci.sh`` gives them a quarter of the cores and the longest
-lane-memory proofs came last in name order. The largest share of the CI
+met with 24 minutes at 4c18ee4 on an idle machine (``bash .ci/run``, test
+target 19 minutes) and with 25 minutes at a62424b, and missed by a minute
+with 31 minutes at 5dd7db4 (test target 25 minutes), so it holds with
+little margin. Machines of this kind differ by about 40 % in speed, so a
+slow one may take about 73 minutes held to two cores, past the hour. The
+two-core run at 5827642 ended in about ten minutes in which only the
+proofs ran, one at a time, because ``scripts/ci.sh`` gives them a quarter of
+the cores and the longest lane-memory proofs came last in name order. The largest share of the CI
 time is the default-build test ``top_lo_fullline_192`` and its build (about
 a third of the CPU time, without coverage), then the bench builds, the
 proofs and lint and elab of six builds. Line and user coverage cost 1.69
@@ -583,6 +583,6 @@ and every cover point of the plan                  list with C29 listed
                                                    (section 3)
 CI run at most 60 minutes held to two cores,       Met on two cores, 52          ``.ci/run``
 half an hour on 8 cores                            minutes at 81cd7bd. On 8
-                                                   cores 31 minutes at 5dd7db4,
-                                                   25 at a62424b
+                                                   cores 24 minutes at 4c18ee4,
+                                                   31 at 5dd7db4
 =================================================  ============================  =================================

@@ -1968,7 +1968,7 @@ Figure                                             Value
 Tests of the CI list                               91 tests
 Tests of the regress lists                         587 tests with the CI list, 4 known failing
 ``make ci``, ``taskset -c 0,1 bash .ci/run``       52 minutes, test target 37 minutes
-``make ci``, 8 cores                               31 minutes at 5dd7db4, test target 25 minutes
+``make ci``, 8 cores                               24 minutes at 4c18ee4, test target 19 minutes
 ``make regress``, ``taskset -c 2-7``               76 minutes, 109 at e0d7f66 on 8 cores
 CPU time of the CI list                            1,569 s of tests, 2,082 s of 22 builds
 Longest tests of the CI list                       ``top_lo_fullline_192`` 938 s, ``top_lo_ais_poh_sonet`` 126 s

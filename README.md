@@ -204,7 +204,7 @@ from one run of the full regression, each with its commit.
 | Proofs | every proof decided | 28 of 28 passed within their budget in `make ci` held to two cores (at 81cd7bd, `lane_mem_k6` 331 CPU-s) and in `make regress` held to six cores (at ebb2f78, `lane_mem_k6` 289 CPU-s). Two proofs are left out of the target because they do not close within their budget on this machine (`dv/formal/left_out.txt`, known issues, section 3). In `make regress` at af095d2, held to four cores beside other builds, `lane_mem_k6` was undecided at its budget (602 CPU-s) | `make formal` |
 | Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row. In the CI tier at 81cd7bd all 30 rows were killed, equivalent or waived (890 s of CPU). In the regress tier at ebb2f78 29 were, and row 20 failed as a line gone, because its line had moved. At its new line it survives as waived (row 20 alone in the regress tier, 746 s of CPU) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d, with `pclk` at 10 ns. No unit has passed `make pnr` yet | `make synth` |
-| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | two cores met, 8 cores missed by a minute. 52 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 81cd7bd, with `make regress` running on the other six cores): test target 37 minutes (91 tests in 1,569 s and 22 builds in 2,082 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. 56 minutes at 5827642 on a machine without other load. On all 8 cores (`bash .ci/run`, clean clone, empty HOME): 31 minutes at 5dd7db4, test target 25 minutes, a minute past the half hour; 25 minutes at a62424b. | `.ci/run` |
+| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | both met at the last runs, 8 cores missed by a minute at 5dd7db4. 52 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 81cd7bd, with `make regress` running on the other six cores): test target 37 minutes (91 tests in 1,569 s and 22 builds in 2,082 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. 56 minutes at 5827642 on a machine without other load. On all 8 cores (`bash .ci/run`, clean clone, empty HOME): 24 minutes at 4c18ee4 on an idle machine, test target 19 minutes; 31 minutes at 5dd7db4, test target 25 minutes, a minute past the half hour; 25 minutes at a62424b. | `.ci/run` |
 | Full regression run time | none | 76 minutes held to six cores (`taskset -c 2-7 make regress` on a clone of ebb2f78, beside a two-core `.ci/run` for its last 44 minutes): 587 tests in 16,693 s and 65 builds in 5,420 s of CPU, then coverage and the whole mutant table, with lint, elab and the proofs beside the tests. 109 minutes on an otherwise idle machine at e0d7f66, with 518 tests | `make regress` |
 
 The proofs of `make formal` (lane memory with two banks at two window
