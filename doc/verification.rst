@@ -1871,7 +1871,8 @@ waiver  ``equivalent`` with the proof that shows it, or the reason of a waiver
 
 The tiers decide the rows as follows. In the ci tier a row marked
 ``equivalent`` is not simulated and is decided by its proof alone, and a
-waived row is not run. Every other row is applied to its copy and run
+waived row is not run, but both fail when their old text no longer stands
+on their line. Every other row is applied to its copy and run
 against its killing test, which must fail. In the regress tier every row is
 run against its test, and a row that names a unit prefix against every test
 of that unit in both lists. A row that survives there counts only when it is

@@ -9,7 +9,8 @@ run [--tier ci|regress] [ID..]
            applies each row (or the rows named) to a copy of the tree and runs
            its test. A row that names a unit's prefix runs the unit's tests of
            the tier (ci by default). In the ci tier a row marked equivalent is
-           decided by its proof alone, and a waived row is not run.
+           decided by its proof alone, and a waived row is not run, but the
+           line of every row is checked.
 try ID T   applies row ID to a copy and runs test T instead of the row's test,
            to show that T kills it before the row is moved to T.
 
@@ -180,6 +181,16 @@ def timed(cmd, cwd, log_path, env=None):
     return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
+def line_present(row, tree):
+    """True when the row's old text still stands on its line in tree."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return False
+    lines = open(path).read().split("\n")
+    idx = int(row["line"]) - 1
+    return idx < len(lines) and lines[idx].strip() == row["old"]
+
+
 def run_one(row, tier="ci"):
     """Result, wall seconds and CPU seconds of one row against its test."""
     start = time.time()
@@ -195,13 +206,11 @@ def run_one(row, tier="ci"):
             shutil.copytree(src, os.path.join(work, part))
         else:
             shutil.copy(src, work)
-    path = os.path.join(work, row["file"])
-    if not os.path.exists(path):
+    if not line_present(row, work):
         return row, "line gone", 0.0, 0.0
+    path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     idx = int(row["line"]) - 1
-    if idx >= len(lines) or lines[idx].strip() != row["old"]:
-        return row, "line gone", 0.0, 0.0
     lines[idx] = lines[idx].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
 
@@ -277,6 +286,16 @@ def run(args):
     by_waiver = [r for r in rows if tier == "ci" and r["waiver"]
                  and not r["waiver"].startswith("equivalent")]
     simulated = [r for r in rows if r not in by_proof and r not in by_waiver]
+    # Rows that are not simulated in this tier still name their line, and
+    # a line that moved would otherwise show only in the regress tier
+    for row in by_proof + by_waiver:
+        if not line_present(row, ROOT):
+            bad += 1
+            lines[row["id"]] = (f"mutant {row['id']:>3} {row['unit']:<7} "
+                                f"{row['file']}:{row['line']} line gone", "line gone", 0.0, 0.0)
+            print(lines[row["id"]][0], flush=True)
+    by_proof = [r for r in by_proof if r["id"] not in lines]
+    by_waiver = [r for r in by_waiver if r["id"] not in lines]
     for row in by_waiver:
         waived += 1
         lines[row["id"]] = (f"mutant {row['id']:>3} {row['unit']:<7} "
