@@ -753,9 +753,15 @@ top_reg_access               48     4       regress  ID, VERSION, BUILD, SEC_LEN
                                                      read-only write ignored, unmapped offset and unit 12 with PSLVERR,
                                                      ERR_STATUS and ERR_ADDR, framer and SOH register reset values
 top_reg_access_192           192    2       regress  The same in the default build (BUILD = 0x3C0)
-top_regs_header              48     -       regress  Every register of the register header with the line and system
-                                                     timing off: reset value, and two patterns written and read back
-                                                     under the write mask of every read-write register
+top_regs_header              48     -       regress  Every register of the FRM, SOH, HPI, LPI, HPM, ES, DCPM and TX
+                                                     units of the register header with the line off: reset value, and
+                                                     two patterns written and read back under the write mask of every
+                                                     read-write register. Change bits and write-only words are not
+                                                     compared. Path bits of FORCE_AIS and FORCE_UNEQ above the build's
+                                                     paths read 0. TX STATUS.SYNC is expected once ``add_fs_req`` has
+                                                     been seen, and the frame fields of TOH_STATUS are not compared
+                                                     once frames are sent
+top_regs_header_12           12     -       ci       The same at 12 slots
 top_regs_header_192          192    -       regress  The same in the default build
 top_frm_acquire_sonet        12     16      regress  In-frame in the predicted frame at a random bit offset, OFFSET and
                                                      STATE fields, no OOF under bit errors
@@ -1845,9 +1851,12 @@ invariants that make the proofs inductive.
 
 The deliberate faults stand in ``dv/mutants/mutants.tsv``, one a row. They
 are test bugs, each applied by ``make mutants`` to its own copy of the tree
-and never to the product. The table holds 30 rows, three for each of ten
-units and half of them in control logic, drawn with ``shuf`` by
-``scripts/mutants.py draw`` when the unit's own tests first passed. A row
+and never to the product. The table holds 31 rows. Thirty of them, three
+for each of ten units and half of them in control logic, were drawn with
+``shuf`` by ``scripts/mutants.py draw`` when the unit's own tests first
+passed. Row 33 was written by hand. It deletes the TOH_APS read data of the
+transmit overhead registers, a fault that no operator of the list makes, and
+``top_regs_header_12`` kills it. A row
 whose line is gone is replaced by ``scripts/mutants.py redraw`` with a row of
 the same unit and kind. The fields of a row are listed in the following
 table.

@@ -353,8 +353,8 @@
       mismatches++;
     endfunction
 
-    // The line and the system timing stay off, so every status register
-    // still holds its reset value when it is read.
+    // The line and sys_fp stay off, so every receive status register still
+    // holds its reset value when it is read.
     task run();
       int unsigned checked = 0;
       env.vif.rst_n   = 0;
@@ -370,8 +370,12 @@
         int        has_reset;
         int        reset;
         int        wmask;
+        int        frames;
         bit [31:0] rdata;
         bit [31:0] value;
+        bit [31:0] present;
+        bit [31:0] expected;
+        bit [31:0] ignored;
         bit        err;
 
         tb_top_reg_info(index, address, access, has_reset, reset, wmask);
@@ -381,15 +385,44 @@
             address[19:2] - 'h040 >= env.sts_num / 3)
           continue;
 
+        // Transmit FORCE_AIS and FORCE_UNEQ bits of paths at STS_NUM * 4 / 3
+        // or above read 0 and ignore writes, so they are expected as 0.
+        present = '1;
+        if (address[23:20] == U_TX && address[19:2] >= TX_FORCE_AIS &&
+            address[19:2] < TX_FORCE_UNEQ + 8) begin
+          int unsigned first = 32 * ((address[19:2] - TX_FORCE_AIS) % 8);
+          int unsigned paths = env.sts_num * 4 / 3;
+          for (int unsigned bit_index = 0; bit_index < 32; bit_index++)
+            present[bit_index] = first + bit_index < paths;
+        end
+
         // change bits and write-only words are not compared
         if (access != ACCESS_RO && access != ACCESS_RW && access != ACCESS_WC) continue;
 
+        frames = env.add_frames;
         env.apb.access(0, address[23:0], '0, rdata, err);
         if (err) begin
           mismatch(address[23:0], "read answered PSLVERR", 0, rdata);
           continue;
         end
-        if (has_reset && rdata != reset) mismatch(address[23:0], "reset", reset, rdata);
+
+        // Without sys_fp the system timing runs on its own counter, so the add
+        // bus opens at the first system frame after the sweeps. SYNC follows
+        // add_fs_req at the ports and is not compared if the first one came
+        // during the read. Once frames run, the TOH_STATUS fields of the last
+        // frame are not compared, because the TOH_CFG patterns may force line
+        // AIS and RDI-L and the J0 index follows the bytes sent.
+        expected = reset & present;
+        ignored  = '0;
+        if (address[23:0] == reg_addr(U_TX, TX_HPTR + TX_STATUS)) begin
+          expected[1] = frames != 0;
+          ignored[1]  = env.add_frames != frames;
+        end
+        if (address[23:0] == reg_addr(U_TX, TX_TOH + TOH_STATUS) && env.add_frames != 0)
+          ignored[7:0] = '1;
+
+        if (has_reset && ((rdata ^ expected) & ~ignored) != 0)
+          mismatch(address[23:0], "reset", expected, rdata);
         checked++;
 
         if (access == ACCESS_RW) begin
@@ -399,8 +432,9 @@
             env.apb.access(1, address[23:0], value, rdata, err);
             if (err) mismatch(address[23:0], "write answered PSLVERR", 0, 0);
             env.apb.access(0, address[23:0], '0, rdata, err);
-            if (rdata != (value & wmask))
-              mismatch(address[23:0], $sformatf("write %08h", value), value & wmask, rdata);
+            if (rdata != (value & wmask & present))
+              mismatch(address[23:0], $sformatf("write %08h", value), value & wmask & present,
+                       rdata);
             value = ~value;
           end
           env.apb.access(1, address[23:0], original, rdata, err);

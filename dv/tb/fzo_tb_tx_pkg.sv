@@ -21,6 +21,7 @@ package fzo_tb_tx_pkg;
   localparam int unsigned TX_LPG = 'h28000;
 
   // pointer generator and add front
+  localparam int unsigned TX_STATUS = 'h000;
   localparam int unsigned TX_ADD_MISS = 'h003;
   localparam int unsigned TX_ADD_EXTRA = 'h004;
   localparam int unsigned TX_MARK_COUNT = 'h005;
@@ -43,6 +44,7 @@ package fzo_tb_tx_pkg;
   localparam int unsigned TOH_CFG = 'h000;
   localparam int unsigned TOH_APS = 'h001;
   localparam int unsigned TOH_S1 = 'h002;
+  localparam int unsigned TOH_STATUS = 'h003;
   localparam int unsigned TOH_J0 = 'h1000;
   localparam int unsigned TOH_CFG_AIS_L = 1;
   localparam int unsigned TOH_CFG_RDI_L = 2;

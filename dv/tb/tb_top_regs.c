@@ -18,7 +18,7 @@ typedef struct {
 static const tb_top_reg_t tb_top_regs[] = {
     FZO_FRM_REGS(TB_TOP_REG_ROW) FZO_SOH_REGS(TB_TOP_REG_ROW) FZO_HPI_REGS(TB_TOP_REG_ROW)
         FZO_LPI_REGS(TB_TOP_REG_ROW) FZO_HPM_REGS(TB_TOP_REG_ROW) FZO_ES_REGS(TB_TOP_REG_ROW)
-            FZO_DCPM_REGS(TB_TOP_REG_ROW)};
+            FZO_DCPM_REGS(TB_TOP_REG_ROW) FZO_TX_REGS(TB_TOP_REG_ROW)};
 
 #ifdef __cplusplus
 extern "C" {
