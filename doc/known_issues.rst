@@ -397,14 +397,15 @@ the design against its specification, or by reasoning, and are not fixed yet.
        ``lane_mem_repeat`` no longer closes within the budget of 600 CPU-s
        on this machine (section 3).
    * - Top level
-     - The register walk (``top_regs_header_*``) leaves out the GLOB and LPM
-       units of the register header, compares no change bit or write-only
-       word, and takes only entry 0 of a table. In the CI list the LPM
-       registers IRQ_CHANGE, IRQ_MASK, STATUS and EXP_TRACE, the change bits
-       HPI IRQ_CHG and ES IRQ_CHANGE, and a written SEC_LEN are read back by
-       no test, and the other GLOB registers but ID and SCRATCH are read back
-       in the host unit bench only. A fault in the read data of those
-       registers can pass ``make ci``.
+     - The register walk (``top_regs_header_*``) takes only the registers of
+       the register header, so a table appears by its first entry or not at
+       all, and it leaves out the GLOB and LPM units and compares no W1C or
+       write-only word. In the CI list no test compares the LPM registers
+       IRQ_CHANGE, IRQ_MASK, STATUS and EXP_TRACE, the change bits HPI IRQ_CHG
+       and ES IRQ_CHANGE (``es_regs`` checks the latter only through ``irq``),
+       or SEC_LEN after a write, so a fault in their read data can pass
+       ``make ci``. The GLOB registers are compared in the host unit bench,
+       which builds the same register block.
    * - Coverage
      - Verilator 5.052 writes no coverage point for a function of a package,
        so the functions of the ``*_pkg.sv`` files are not measured by

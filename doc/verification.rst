@@ -672,8 +672,10 @@ The CI list is made of the following tests:
 * unit-bench tests of one build of each bench, among them the lane memory
   tests of two and of three banks and the forward
 * top-level tests of the 12-slot build, with one SONET and one SDH test of
-  each layer among them, and the 12-slot runs of tests whose larger-build
-  lines are in ``make regress``
+  each layer among them, the 12-slot runs of tests whose larger-build
+  lines are in ``make regress``, and ``top_regs_header_12``, the walk of the
+  register header, which writes and reads back the read-write registers it
+  takes at the ports of ``fzo_top`` in 2 s of CPU
 * ``top_lo_fullline_24``, the VT1.5 full line of the 24-slot build, which
   runs dense V2 runs with the scrub and host reads going, because the lane
   memories of the 12-slot build have three banks and those of the shipped
@@ -738,7 +740,8 @@ line and error-rate tests of 48 STS-1s, the latency and add-side miss
 tests, whose figures are drawn for its frame length, the self-checks, the
 transmit model tests and ``top_tx_add_silent``, whose add-side layouts are
 drawn for 48 slots. The default build runs the full-line targets and the
-register and framer checks of its own size.
+register and framer checks of its own size, and the register walk also runs
+at 12 slots.
 
 The cycle budget of a test in a reduced build is half its budget in the build
 of twice the size or a tenth over the cycles used, whichever is larger.
@@ -756,11 +759,11 @@ top_reg_access_192           192    2       regress  The same in the default bui
 top_regs_header              48     -       regress  Every register of the FRM, SOH, HPI, LPI, HPM, ES, DCPM and TX
                                                      units of the register header with the line off: reset value, and
                                                      two patterns written and read back under the write mask of every
-                                                     read-write register. Change bits and write-only words are not
-                                                     compared. Path bits of FORCE_AIS and FORCE_UNEQ above the build's
-                                                     paths read 0. TX STATUS.SYNC is expected once ``add_fs_req`` has
-                                                     been seen, and the frame fields of TOH_STATUS are not compared
-                                                     once frames are sent
+                                                     read-write register. W1C and write-only words are not compared.
+                                                     Path bits of FORCE_AIS and FORCE_UNEQ above the build's paths read
+                                                     0. Once ``add_fs_req`` has been seen, TX STATUS.SYNC is expected
+                                                     set and TOH_STATUS bits 7:0 (AIS_L, RDI_L, J0_INDEX) are not
+                                                     compared
 top_regs_header_12           12     -       ci       The same at 12 slots
 top_regs_header_192          192    -       regress  The same in the default build
 top_frm_acquire_sonet        12     16      regress  In-frame in the predicted frame at a random bit offset, OFFSET and
@@ -1851,12 +1854,9 @@ invariants that make the proofs inductive.
 
 The deliberate faults stand in ``dv/mutants/mutants.tsv``, one a row. They
 are test bugs, each applied by ``make mutants`` to its own copy of the tree
-and never to the product. The table holds 31 rows. Thirty of them, three
-for each of ten units and half of them in control logic, were drawn with
-``shuf`` by ``scripts/mutants.py draw`` when the unit's own tests first
-passed. Row 33 was written by hand. It deletes the TOH_APS read data of the
-transmit overhead registers, a fault that no operator of the list makes, and
-``top_regs_header_12`` kills it. A row
+and never to the product. The table holds 30 rows, three for each of ten
+units and half of them in control logic, drawn with ``shuf`` by
+``scripts/mutants.py draw`` when the unit's own tests first passed. A row
 whose line is gone is replaced by ``scripts/mutants.py redraw`` with a row of
 the same unit and kind. The fields of a row are listed in the following
 table.
