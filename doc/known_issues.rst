@@ -469,9 +469,11 @@ The bounded rotation proof ``lane_mem_repeat`` is left out of
 ``make formal`` through ``dv/formal/left_out.txt``. Run alone on an idle
 machine (``bash scripts/formal.sh lane_mem_repeat``) its bitwuzla BMC reached
 step 27 of 28 at the budget of 600 CPU-s, and yices, boolector and abc bmc3
-were slower. ``lane_mem_k6`` closed in 378 to 537 CPU-s alone, and in 289
+were slower. ``lane_mem_k6`` closed in 378 to 537 CPU-s alone, in 289
 and 331 CPU-s in a ``make regress`` (at ebb2f78) and a two-core ``.ci/run``
-(at 81cd7bd) run side by side. It was undecided at its budget in a
+(at 81cd7bd) run side by side, and in 416 and 291 CPU-s in a ``make
+regress`` (at 2f4bdeb) and a two-core ``.ci/run`` (at 06d4d81) run side by
+side. It was undecided at its budget in a
 ``.ci/run`` and in a ``make regress`` (at af095d2), each run beside other
 loads, so a loaded CI machine can fail it.
 
@@ -541,18 +543,19 @@ Unit            Build       Reason
 ``fzo_tx``      12 slots    Not run yet
 ==============  ==========  ====================================================
 
-The CI run meets its budget of 60 minutes held to two cores, with 52
-minutes at 81cd7bd (``taskset -c 0,1 bash .ci/run`` on a clean clone with
-an empty ``HOME``, beside a ``make regress`` on the other six cores) and 56
-minutes at 5827642 on a machine without other load, because the suite is
-split into two tiers (verification plan, section 3). The CI list holds 91
-tests chosen for what they catch, and the other tests run in ``make
+The CI run meets its budget of 60 minutes held to two cores, with 55
+minutes at 06d4d81 (``taskset -c 0,1 bash .ci/run`` on a clean clone with
+an empty ``HOME``, beside a ``make regress`` on five other cores for its
+first 49 minutes), 52 minutes at 81cd7bd beside a ``make regress`` on six
+cores and 56 minutes at 5827642 on a machine without other load, because
+the suite is split into two tiers (verification plan, section 3). The CI
+list holds 92 tests chosen for what they catch, and the other tests run in ``make
 regress`` only. The half hour on 8 cores that the requirements aim at was
 met with 24 minutes at 4c18ee4 on an idle machine (``bash .ci/run``, test
 target 19 minutes) and with 25 minutes at a62424b, and missed by a minute
 with 31 minutes at 5dd7db4 (test target 25 minutes), so it holds with
 little margin. Machines of this kind differ by about 40 % in speed, so a
-slow one may take about 73 minutes held to two cores, past the hour. The
+slow one may take about 77 minutes held to two cores, past the hour. The
 two-core run at 5827642 ended in about ten minutes in which only the
 proofs ran, one at a time, because ``scripts/ci.sh`` gives them a quarter of
 the cores and the longest lane-memory proofs came last in name order. The largest share of the CI
@@ -591,8 +594,8 @@ frame as the reference model                       path layers, and for LOP-V,
 Coverage, 90% of lines and branches per unit       Met by both tiers, the CI     ``make coverage``
 and every cover point of the plan                  list with C29 listed
                                                    (section 3)
-CI run at most 60 minutes held to two cores,       Met on two cores, 52          ``.ci/run``
-half an hour on 8 cores                            minutes at 81cd7bd. On 8
+CI run at most 60 minutes held to two cores,       Met on two cores, 55          ``.ci/run``
+half an hour on 8 cores                            minutes at 06d4d81. On 8
                                                    cores 24 minutes at 4c18ee4,
                                                    31 at 5dd7db4
 =================================================  ============================  =================================

@@ -1967,27 +1967,29 @@ the samples are off, or when the latency exceeds 96 cycles.
 
 The figures of the last runs of both tiers are given in the following
 table. The CI figures come from ``.ci/run`` on a clean clone with an empty
-``HOME`` at commit 81cd7bd, held to two cores beside a ``make regress`` on
-the other six, unless the row says otherwise. The regress figures come from
-``make regress`` at ebb2f78, held to six cores. The budget of ``make ci`` is
-that of section 3.2.
+``HOME`` at commit 06d4d81, held to two cores beside a ``make regress`` on
+five others for its first 49 minutes, unless the row says otherwise. The
+regress figures come from ``make regress`` at 2f4bdeb, held to five cores,
+before ``top_regs_header_12`` was added. The budget of ``make ci`` is that
+of section 3.2.
 
 =================================================  ==================================================
 Figure                                             Value
 =================================================  ==================================================
-Tests of the CI list                               91 tests
-Tests of the regress lists                         587 tests with the CI list, 4 known failing
-``make ci``, ``taskset -c 0,1 bash .ci/run``       52 minutes, test target 37 minutes
+Tests of the CI list                               92 tests
+Tests of the regress lists                         588 tests with the CI list, 4 known failing
+``make ci``, ``taskset -c 0,1 bash .ci/run``       55 minutes, test target 40 minutes
 ``make ci``, 8 cores                               24 minutes at 4c18ee4, test target 19 minutes
-``make regress``, ``taskset -c 2-7``               76 minutes, 109 at e0d7f66 on 8 cores
-CPU time of the CI list                            1,569 s of tests, 2,082 s of 22 builds
-Longest tests of the CI list                       ``top_lo_fullline_192`` 938 s, ``top_lo_ais_poh_sonet`` 126 s
-Lines and branches, CI list                        97.6 % and 95.2 %, every unit at 92.4 % or more
+``make regress``, ``taskset -c 3-7``               99 minutes, 76 at ebb2f78 on six cores, 109 at
+                                                   e0d7f66 on 8 cores
+CPU time of the CI list                            1,721 s of tests, 2,256 s of 22 builds
+Longest tests of the CI list                       ``top_lo_fullline_192`` 1,007 s, ``top_lo_ais_poh_sonet`` 147 s
+Lines and branches, CI list                        97.9 % and 95.7 %, every unit at 92.9 % or more
 Lines and branches, every list                     99.0 % and 98.2 %, every unit at 97.0 % or more
 Cover points reached, CI list                      61 of 62, C29 listed (section 6)
 Cover points reached, every list                   62 of 62
 Proofs of ``make formal`` passed                   28 of 28 in both tiers, 3 tasks left out
-Mutant rows killed, equivalent and waived          24 killed, 4 proved equivalent, 2 waived (row 20 alone at its moved line)
+Mutant rows killed, equivalent and waived          24 killed, 4 proved equivalent, 2 waived, in both tiers
 =================================================  ==================================================
 
 10 Questions and assumptions

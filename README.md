@@ -119,7 +119,9 @@ It runs these targets on the CI list:
 The suite has two tiers. The CI list is every `dv/**/tests.list`: the unit
 tests and top-level tests chosen for what they catch, among them every
 mutant's killing test, one SONET and one SDH top-level test of each layer in
-the 12-slot build, the VT1.5 full line of the 24-slot build (two-bank lane
+the 12-slot build, the walk of the register header at 12 slots, which
+writes and reads back the read-write registers of eight units at the ports of
+`fzo_top`, the VT1.5 full line of the 24-slot build (two-bank lane
 memories under dense V2 runs, scrub and host reads) and one run of the
 default build, `top_lo_fullline_192`, that measures the no-loss and latency
 targets. `make regress` runs the same targets on every list, the
@@ -199,13 +201,13 @@ from one run of the full regression, each with its commit.
 | Full line, every STS-1 with 28 VT1.5, STS pointers justifying every four frames, VT pointers moving | no tributary byte lost or duplicated | 0 of 716,793 tributary bytes lost or duplicated in 28 frames, 1,344 VT and 816 STS drop adjustments (`top_lo_fullline_192`, at 5827642). 0 of 2,394,174 tributary bytes in 40 frames, 5,376 VT justifications (`top_lo_fullline_noloss`, at e0d7f66). Bytes are counted from the end of each tributary's AIS-V of acquisition | `make ci`, `make regress` |
 | Every tributary pointer justifying at the highest rate, 28 VT1.5 on every STS-1 of the 48-slot build | no pointer event missed or invented | none missed or invented, unit bench | `make regress` (`lpi_maxrate_vt15`, `lpi_maxrate_vt15_ho_just`) |
 | Defects declared and cleared in the model's frame | every defect, directed suite | every receive top-level test of the RS, MS and HO path layers passes except the STS-12c of the 24-slot build, which lies in two lanes (`top_conc_lanes_*_24`, known failing), and so do the low-order pointer, monitor, AIS-V, count, reprovisioning, error-rate, dEXC and dDEG, J2 and interrupt-walk tests (`top_lo_*`) | `make regress` |
-| Test suite | all pass | CI list: 91 tests passed (at 81cd7bd). Full regression at ebb2f78: 583 of 587 tests passed and the four known failing (`dv/known_failing.txt`) failed | `make ci`, `make regress` |
-| Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.6 % of 7,148 lines and 95.2 % of 3,002 branches, every unit at 92.4 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 81cd7bd). Full regression at ebb2f78: 99.0 % of 7,148 lines and 98.2 % of 3,002 branches, every unit at 97.0 % or more, all 62 cover points reached | `make coverage` |
-| Proofs | every proof decided | 28 of 28 passed within their budget in `make ci` held to two cores (at 81cd7bd, `lane_mem_k6` 331 CPU-s) and in `make regress` held to six cores (at ebb2f78, `lane_mem_k6` 289 CPU-s). Two proofs are left out of the target because they do not close within their budget on this machine (`dv/formal/left_out.txt`, known issues, section 3). In `make regress` at af095d2, held to four cores beside other builds, `lane_mem_k6` was undecided at its budget (602 CPU-s) | `make formal` |
-| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row. In the CI tier at 81cd7bd all 30 rows were killed, equivalent or waived (890 s of CPU). In the regress tier at ebb2f78 29 were, and row 20 failed as a line gone, because its line had moved. At its new line it survives as waived (row 20 alone in the regress tier, 746 s of CPU) | `make mutants` |
+| Test suite | all pass | CI list: 92 tests passed (at 06d4d81). Full regression at 2f4bdeb: 583 of 587 tests passed and the four known failing (`dv/known_failing.txt`) failed. `top_regs_header_12` was added after it, so the lists hold 588 tests | `make ci`, `make regress` |
+| Coverage of the RTL | 90 % of lines and of branches in every unit, every cover point of the plan | CI list: 97.9 % of 7,148 lines and 95.7 % of 3,002 branches, every unit at 92.9 % or more, 61 of 62 cover points reached and C29 listed as a known shortfall of the CI tier (at 06d4d81). Full regression at 2f4bdeb: 99.0 % of 7,148 lines and 98.2 % of 3,002 branches, every unit at 97.0 % or more, all 62 cover points reached | `make coverage` |
+| Proofs | every proof decided | 28 of 28 passed within their budget in `make ci` held to two cores (at 06d4d81, `lane_mem_k6` 291 CPU-s) and in `make regress` held to five cores (at 2f4bdeb, `lane_mem_k6` 416 CPU-s). Two proofs are left out of the target because they do not close within their budget on this machine (`dv/formal/left_out.txt`, known issues, section 3). In `make regress` at af095d2, held to four cores beside other builds, `lane_mem_k6` was undecided at its budget (602 CPU-s) | `make formal` |
+| Deliberate one-line faults | killed, or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent (6, 12, 14, 15) and 2 waived (20, 21). The CI tier decides the equivalent rows by their proofs and does not run the waived ones, the full regression runs every row. All 30 rows were killed, equivalent or waived in the CI tier at 06d4d81 (932 s of CPU) and in the regress tier at 2f4bdeb (3,935 s of CPU) | `make mutants` |
 | 384 MHz on ASAP7 | every path meets the clock | whole design before placement, worst setup slack +19 ps at WC and worst hold slack +8 ps at BC, at commit 469e79d, with `pclk` at 10 ns. No unit has passed `make pnr` yet | `make synth` |
-| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | both met at the last runs, 8 cores missed by a minute at 5dd7db4. 52 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 81cd7bd, with `make regress` running on the other six cores): test target 37 minutes (91 tests in 1,569 s and 22 builds in 2,082 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. 56 minutes at 5827642 on a machine without other load. On all 8 cores (`bash .ci/run`, clean clone, empty HOME): 24 minutes at 4c18ee4 on an idle machine, test target 19 minutes; 31 minutes at 5dd7db4, test target 25 minutes, a minute past the half hour; 25 minutes at a62424b. | `.ci/run` |
-| Full regression run time | none | 76 minutes held to six cores (`taskset -c 2-7 make regress` on a clone of ebb2f78, beside a two-core `.ci/run` for its last 44 minutes): 587 tests in 16,693 s and 65 builds in 5,420 s of CPU, then coverage and the whole mutant table, with lint, elab and the proofs beside the tests. 109 minutes on an otherwise idle machine at e0d7f66, with 518 tests | `make regress` |
+| CI run time | at most 60 minutes held to two cores, half an hour on 8 cores | both met at the last runs, 8 cores missed by a minute at 5dd7db4. 55 minutes held to two cores (`taskset -c 0,1 bash .ci/run`, clean clone, empty HOME, at 06d4d81, with `make regress` running on five other cores for its first 49 minutes): test target 40 minutes (92 tests in 1,721 s and 22 builds in 2,256 s of CPU), then coverage and the mutants, with lint, elab and the proofs beside. 52 minutes at 81cd7bd beside a regression on six cores, 56 minutes at 5827642 on a machine without other load. On all 8 cores (`bash .ci/run`, clean clone, empty HOME): 24 minutes at 4c18ee4 on an idle machine, test target 19 minutes; 31 minutes at 5dd7db4, test target 25 minutes, a minute past the half hour; 25 minutes at a62424b. | `.ci/run` |
+| Full regression run time | none | 99 minutes held to five cores (`taskset -c 3-7 make regress` on a clone of 2f4bdeb, with 12-slot builds and then a two-core `.ci/run` on the other cores): 587 tests in 17,728 s and 65 builds in 5,219 s of CPU, then coverage and the whole mutant table, with lint, elab and the proofs beside the tests. 76 minutes held to six cores at ebb2f78. 109 minutes on an otherwise idle machine at e0d7f66, with 518 tests | `make regress` |
 
 The proofs of `make formal` (lane memory with two banks at two window
 sizes and on a dense run, with three banks and with the forward, count
