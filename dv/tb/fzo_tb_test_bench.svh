@@ -396,7 +396,7 @@
             present[bit_index] = first + bit_index < paths;
         end
 
-        // change bits and write-only words are not compared
+        // W1C and write-only words are not compared
         if (access != ACCESS_RO && access != ACCESS_RW && access != ACCESS_WC) continue;
 
         frames = env.add_frames;
